@@ -1,0 +1,202 @@
+Topshell-TNR microarchitecture
+==============================
+
+The block is a chain of units joined by SystemVerilog interfaces. Pixels
+enter through the ingress, wait in the pixel line buffer while the motion
+path and the filter work on them, and leave through the writer, which also
+writes them to DDR as the next reference. Control holds the registers and
+hands each frame its configuration. The AXI arbiter is the only unit at the
+memory port.
+
+.. code-block:: text
+
+    s_axis --> ingress --> line buffer <------------- filter <-- MC fetch <--+
+                 |           |     ^  |                 |  ^          ^      |
+                 | decimated | cur |  +--> writer --> m_axis          |      |
+                 | luma      v     |         | tiles, vectors | records      |
+                 |         candidate matcher-+----------------+---> stats    |
+                 |           ^    |          |                               |
+                 |     peaks |    | regions  |       reference tile cache ---+
+                 v           |    v          v                 | fills
+           AXI arbiter <-- correlation <--> FFT engine          |
+            (m_axi) <-------------------------------------------+
+            control (APB4, shadow registers, rotation, irq) reaches every unit
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - State
+   * - Ingress
+     - ``tsh_ingress``
+     - built
+   * - Pixel line buffer
+     - ``tsh_linebuf``
+     - built
+   * - Writer
+     - ``tsh_writer``
+     - built
+   * - Control
+     - ``tsh_ctrl``
+     - built
+   * - AXI arbiter
+     - ``tsh_axi_arb``
+     - built
+   * - Reference tile cache
+     - ``tsh_cache``
+     - not built
+   * - Candidate matcher
+     - ``tsh_matcher``
+     - not built
+   * - MC fetch
+     - ``tsh_mcfetch``
+     - not built
+   * - Recursive filter
+     - ``tsh_filter``
+     - not built
+   * - FFT engine
+     - ``tsh_fft``
+     - not built
+   * - Correlation and peak
+     - ``tsh_corr``
+     - not built
+   * - Noise and scene statistics
+     - ``tsh_stats``
+     - not built
+
+The shared widths, types and register offsets are in ``tsh_pkg``. The
+memory wrappers ``tsh_ram_sp`` and ``tsh_ram_1r1w`` hold every array.
+
+Frame contexts
+--------------
+
+Control keeps a ring of four frame contexts (``frame_ctx_t``), indexed by a
+two-bit tag. When the ingress accepts a beat with ``tuser`` it raises
+``start`` on ``tsh_ctx_if`` together with ``input_error`` (the frame being
+ended was errored, including a short frame detected by this very start).
+Control presents the context the new frame will get on ``next`` and its tag
+on ``start_tag`` throughout, and in the clock of ``start`` it writes ``next``
+into the ring at ``start_tag`` and marks it live. ``next`` is computed from
+registered state and ``input_error``, so the ingress latches it in the same
+clock. While ``full`` is high the ingress must not accept a start of frame.
+
+Every line carries its frame's tag through the line buffer, and every later
+unit reads ``ctx[tag]`` when it starts work on that frame. The writer raises
+``retire`` with the tag once the frame's last beat has left and every write
+of the frame has its response, which frees the entry.
+
+The context holds the committed registers and the resolved addresses:
+``ref_wr_base`` (buffer *R* at its commit base), ``ref_rd_base`` (the base at
+which the previous frame with EN set wrote its buffer), and the write and
+read slot addresses of DEC, SPEC and VEC, with the slot offset already added.
+``tile_pitch_log2`` is ceil(log2(WIDTH/16)), so the tile row pitch is
+512 << ``tile_pitch_log2`` bytes.
+
+Line buffer ports
+-----------------
+
+The line buffer is a ring of ``LB_LINES`` (20) line slots. Each slot is one
+single-port RAM of ``MAX_LINE_WIDTH``/16 words of 16 pixels (384 bits, a
+pixel packed as in the stream), so a word is four stream beats.
+
+The ingress writes through ``tsh_lb_wr_if``. It presents words of one line in
+column order, with ``meta`` (tag, line number, and ``eof`` when the line is
+line HEIGHT − 1) on every word and ``last`` on the line's last word. The line
+buffer picks the slot. ``ready`` is low while every slot holds a line that has
+not been released, and a word is written in the clock of ``valid`` and
+``ready``. At ``last`` the slot's ``meta`` is recorded and ``written`` (the
+count of completed lines, modulo 2^16) increments. ``mark_eof`` sets ``eof``
+in the meta of the most recently completed line, for a frame ended early. It
+is never raised in the clock of a ``last``.
+
+Line *n* in the running count lives in slot *n* mod 20. Readers and the
+filter use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a
+write ``req_write`` and ``req_wdata``) is taken in the clock of ``req_valid``
+and ``req_ready``, and read data returns on ``rsp_valid`` exactly
+``LB_READ_LATENCY`` (2) clocks later, in request order. The ingress write
+always wins its slot, then the writer's raster port, then the other ports in
+round-robin order. A port may only touch lines that have been written and not
+released.
+
+``tsh_lb_status_if`` carries the counts. ``written`` and ``released`` come
+from the line buffer. ``processed`` comes from the filter and counts the lines
+whose pixels are final, in whole block rows (and up to the end of a frame
+ended early). The writer reads no line at or beyond ``processed``.
+``release_line`` from the writer frees the oldest line. While the filter is
+not built, ``processed`` follows ``written``, so lines are final as soon as
+they arrive.
+
+Writer duties
+-------------
+
+The writer emits every line below ``processed`` on ``m_axis`` in order, with
+``tuser`` on the first beat of line 0 and ``tlast`` on the last beat of each
+line. For frames with EN set it reads every complete block row a second time,
+in tile order through its tile port, and writes each tile's luma and chroma
+as two six-beat bursts. It takes one record per block from
+``tsh_record_if`` for every block row of a frame with EN set and writes the
+records of each complete block row to VEC. It releases a line once the line
+has been emitted and, where its block row is tiled, read for the tiles.
+
+Decimation and windows
+----------------------
+
+The ingress decimates on the fly. For the first line of each group of four
+it writes the horizontal sum of every beat's four luma samples into an
+accumulator row, adds the next two lines' sums, and on the fourth line
+emits the finished 16-bit sample instead of storing it. Sixteen samples make
+a 32-byte beat, and each window's 64-byte decimated row is one two-beat
+burst. When the last decimated row of a window row has been written and
+every write of it has its response, ``tsh_window_if`` pulses ``row_ready``.
+
+Memory arbiter
+--------------
+
+Each memory client has its own ``tsh_axi_rd_if`` or ``tsh_axi_wr_if``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Direction
+     - Class
+   * - Cache fills
+     - read
+     - pixel
+   * - Previous vectors (matcher)
+     - read
+     - pixel
+   * - Previous spectra (correlation)
+     - read
+     - other
+   * - Decimated luma (correlation)
+     - read
+     - other
+   * - Reference tiles (writer)
+     - write
+     - pixel
+   * - Vector field (writer)
+     - write
+     - pixel
+   * - Decimated luma (ingress)
+     - write
+     - other
+   * - Spectra (correlation)
+     - write
+     - other
+
+A read client presents ``ar_addr``, ``ar_len`` and its own ``ar_tag``. The
+arbiter gives the read a free ID from the pool, records the client and tag
+under it, and returns every beat with ``r_tag``. IDs free at the last beat.
+Pixel-class reads may hold at most ``MAX_OUTSTANDING_READS`` − 2 IDs, so two are
+always left for the other class. Within the pixel class grants alternate, and
+a waiting request of the other class is granted after at most
+``ARB_WAIT_LIMIT`` (4) pixel grants. Clients accept R beats and B responses
+without backpressure.
+
+A write client presents its address and length and then its data. The
+arbiter passes one burst at a time to the port, address first and every data
+beat of that burst before the next burst's, with the same priority and wait
+limit as the reads. All writes use ID 0, and an order queue routes each B
+response to the client whose burst it answers.

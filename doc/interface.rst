@@ -1,0 +1,639 @@
+Topshell-TNR interface specification
+====================================
+
+Topshell-TNR is a recursive temporal noise reducer for 12-bit 4:2:2 YCbCr
+video at four pixels per clock. Video enters on an AXI4-Stream slave and
+leaves on an AXI4-Stream master. The block keeps its reference frame, a
+decimated copy of the luma, the window spectra and the vector field in DDR,
+which it reaches through one AXI4 master. Firmware programs it through an
+APB4 slave and is told of events by one interrupt line. Everything runs on
+one clock, so there is no clock-domain crossing.
+
+This document specifies what is seen at the ports and in memory, fully
+enough to build a reference model from. The arithmetic of each processing
+stage is given in the section of that stage.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``MAX_LINE_WIDTH``
+     - 640 to 4096, a multiple of 64
+     - 1920
+     - Widest line the block accepts, in pixels. It sizes the line buffer
+       and the decimation and error rows.
+   * - ``CACHE_KB``
+     - 16 to 128, a power of two
+     - 64
+     - Capacity of the reference tile cache in KiB.
+   * - ``MAX_OUTSTANDING_READS``
+     - 8 to 32
+     - 24
+     - Number of AXI read IDs, and so of reads in flight.
+
+Ports
+-----
+
+The top module is ``tsh_top``. Every port is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 320 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - Video input handshake
+   * - ``s_axis_tdata``
+     - in
+     - 96
+     - Four pixels
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - Start of frame, on the first beat of line 0
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a line
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - Video output handshake
+   * - ``m_axis_tdata``
+     - out
+     - 96
+     - Four pixels
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - Start of frame, on the first beat of line 0
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a line
+   * - ``m_axi_aw*``
+     - out, ``awready`` in
+     - ``awid`` 5, ``awaddr`` 40, ``awlen`` 8, ``awsize`` 3, ``awburst``
+       2, ``awlock`` 1, ``awcache`` 4, ``awprot`` 3, ``awqos`` 4
+     - AXI4 write address channel
+   * - ``m_axi_w*``
+     - out, ``wready`` in
+     - ``wdata`` 256, ``wstrb`` 32, ``wlast`` 1
+     - AXI4 write data channel
+   * - ``m_axi_b*``
+     - in, ``bready`` out
+     - ``bid`` 5, ``bresp`` 2
+     - AXI4 write response channel
+   * - ``m_axi_ar*``
+     - out, ``arready`` in
+     - as the write address channel
+     - AXI4 read address channel
+   * - ``m_axi_r*``
+     - in, ``rready`` out
+     - ``rid`` 5, ``rdata`` 256, ``rresp`` 2, ``rlast`` 1
+     - AXI4 read data channel
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 request
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes, protection (ignored)
+   * - ``pready``, ``prdata``, ``pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled bit of IRQ_STATUS is set
+
+Video streams
+-------------
+
+A beat carries four horizontally adjacent pixels. Pixel *i* of a beat
+(*i* = 0 is the leftmost) occupies ``tdata[24i+23:24i]``. A pixel holds its
+luma sample Y in bits 11 to 0 and its chroma sample C in bits 23 to 12. C is
+Cb at even pixel columns and Cr at odd ones, so every beat holds two Cb and
+two Cr samples. Samples are unsigned 12-bit codes.
+
+``tlast`` is asserted on the last beat of every line and ``tuser`` on the
+first beat of line 0 of every frame. The output stream has the same format.
+A frame of width *W* and height *H* is *H* lines of *W*/4 beats.
+
+The input may pause between any two beats. The output never inserts a beat
+that the input did not cause, and it leaves every pixel of a frame exactly
+once, in raster order. The output may be held off by ``m_axis_tready`` for any
+time. Once the line buffer is full, the hold-off reaches the input as
+``s_axis_tready`` low, and no pixel is lost.
+
+Frame format and length checks
+------------------------------
+
+The frame size is taken from FMT as committed at the frame's start (see
+`Shadow registers and commit`_). The width is a multiple of 16 from 128 to
+``MAX_LINE_WIDTH`` and the height a multiple of 8 from 128 to 4096. The block
+makes every received frame into a frame of that format, or into a shorter
+frame when the input ends it early:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Result
+     - ERROR bit
+   * - Beats before the first start of frame after reset, or after a long
+       frame's last line
+     - Accepted and dropped
+     - none
+   * - A line whose ``tlast`` comes before beat *W*/4 (short line)
+     - The line is completed by repeating its last received beat until it
+       has *W*/4 beats. ``s_axis_tready`` is low while the padding beats
+       are made.
+     - SHORT_LINE
+   * - A line without ``tlast`` on beat *W*/4 (long line)
+     - Beat *W*/4 ends the line. Later beats up to and including the next
+       beat with ``tlast`` are accepted and dropped.
+     - LONG_LINE
+   * - ``tuser`` on a beat while a line is incomplete
+     - The incomplete line is padded as a short line, the frame ends, and
+       the beat with ``tuser`` starts the next frame
+     - SHORT_LINE, and SHORT_FRAME if fewer than *H* lines were received
+   * - ``tuser`` before line *H* − 1 is complete (short frame)
+     - The frame ends after its last received line, which is its last
+       line at the output. The new frame is accepted at once.
+     - SHORT_FRAME
+   * - More than *H* lines before the next ``tuser`` (long frame)
+     - Lines after line *H* − 1 are accepted and dropped up to the next
+       beat with ``tuser``
+     - LONG_FRAME
+
+A short frame is never padded to full height, because the output runs no
+faster than the input and padding would hold off most of the next frame.
+Note that the ``tuser`` flag of a beat is examined before the beat is
+accepted, so a beat with ``tuser`` that arrives while padding is in progress
+waits with ``s_axis_tready`` low and then starts the next frame.
+
+A frame that set any of the four input ERROR bits is an errored frame, and
+the frame after it is restarted. A frame ends either with line *H* − 1 or,
+for a short frame, with the last line received before the next ``tuser``.
+
+At most four frames can be inside the block at once. A fifth start of frame
+waits with ``s_axis_tready`` low until the oldest frame has left the output.
+This can only happen with very short frames.
+
+Frame processing
+----------------
+
+Each frame is processed in one of three ways, decided at its commit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Committed state
+     - Output
+     - Memory traffic
+   * - EN clear
+     - The input frame, unchanged
+     - None
+   * - EN set and the frame restarted
+     - The input frame, unchanged
+     - Reference tiles, decimated luma and a zero vector field are written
+   * - EN set, not restarted, BYPASS set
+     - The input frame, unchanged
+     - As for a filtered frame
+   * - EN set, not restarted, BYPASS clear
+     - The filtered frame
+     - Reference tiles, decimated luma, spectra and vector field are
+       written, and the previous reference is read
+
+A frame is restarted when any of these holds at its commit:
+
+* it is the first frame after reset;
+* RESTART was written since the previous commit;
+* EN is set and the previous committed frame had EN clear;
+* the committed WIDTH or HEIGHT differs from the previous committed frame's;
+* the previous frame was an errored frame;
+* a scene cut was declared in the previous frame.
+
+The motion estimation and the recursive filter are not part of the block in
+its present state (see the known issues in the README). Until they are, a
+frame with EN set is processed as a restarted frame: it leaves the block
+unchanged and is written as the reference with a zero vector field. The
+restart rule still decides the RESTARTED bit of STATUS.
+
+Pass-through arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An unchanged frame leaves the block bit-exact as the block made it from the
+input by the length checks above. The reference tiles of a frame hold
+exactly the pixels that leave on ``m_axis`` for it.
+
+Registers
+---------
+
+The APB4 slave has no wait states (``pready`` is always high in the access
+phase). A transfer to an address that is not in the table below completes
+with ``pslverr`` high, reads zero and changes nothing. Writes to read-only
+registers are ignored without an error. ``pstrb`` is honoured byte by byte on
+read-write registers. ``pprot`` is ignored. Reserved bits read as zero and
+ignore writes. Reset values apply after every reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x74530100
+     - Block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] EN, [1] BYPASS, [2] RESTART (write 1 to request; reads 1 until
+       the next commit consumes it)
+   * - 0x008
+     - FMT
+     - RW
+     - WIDTH min(1920, ``MAX_LINE_WIDTH``), HEIGHT 1080
+     - [12:0] WIDTH, [28:16] HEIGHT
+   * - 0x00C
+     - STRENGTH
+     - RW
+     - 0x00408010
+     - [7:0] K_MIN, [15:8] K_MAX, in units of 1/128 (0 to 128); [23:16]
+       CHROMA_GAIN in units of 1/64
+   * - 0x010
+     - MOTION
+     - RW
+     - 0x00200440
+     - [7:0] PEAK_FRAC in units of 1/256; [15:8] LAMBDA; [23:16] CONF_GAIN
+   * - 0x014
+     - SCENE
+     - RW
+     - 0x00000080
+     - [7:0] CUT_FRAC in units of 1/256 of the frame's blocks
+   * - 0x020
+     - STATUS
+     - RO
+     - 0
+     - [0] IN_FRAME, [1] OUT_FRAME, [2] RESTARTED, [3] EN_ACTIVE,
+       [4] BYPASS_ACTIVE, [10:8] FRAMES
+   * - 0x024
+     - ERROR
+     - W1C
+     - 0
+     - [0] SHORT_LINE, [1] LONG_LINE, [2] SHORT_FRAME, [3] LONG_FRAME,
+       [4] REF_READ, [5] AUX_READ, [6] WRITE, [7] PEAK_LATE,
+       [8] ERROR_TABLE_FULL
+   * - 0x028
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] FRAME_DONE, [1] INPUT_ERROR, [2] MEMORY_ERROR, [3] SCENE_CUT
+   * - 0x02C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0], one enable for each IRQ_STATUS bit
+   * - 0x030
+     - FRAME_IN
+     - RO
+     - 0
+     - [15:0] frames started at the input since reset, modulo 2^16
+   * - 0x034
+     - FRAME_OUT
+     - RO
+     - 0
+     - [15:0] frames completed at the output since reset, modulo 2^16
+   * - 0x038
+     - SCENE_CUTS
+     - RO
+     - 0
+     - [15:0] scene cuts declared since reset
+   * - 0x03C
+     - CONFIDENCE
+     - RO
+     - 0
+     - [7:0] mean block confidence of the last completed frame,
+       [31:16] its low-confidence blocks
+   * - 0x040
+     - PEAK_LATE
+     - RO
+     - 0
+     - [15:0] windows of the last completed frame whose peaks were not
+       ready in time
+   * - 0x080 to 0x094
+     - REF_BASE0..2_LO/HI
+     - RW
+     - 0
+     - Reference buffer bases, each a LO word at the lower offset ([31:12]
+       address bits 31 to 12, [11:0] read as zero) and a HI word ([7:0]
+       address bits 39 to 32)
+   * - 0x098, 0x09C
+     - DEC_BASE_LO/HI
+     - RW
+     - 0
+     - Decimated luma base, as above
+   * - 0x0A0, 0x0A4
+     - SPEC_BASE_LO/HI
+     - RW
+     - 0
+     - Window spectrum base, as above
+   * - 0x0A8, 0x0AC
+     - VEC_BASE_LO/HI
+     - RW
+     - 0
+     - Vector field base, as above
+   * - 0x100 to 0x1FC
+     - NOISE_LUT[0..63]
+     - RW
+     - 0x200
+     - [11:0] noise sigma of luma level bin *n* (Y from 64\ *n* to
+       64\ *n* + 63) in units of 1/16 code
+   * - 0x200 to 0x5FC
+     - HIST[0..255]
+     - RO
+     - 0
+     - Temporal-difference histogram of the last completed frame, entry
+       16 × luma bin + difference bin, [15:0] count
+
+STATUS reports the newest committed frame: RESTARTED, EN_ACTIVE and
+BYPASS_ACTIVE are its committed state. IN_FRAME is set from the input start
+of frame to the frame's last input line, OUT_FRAME from the first output beat
+of a frame to its last. FRAMES counts the frames inside the block.
+
+FMT values are limited when written. WIDTH is rounded down to a multiple of
+16 and then limited to the range 128 to ``MAX_LINE_WIDTH``, and HEIGHT is
+rounded down to a multiple of 8 and limited to 128 to 4096. A read returns
+the limited value.
+
+Shadow registers and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CTRL, FMT, STRENGTH, MOTION, SCENE, the six bases and NOISE_LUT are
+shadowed. A write changes the shadow copy, which is what a read returns. The
+block commits the shadow copy into the context of a new frame in the clock
+in which it accepts a beat with ``s_axis_tuser`` set, and every unit uses that
+context for the whole frame. The input can run a frame ahead of the output,
+so a write mid-frame changes nothing until the next start of frame and then
+applies to that frame in every unit.
+
+A 40-bit base is written as a pair. A write to a LO word is staged, and the
+following write to the HI word of the same base enters the shadow copy as
+the pair of the staged LO word and the new HI word. A commit therefore never
+sees half of a new address. A read of a LO word returns the staged word and a
+read of a HI word returns the high byte of the shadow pair.
+
+The status registers (ERROR, IRQ_STATUS, FRAME_IN, FRAME_OUT, SCENE_CUTS,
+CONFIDENCE, PEAK_LATE, HIST) are not shadowed. FRAME_DONE is set when the
+last beat of a frame leaves ``m_axis``. INPUT_ERROR is set together with any of
+ERROR bits 0 to 3, and MEMORY_ERROR with any of bits 4 to 8. SCENE_CUT is set
+when a scene cut is declared. Writing 1 to a bit of ERROR or IRQ_STATUS
+clears it.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - APB write in the clock of a commit
+     - The commit takes the shadow copy as it was before the write, and the
+       write applies from the next commit.
+   * - Start of frame between the LO and the HI write of a base
+     - The commit uses the previous pair. The new pair enters with the HI
+       write and applies from the next commit.
+   * - HI written again without a new LO
+     - The pair is the new HI word with the last staged LO word.
+   * - RESTART and EN set in one write, or RESTART written twice before a
+       commit
+     - One restart of the next committed frame
+   * - RESTART written while EN is clear
+     - The next committed frame consumes the request, even with EN clear.
+       The frame after it restarts anyway if it sets EN.
+   * - Hardware sets a bit of ERROR or IRQ_STATUS in the clock in which
+       software writes 1 to it
+     - The bit stays set
+   * - Read in the clock in which a status register changes
+     - Returns the value before the change
+   * - A counter register wraps
+     - It continues from zero
+   * - Two buffers or slots programmed to overlap in memory
+     - The order of the overlapping writes is free, so the content is
+       undefined
+
+Reference buffers and slots
+---------------------------
+
+Three reference buffers rotate. A rotation index *R* is 0 after reset. A
+frame committed with EN set writes reference buffer *R* at the REF_BASE\ *R*
+of its commit, reads the buffer that the previous frame with EN set wrote,
+at the base at which that frame wrote it, and then advances *R* to
+(*R* + 1) mod 3. A frame with EN clear leaves *R* unchanged.
+
+The decimated luma, the spectra and the vector field each hold two slots. A
+slot parity *P* is 0 after reset, and a frame with EN set writes slot *P* of
+each and reads slot 1 − *P*, then inverts *P*. Slot *P* lies at the base of
+the frame's commit plus *P* times the slot size. Like the reference buffers,
+previous-frame data is always read from the address at which it was
+written, so a new base takes effect the next time its buffer or slot is
+written and never sends a read to memory that holds nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Slot size
+     - Written for
+   * - REF (per buffer)
+     - 512 × 2^ceil(log2(WIDTH/16)) bytes per tile row, HEIGHT/8 tile rows
+     - frames with EN set
+   * - DEC
+     - 0x200000
+     - frames with EN set
+   * - SPEC
+     - 0x400000
+     - frames with EN set, once the correlation unit is built
+   * - VEC
+     - 0x80000
+     - frames with EN set
+
+Memory layouts
+--------------
+
+Every address below is a byte address, and every multi-byte value is
+little-endian. A 256-bit beat at address *A* (a multiple of 32) holds bytes
+*A* to *A* + 31, byte *k* in bits 8\ *k* + 7 to 8\ *k*.
+
+Reference tiles
+~~~~~~~~~~~~~~~
+
+The reference frame is stored as tiles of 16 × 8 pixels, one tile column
+per 16 pixels and one tile row per 8 lines. Every tile has a 256-byte slot
+for its luma plane and one for its chroma plane, of which 192 bytes are used
+and the rest is never written. The tile row pitch is the smallest power of
+two of at least WIDTH/16 tiles, times 512 bytes (65,536 bytes for a
+1920-pixel line). The luma slot of tile (*tx*, *ty*) is at::
+
+   base + ty * pitch + tx * 512
+
+and its chroma slot 256 bytes above it.
+
+A plane slot holds 128 samples of 12 bits, packed without gaps in raster
+order: the sample of tile row *r* (0 to 7) and tile column *c* (0 to 15)
+occupies bits 12\ *n* + 11 to 12\ *n* of the slot, counted from bit 0 of its
+first byte, where *n* = 16\ *r* + *c*. In the luma slot this sample is the Y of
+pixel (16\ *tx* + *c*, 8\ *ty* + *r*), in the chroma slot its C. Chroma is
+therefore interleaved Cb, Cr along each row. Rows 0 to 3 fill the first 96
+bytes (three beats) and rows 4 to 7 the next 96, so each half-tile is three
+whole beats.
+
+Tiles are written for every block row that is complete, that is for tile
+rows 0 to HEIGHT/8 − 1 of a full frame. The block row of a short frame that
+holds its last line is not written.
+
+Decimated luma
+~~~~~~~~~~~~~~
+
+The decimated image has one sample for every 4 × 4 pixels. Its sample
+(*dx*, *dy*) is the sum of the 16 luma samples Y(4\ *dx* + *i*, 4\ *dy* + *j*)
+for *i*, *j* from 0 to 3, an unsigned 16-bit value (the box mean with four
+fraction bits). The image is cut into windows of 32 × 32 samples, each
+covering 128 × 128 pixels. There are floor(WIDTH/128) window columns and
+floor(HEIGHT/128) window rows, and the samples right of and below the last
+whole window are not stored. Sample (*dx*, *dy*) is stored as 16 bits at::
+
+   slot + (dy / 32) * 65536 + (dx / 32) * 2048 + (dy % 32) * 64 + (dx % 32) * 2
+
+so every window is 2,048 contiguous bytes, 64 bytes per decimated row. Every
+stored sample of a frame is written, and only those. A short frame writes the
+samples whose 16 pixels it received.
+
+Window spectra
+~~~~~~~~~~~~~~
+
+Window (*wx*, *wy*) has 4,096 bytes at slot + *wy* × 131072 + *wx* × 4096. Point
+(*u*, *v*) of its normalized spectrum is a 32-bit word at offset
+4 × (32\ *v* + *u*), with the real part in bits 15 to 0 and the imaginary part
+in bits 31 to 16, each a signed value with 14 fraction bits.
+
+Vector field
+~~~~~~~~~~~~
+
+Block (*bx*, *by*) covers pixels 16\ *bx* to 16\ *bx* + 15 of lines 8\ *by* to
+8\ *by* + 7. Its record is a 32-bit word at slot + *by* × 1024 + *bx* × 4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - MV_X
+     - Horizontal vector, signed, in half pixels, −96 to 96
+   * - 15:8
+     - MV_Y
+     - Vertical vector, signed, in half pixels, −48 to 48
+   * - 16
+     - VALID
+     - The vector was estimated
+   * - 17
+     - ERROR
+     - The block was degraded by a read error
+   * - 23:18
+     - reserved
+     - zero
+   * - 31:24
+     - CONFIDENCE
+     - Match confidence, 0 to 255
+
+The vector (MV_X, MV_Y) says that the block's content was at the
+block's position plus the vector in the previous frame. A restarted frame
+writes every record as zero. Records are written for every complete block
+row, and the bytes of a row beyond its last block are not written.
+
+Memory traffic
+--------------
+
+Every burst is INCR with 32-byte beats (``awsize`` and ``arsize`` 5), of at
+most 16 beats, and never crosses a 4 KiB boundary. ``awlock``, ``awcache``,
+``awprot`` and ``awqos`` are zero, and so are their read counterparts. A write
+strobe is low on every byte that the layouts above do not define.
+
+All writes use ID 0, so their responses return in order. Reads use IDs 0
+to ``MAX_OUTSTANDING_READS`` − 1, each ID by at most one read at a time, and
+may return in any order with beats of different IDs interleaved. The block
+holds ``rready`` and ``bready`` high.
+
+The order of writes from different stores is free. Writes of one store to
+one address are issued in frame order, so the memory holds the last frame's
+data. What verification can rely on is the memory image after the writes of
+a frame have their responses, and the rule that no byte outside the layouts
+is written. A frame leaves the block, and its context is freed, only after
+every write of that frame has its response.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+     - ERROR bit
+   * - A write response other than OKAY
+     - The data is not written again
+     - WRITE
+   * - A read response other than OKAY on a reference line
+     - Every block whose footprint holds the line passes through unfiltered
+       with a zero vector and the ERROR bit of its record set
+     - REF_READ
+   * - A read response other than OKAY on decimated luma, spectra or the
+       vector field
+     - That window's peaks, or those previous vectors, are not used
+     - AUX_READ
+   * - More than 16 errored reference lines in one frame
+     - The rest of the frame passes through
+     - ERROR_TABLE_FULL
+
+Reset
+-----
+
+``rst_n`` resets the whole block, including the register file, the frame
+contexts and any AXI transaction in flight. The memory system and the
+stream peers must be reset with it. After reset ``m_axis_tvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid`` and ``irq`` are low, and
+the input drops beats until the first start of frame.

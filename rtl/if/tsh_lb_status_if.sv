@@ -1,0 +1,39 @@
+interface tsh_lb_status_if;
+  import tsh_pkg::*;
+
+  line_seq_t written;
+  line_seq_t released;
+  line_seq_t processed;
+  line_meta_t meta[LB_LINES];
+  logic release_line;
+
+  modport linebuf(
+      output written,
+      output released,
+      output meta,
+      input release_line
+  );
+
+  modport processing(
+      input written,
+      input released,
+      input meta,
+      output processed
+  );
+
+  modport writer(
+      input written,
+      input released,
+      input processed,
+      input meta,
+      output release_line
+  );
+
+  modport monitor(
+      input written,
+      input released,
+      input processed,
+      input meta,
+      input release_line
+  );
+endinterface

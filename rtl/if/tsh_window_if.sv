@@ -1,0 +1,12 @@
+interface tsh_window_if;
+  import tsh_pkg::*;
+
+  logic row_ready;
+  ctx_tag_t tag;
+  logic [WINDOW_ROW_BITS-1:0] row;
+  logic [WINDOW_COL_BITS-1:0] columns;
+  logic last_row;
+
+  modport ingress(output row_ready, output tag, output row, output columns, output last_row);
+  modport correlation(input row_ready, input tag, input row, input columns, input last_row);
+endinterface
