@@ -388,9 +388,12 @@ ignore writes. Reset values apply after every reset.
        16 × luma bin + difference bin, [15:0] count
 
 STATUS reports the newest committed frame: RESTARTED, EN_ACTIVE and
-BYPASS_ACTIVE are its committed state. IN_FRAME is set from the input start
-of frame to the frame's last input line, OUT_FRAME from the first output beat
-of a frame to its last. FRAMES counts the frames inside the block.
+BYPASS_ACTIVE are its committed state, whatever EN is. IN_FRAME is set from
+the input start of frame to the frame's last input line, OUT_FRAME from the
+first output beat of a frame to its last. FRAMES counts the live frame
+contexts, each from its commit to the retirement of its frame.
+
+Bits 1 and 0 of ``paddr`` are ignored, so every register is a 32-bit word.
 
 FMT values are limited when written. WIDTH is rounded down to a multiple of
 16 and then limited to the range 128 to ``MAX_LINE_WIDTH``, and HEIGHT is
@@ -410,7 +413,8 @@ applies to that frame in every unit.
 
 A 40-bit base is written as a pair. A write to a LO word is staged, and the
 following write to the HI word of the same base enters the shadow copy as
-the pair of the staged LO word and the new HI word. A commit therefore never
+the pair of the staged LO word and the new HI word. Any write to the HI
+word forms the pair, whatever its ``pstrb``. A commit therefore never
 sees half of a new address. A read of a LO word returns the staged word and a
 read of a HI word returns the high byte of the shadow pair.
 
@@ -520,9 +524,10 @@ therefore interleaved Cb, Cr along each row. Rows 0 to 3 fill the first 96
 bytes (three beats) and rows 4 to 7 the next 96, so each half-tile is three
 whole beats.
 
-Tiles are written for every block row that is complete, that is for tile
-rows 0 to HEIGHT/8 − 1 of a full frame. The block row of a short frame that
-holds its last line is not written.
+Tiles are written for every block row that is complete, that is whose
+eight lines were all received. A full frame writes tile rows 0 to
+HEIGHT/8 − 1. A short frame whose last block row has fewer than eight lines
+does not write that row.
 
 Decimated luma
 ~~~~~~~~~~~~~~

@@ -1,0 +1,140 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no
+part in it and worked from the requirements and the plan alone. They worked
+concrete cases through it and recomputed its budgets, and reported only
+faults they could show with a failing case. Each fault was fixed in the plan
+before the design started. The table keeps the result. Where the test that
+covers a row belongs to a unit that is not yet built, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - With 18 line slots at the 1080p480 raster a block row needs 5,940
+       clocks after line 8m+8 begins, but the ingress wants the slot of line
+       8m at 5,926 clocks, so the input stalls on every block row without any
+       output backpressure.
+     - high
+     - 20 line slots, giving a deadline of 7,111 clocks, and the matcher
+       starts block row m at line 8m+7.
+     - ``throughput_1080p480`` (input never stalled, minimum slot slack
+       reported) and the slot overrun assertion of the line buffer checker.
+       The slack only becomes tight once the matcher and filter are built.
+   * - The smoothness predictor used the left block's final vector, so the
+       next block could not decide before the last half-pel step of the one
+       before. The decision chain then needs 16 + 3L clocks (L about 7),
+       beyond the 34-clock budget.
+     - high
+     - The predictor is the median of the above-left, above and above-right
+       vectors, which are final one block row earlier, and two blocks are
+       interleaved.
+     - Matcher occupancy per block in the throughput test, at most 34 clocks.
+       Arrives with the candidate matcher.
+   * - The band of reference lines that consecutive block rows share was
+       undercounted. A footprint with refinement and MC margins is about 14
+       rows, so block rows share two or three half-tile rows, and with LRU
+       the reuse distance is a whole block row, about 1.75 times the frame on
+       an (+8, +4) pan.
+     - high
+     - Victims are chosen by position, luma gets about three quarters of the
+       cache, and a trace model of the policy is run before the cache RTL.
+     - ``make model`` (cache trace model on pans at all four vertical phases
+       and on a multi-object sequence). The reference traffic test arrives
+       with the cache and matcher.
+   * - At 2.5 times the frame size, fills into the data banks collide with
+       every 20x5 read, and one tag access per clock cannot serve up to 48
+       footprint lookups plus releases in 39.5 clocks.
+     - high
+     - Fill rows go through a small buffer into the three row banks that each
+       read leaves idle, tags are banked like the data, and pins are kept as
+       the newest user's block number so that a release costs nothing.
+     - Cache unit testbench at full load. Arrives with the cache.
+   * - At 0.76 beats per clock and 128 clocks of latency, three-beat fills
+       need about 33 reads in flight against 24 IDs shared with the spectrum
+       and decimated-luma readers.
+     - medium
+     - Six-beat whole-tile reads at the band's leading edge, and two IDs held
+       for the other readers.
+     - Throughput test on the multi-object sequence with reads in flight and
+       the six-beat share reported. Arrives with the cache. The arbiter's ID
+       limit is proved in ``dv/formal``.
+   * - REF_BASE1 is rewritten during frame 7, so frame 8 reads the buffer that
+       frame 7 wrote at the new address, where nothing was written. A start
+       of frame between the two halves of a 40-bit write commits a torn
+       address.
+     - high
+     - Each buffer and slot remembers the base at which it was written and
+       previous-frame data is read from there. A base enters the shadow set
+       as a pair on its high-word write.
+     - ``base_rewrite`` and ``base_split_commit`` top-level tests.
+   * - The MC fetch at a refined final vector reads a tile column that no
+       footprint pinned. If the set is full of younger pins the pipeline
+       hangs, and the chroma for the seam and the fallback was never
+       requested.
+     - high
+     - The footprint is the union of the MC region over every refinement
+       offset, plus the seam and zero-vector regions in luma and chroma, and
+       the chroma at the final and zero vectors is requested at the decision.
+     - The assertion that every cache read hits a line pinned for its block,
+       and cache and top-level tests with every way pinned. Arrives with the
+       cache.
+   * - With SLVERR on a line in block B's footprint, B passes through, but
+       B's extended read feeds its neighbour's seam, its errors feed its
+       neighbours' smoothing, its vector enters predictors and the next
+       frame, and after an eviction a clean refetch makes the affected set
+       depend on timing.
+     - high
+     - The marked block gets a zero vector marked invalid, its neighbours
+       blend no seam from it and see saturated errors, and a per-frame table
+       of errored lines is checked at every lookup, with overflow passing the
+       rest of the frame through.
+     - Top-level SLVERR test checked bit-exact against the model, with no
+       hang. Arrives with the cache and filter.
+   * - An early start of frame after line 100. Padding 980 lines through the
+       output at four pixels per clock takes about 470,000 clocks and holds
+       the input off for most of the next frame, which is lost.
+     - high
+     - A short frame ends at the output after its last received line and is
+       flagged, and the next frame is accepted at once and restarted.
+     - ``truncated_then_long`` top-level test, with the input stall measured.
+   * - On a steady 60-pixel pan the peaks beyond the range are dropped, but
+       the temporal candidate refines by up to 1.5 pixels a frame and passes
+       the range in about eight frames, voiding the associativity bound.
+     - high
+     - Every candidate is clamped to ±96 x ±48 half-pel and refinement steps
+       outside the range are skipped. The associativity and the protocol
+       model are sized on that range.
+     - Assertions on the vector range at the VEC write and at lookup, and a
+       directed test with a pan faster than the range. Arrives with the
+       matcher.
+   * - A pan gives one true peak per window. The other three maxima are side
+       lobes, and about one of them passes the range check and pulls in a
+       second band of lines 20 rows away.
+     - medium
+     - Peaks are stored with their heights and kept only above a programmed
+       fraction (PEAK_FRAC) of the window's top peak, and candidates within
+       refinement reach of a better one are merged.
+     - Pan traffic test and the NumPy peak check with the height rule. Arrive
+       with the correlation unit.
+   * - A fallback block needs the zero-vector error one row above and one
+       column left of itself, which no unit holds. The left seam needs two
+       columns of the left block's prediction but its read covered one, and
+       the seam chroma was not requested.
+     - medium
+     - The zero-vector error beyond the block's top and left edges is
+       replicated from inside the block, the extended read covers 19 + 1
+       columns, and an extra chroma pair and the above-vector chroma are
+       requested.
+     - Directed seam and fallback cases compared bit-exact with the model.
+       Arrive with the MC fetch and filter.
+
+The reviewers also recomputed the FFT engine's load. The requirements'
+estimate of 37% counts one pass per 2D transform, but each 2D transform is
+two passes of 1,024 points through the single core, so the load is about 77%.
+That still fits a frame, and the plan carries the corrected figure.

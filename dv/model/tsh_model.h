@@ -1,0 +1,23 @@
+#ifndef TSH_MODEL_H
+#define TSH_MODEL_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void tsh_model_init(int max_line_width, int cache_kb, int max_outstanding_reads);
+void tsh_model_apb_write(int addr, unsigned data);
+void tsh_model_input_beat(const svBitVecVal *tdata, int tuser, int tlast);
+void tsh_model_read_error(long long addr_lo, long long addr_hi, int resp);
+int tsh_model_output_pop(svBitVecVal *tdata, int *tuser, int *tlast);
+int tsh_model_mem_count(void);
+void tsh_model_mem_get(int index, long long *addr, svBitVecVal *data, unsigned *strb);
+unsigned tsh_model_reg_read(int addr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
