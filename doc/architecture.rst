@@ -110,11 +110,16 @@ count of completed lines, modulo 2^16) increments. ``mark_eof`` sets ``eof``
 in the meta of the most recently completed line, for a frame ended early. It
 is never raised in the clock of a ``last``.
 
-Line *n* in the running count lives in slot *n* mod 20. Readers and the
-filter use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a
-write ``req_write`` and ``req_wdata``) is taken in the clock of ``req_valid``
-and ``req_ready``, and read data returns on ``rsp_valid`` exactly
-``LB_READ_LATENCY`` (2) clocks later, in request order. The ingress write
+Line *n* of the unbounded line count lives in slot *n* mod 20. The 16-bit
+counts wrap at a value that is not a multiple of 20, so every client keeps
+its own wrapping slot counter beside its line count. Readers and the filter
+use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a write
+``req_write`` and ``req_wdata``) is taken in the clock of ``req_valid`` and
+``req_ready``, and read data returns on ``rsp_valid`` exactly
+``LB_READ_LATENCY`` (2) clocks later, in request order. A write returns no
+response, and only the filter port writes. ``req_ready`` depends on the other
+ports' requests in the same clock, so a client must not make ``req_valid``
+depend on ``req_ready``. The ingress write
 always wins its slot, then the writer's raster port, then the other ports in
 round-robin order. A port may only touch lines that have been written and not
 released.

@@ -1,0 +1,291 @@
+module tsh_linebuf_chk
+  import tsh_pkg::*;
+#(
+    parameter int unsigned MAX_LINE_WIDTH = 1920
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+          tsh_lb_wr_if.linebuf     wr,
+          tsh_lb_status_if.linebuf status,
+          tsh_lb_port_if.linebuf   raster,
+          tsh_lb_port_if.linebuf   tile,
+          tsh_lb_port_if.linebuf   matcher,
+          tsh_lb_port_if.linebuf   filter
+);
+
+  localparam int unsigned SLOT_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
+  localparam int unsigned WORD_ADDR_BITS = $clog2(SLOT_WORDS);
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned RASTER = 0;
+  localparam int unsigned TILE = 1;
+  localparam int unsigned MATCHER = 2;
+  localparam int unsigned FILTER = 3;
+  localparam int unsigned GRANT_COUNT_BITS = $clog2(PORTS + 2);
+  localparam lb_slot_t LAST_SLOT = lb_slot_t'(LB_LINES - 1);
+
+  function automatic logic column_in_range(input lb_col_t col);
+    return 32'(col) < SLOT_WORDS;
+  endfunction
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // port fields by index
+  logic     port_valid[PORTS];
+  logic     port_ready[PORTS];
+  logic     port_write[PORTS];
+  lb_slot_t port_slot [PORTS];
+  lb_col_t  port_col  [PORTS];
+  logic     rsp_valid [PORTS];
+  lb_word_t rsp_data  [PORTS];
+  logic     port_grant[PORTS];
+  logic     read_grant[PORTS];
+  logic     in_range  [PORTS];
+
+  assign port_valid = '{raster.req_valid, tile.req_valid, matcher.req_valid, filter.req_valid};
+  assign port_ready = '{raster.req_ready, tile.req_ready, matcher.req_ready, filter.req_ready};
+  assign port_write = '{raster.req_write, tile.req_write, matcher.req_write, filter.req_write};
+  assign port_slot  = '{raster.req_slot, tile.req_slot, matcher.req_slot, filter.req_slot};
+  assign port_col   = '{raster.req_col, tile.req_col, matcher.req_col, filter.req_col};
+  assign rsp_valid  = '{raster.rsp_valid, tile.rsp_valid, matcher.rsp_valid, filter.rsp_valid};
+  assign rsp_data   = '{raster.rsp_data, tile.rsp_data, matcher.rsp_data, filter.rsp_data};
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_grant[port] = port_valid[port] && port_ready[port];
+      read_grant[port] = port_grant[port] && !port_write[port];
+      in_range[port]   = port_slot[port] < lb_slot_t'(LB_LINES) && column_in_range(port_col[port]);
+    end
+  end
+
+  // reference line counts
+  line_seq_t  written;
+  line_seq_t  released;
+  line_seq_t  held;
+  lb_slot_t   write_slot;
+  lb_slot_t   done_slot;
+  lb_slot_t   release_slot;
+  logic       in_line;
+  logic       in_use       [LB_LINES];
+  logic       complete     [LB_LINES];
+  line_meta_t meta         [LB_LINES];
+  logic       write_fire;
+  logic       line_start;
+  logic       line_done;
+
+  assign held = written - released;
+  assign write_fire = wr.valid && wr.ready;
+  assign line_start = write_fire && !in_line;
+  assign line_done = write_fire && wr.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written      <= '0;
+      released     <= '0;
+      write_slot   <= '0;
+      done_slot    <= LAST_SLOT;
+      release_slot <= '0;
+      in_line      <= 1'b0;
+      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+        in_use[slot]   <= 1'b0;
+        complete[slot] <= 1'b0;
+        meta[slot]     <= '0;
+      end
+    end else begin
+      if (write_fire) begin
+        in_line <= !wr.last;
+      end
+      if (line_start) begin
+        in_use[write_slot] <= 1'b1;
+      end
+      if (line_done) begin
+        written              <= written + 1'b1;
+        write_slot           <= (write_slot == LAST_SLOT) ? '0 : write_slot + 1'b1;
+        done_slot            <= write_slot;
+        complete[write_slot] <= 1'b1;
+        meta[write_slot]     <= wr.meta;
+      end
+      if (wr.mark_eof) begin
+        meta[done_slot].eof <= 1'b1;
+      end
+      if (status.release_line) begin
+        released               <= released + 1'b1;
+        release_slot           <= (release_slot == LAST_SLOT) ? '0 : release_slot + 1'b1;
+        in_use[release_slot]   <= 1'b0;
+        complete[release_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // counts
+  counts_match :
+  assert property (status.written == written && status.released == released)
+  else
+    $error("counts %0d/%0d, expected %0d/%0d", status.written, status.released, written, released);
+
+  released_behind_written :
+  assert property (status.release_line |-> held != '0)
+  else $error("release_line with no line held");
+
+  held_within_ring :
+  assert property (held <= line_seq_t'(LB_LINES))
+  else $error("%0d lines held", held);
+
+  // write port
+  ready_while_slot_free :
+  assert property (wr.ready == (held < line_seq_t'(LB_LINES)))
+  else $error("ready %0b with %0d lines held", wr.ready, held);
+
+  no_slot_overrun :
+  assert property (line_start |-> !in_use[write_slot])
+  else $error("line %0d overruns slot %0d before its release", written, write_slot);
+
+  write_column_in_range :
+  assert property (wr.valid |-> column_in_range(wr.col))
+  else $error("write column %0d beyond the slot", wr.col);
+
+  mark_eof_not_with_last :
+  assert property (!(wr.mark_eof && line_done))
+  else $error("mark_eof in the clock of a last");
+
+  for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_meta
+    meta_recorded :
+    assert property (complete[slot] |-> status.meta[slot] == meta[slot])
+    else $error("slot %0d meta %h, expected %h", slot, status.meta[slot], meta[slot]);
+  end
+
+  // read and filter ports
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic read_d1;
+    logic read_d2;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_d1 <= 1'b0;
+        read_d2 <= 1'b0;
+      end else begin
+        read_d1 <= read_grant[port];
+        read_d2 <= read_d1;
+      end
+    end
+
+    ready_only_with_valid :
+    assert property (port_ready[port] |-> port_valid[port])
+    else $error("port %0d ready without a request", port);
+
+    request_in_range :
+    assert property (port_valid[port] |-> in_range[port])
+    else $error("port %0d request at slot %0d column %0d", port, port_slot[port], port_col[port]);
+
+    access_held_line :
+    assert property (port_grant[port] |-> in_use[port_slot[port]])
+    else $error("port %0d touches slot %0d, which holds no line", port, port_slot[port]);
+
+    response_after_latency :
+    assert property (rsp_valid[port] == read_d2)
+    else $error("port %0d response %0b against a read grant %0b", port, rsp_valid[port], read_d2);
+  end
+
+  for (genvar port = 0; port <= MATCHER; port++) begin : g_read_only
+    read_only_port :
+    assert property (port_valid[port] |-> !port_write[port])
+    else $error("write on read-only port %0d", port);
+  end
+
+  // one access per slot
+  logic [GRANT_COUNT_BITS-1:0] slot_grants[LB_LINES];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+      slot_grants[slot] = GRANT_COUNT_BITS'(write_fire && write_slot == lb_slot_t'(slot));
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        slot_grants[slot] += GRANT_COUNT_BITS'(port_grant[port] &&
+                                               port_slot[port] == lb_slot_t'(slot));
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_slot
+    one_access_per_slot :
+    assert property (slot_grants[slot] <= 1)
+    else $error("%0d accesses to slot %0d in one clock", slot_grants[slot], slot);
+  end
+
+  // mirror every write and compare each read with the word last written at
+  // its address, skipping words not written since reset
+  lb_word_t                      shadow      [LB_LINES] [SLOT_WORDS];
+  logic                          shadow_known[LB_LINES] [SLOT_WORDS];
+  lb_word_t                      expect_d1   [   PORTS];
+  logic     [WORD_ADDR_BITS-1:0] write_word;
+  logic     [WORD_ADDR_BITS-1:0] port_word   [   PORTS];
+  lb_word_t                      expect_d2   [   PORTS];
+  logic                          known_d1    [   PORTS];
+  logic                          known_d2    [   PORTS];
+
+  always_comb begin
+    write_word = wr.col[WORD_ADDR_BITS-1:0];
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_word[port] = port_col[port][WORD_ADDR_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+        for (int unsigned word = 0; word < SLOT_WORDS; word++) begin
+          shadow_known[slot][word] <= 1'b0;
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        known_d1[port] <= 1'b0;
+        known_d2[port] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        known_d1[port] <= 1'b0;
+        if (read_grant[port] && in_range[port]) begin
+          expect_d1[port] <= shadow[port_slot[port]][port_word[port]];
+          known_d1[port]  <= shadow_known[port_slot[port]][port_word[port]];
+        end
+        expect_d2[port] <= expect_d1[port];
+        known_d2[port]  <= known_d1[port];
+      end
+      if (write_fire && column_in_range(wr.col)) begin
+        shadow[write_slot][write_word]       <= wr.data;
+        shadow_known[write_slot][write_word] <= 1'b1;
+      end
+      if (port_grant[FILTER] && port_write[FILTER] && in_range[FILTER]) begin
+        shadow[port_slot[FILTER]][port_word[FILTER]]       <= filter.req_wdata;
+        shadow_known[port_slot[FILTER]][port_word[FILTER]] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_data
+    read_returns_last_write :
+    assert property (rsp_valid[port] && known_d2[port] |-> rsp_data[port] == expect_d2[port])
+    else $error("port %0d read data differs from the word last written", port);
+  end
+
+  // contention
+  for (genvar port = TILE; port < PORTS; port++) begin : g_cover
+    logic held_by_stream;
+
+    assign held_by_stream =
+        (write_fire && write_slot == port_slot[port]) ||
+        (port_valid[RASTER] && port_slot[RASTER] == port_slot[port]);
+
+    refused_for_stream :
+    cover property (port_valid[port] && !port_ready[port] && held_by_stream);
+  end
+
+  shared_ports_collide :
+  cover property (tile.req_valid && matcher.req_valid && filter.req_valid &&
+                  tile.req_slot == matcher.req_slot && matcher.req_slot == filter.req_slot);
+
+  ring_full :
+  cover property (held == line_seq_t'(LB_LINES) && wr.valid);
+
+endmodule

@@ -1,0 +1,282 @@
+module tsh_linebuf
+  import tsh_pkg::*;
+#(
+    parameter int unsigned MAX_LINE_WIDTH = 1920
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+          tsh_lb_wr_if.linebuf     wr,
+          tsh_lb_status_if.linebuf status,
+          tsh_lb_port_if.linebuf   raster,
+          tsh_lb_port_if.linebuf   tile,
+          tsh_lb_port_if.linebuf   matcher,
+          tsh_lb_port_if.linebuf   filter
+);
+
+  localparam int unsigned SLOT_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
+  localparam int unsigned WORD_ADDR_BITS = $clog2(SLOT_WORDS);
+  localparam int unsigned HELD_BITS = $clog2(LB_LINES + 1);
+  localparam lb_slot_t LAST_SLOT = lb_slot_t'(LB_LINES - 1);
+
+  // port indices
+  localparam int unsigned READ_PORTS = 4;
+  localparam int unsigned RASTER = 0;
+  localparam int unsigned TILE = 1;
+  localparam int unsigned MATCHER = 2;
+  localparam int unsigned FILTER = 3;
+  localparam int unsigned SHARED_PORTS = READ_PORTS - 1;
+
+  typedef logic [WORD_ADDR_BITS-1:0] word_addr_t;
+  typedef logic [SHARED_PORTS-1:0] shared_t;
+
+  function automatic lb_slot_t next_slot(input lb_slot_t slot);
+    return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
+  endfunction
+
+  // grant the first requester at or after the one named by the one-hot turn
+  function automatic shared_t rotate_grant(input shared_t request, input shared_t turn);
+    shared_t grant;
+    grant = '0;
+    for (int unsigned first = 0; first < SHARED_PORTS; first++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int unsigned offset = 0; offset < SHARED_PORTS; offset++) begin
+        int unsigned index;
+        index = first + offset;
+        if (index >= SHARED_PORTS) begin
+          index = index - SHARED_PORTS;
+        end
+        if (turn[first] && request[index] && !taken) begin
+          grant[index] = 1'b1;
+        end
+        taken = taken || request[index];
+      end
+    end
+    return grant;
+  endfunction
+
+  // request fields by port
+  logic       port_valid [READ_PORTS];
+  lb_slot_t   port_slot  [READ_PORTS];
+  word_addr_t port_addr  [READ_PORTS];
+  logic       port_ready [READ_PORTS];
+  logic       port_read  [READ_PORTS];
+  word_addr_t write_addr;
+
+  // columns stay below SLOT_WORDS, and builds narrower than 4096 pixels leave
+  // the upper column bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  lb_col_t    wr_col;
+  lb_col_t    port_col   [READ_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_col = wr.col;
+  assign port_valid[RASTER] = raster.req_valid;
+  assign port_valid[TILE] = tile.req_valid;
+  assign port_valid[MATCHER] = matcher.req_valid;
+  assign port_valid[FILTER] = filter.req_valid;
+  assign port_slot[RASTER] = raster.req_slot;
+  assign port_slot[TILE] = tile.req_slot;
+  assign port_slot[MATCHER] = matcher.req_slot;
+  assign port_slot[FILTER] = filter.req_slot;
+  assign port_col[RASTER] = raster.req_col;
+  assign port_col[TILE] = tile.req_col;
+  assign port_col[MATCHER] = matcher.req_col;
+  assign port_col[FILTER] = filter.req_col;
+
+  assign write_addr = wr_col[WORD_ADDR_BITS-1:0];
+  for (genvar port = 0; port < READ_PORTS; port++) begin : g_port_addr
+    assign port_addr[port] = port_col[port][WORD_ADDR_BITS-1:0];
+  end
+
+  assign port_read[RASTER] = port_ready[RASTER];
+  assign port_read[TILE] = port_ready[TILE];
+  assign port_read[MATCHER] = port_ready[MATCHER];
+  assign port_read[FILTER] = port_ready[FILTER] && !filter.req_write;
+
+  // line counts
+  line_seq_t                 written;
+  line_seq_t                 released;
+  logic      [HELD_BITS-1:0] held;
+  logic      [HELD_BITS-1:0] held_next;
+  logic                      slot_free;
+  lb_slot_t                  write_slot;
+  lb_slot_t                  done_slot;
+  logic                      write_fire;
+  logic                      line_done;
+
+  assign write_fire = wr.valid && slot_free;
+  assign line_done  = write_fire && wr.last;
+  assign held_next  = held + HELD_BITS'(line_done) - HELD_BITS'(status.release_line);
+
+  // a line starts only with a slot free and the held count can only fall
+  // until its last word, so ready needs no per-line state
+  assign wr.ready   = slot_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written    <= '0;
+      released   <= '0;
+      held       <= '0;
+      slot_free  <= 1'b1;
+      write_slot <= '0;
+      done_slot  <= LAST_SLOT;
+    end else begin
+      if (line_done) begin
+        written    <= written + 1'b1;
+        write_slot <= next_slot(write_slot);
+        done_slot  <= write_slot;
+      end
+      if (status.release_line) begin
+        released <= released + 1'b1;
+      end
+      held      <= held_next;
+      slot_free <= held_next < HELD_BITS'(LB_LINES);
+    end
+  end
+
+  assign status.written  = written;
+  assign status.released = released;
+
+  // line meta
+  line_meta_t meta[LB_LINES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+        meta[slot] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+        if (line_done && write_slot == lb_slot_t'(slot)) begin
+          meta[slot] <= wr.meta;
+        end
+        if (wr.mark_eof && done_slot == lb_slot_t'(slot)) begin
+          meta[slot].eof <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign status.meta = meta;
+
+  // slot arbitration and storage
+  logic     [READ_PORTS-1:0] slot_grant[LB_LINES];
+  lb_word_t                  slot_rdata[LB_LINES];
+
+  for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_slot
+    logic                        ingress_hit;
+    logic       [READ_PORTS-1:0] request;
+    logic                        shared_open;
+    shared_t                     shared_request;
+    shared_t                     shared_grant;
+    shared_t                     turn;
+    logic                        ram_en;
+    logic                        ram_we;
+    word_addr_t                  ram_addr;
+    lb_word_t                    ram_wdata;
+
+    assign ingress_hit = write_fire && write_slot == lb_slot_t'(slot);
+
+    always_comb begin
+      for (int unsigned port = 0; port < READ_PORTS; port++) begin
+        request[port] = port_valid[port] && port_slot[port] == lb_slot_t'(slot);
+      end
+    end
+
+    // ingress, then raster, then the shared ports in turn
+    assign shared_open = !ingress_hit && !request[RASTER];
+    assign shared_request = request[FILTER:TILE];
+    assign shared_grant = shared_open ? rotate_grant(shared_request, turn) : '0;
+    assign slot_grant[slot] = {shared_grant, request[RASTER] && !ingress_hit};
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        turn <= shared_t'(1);
+      end else if (shared_grant != '0) begin
+        turn <= {shared_grant[SHARED_PORTS-2:0], shared_grant[SHARED_PORTS-1]};
+      end
+    end
+
+    // address from the one-hot grant
+    always_comb begin
+      ram_addr = ingress_hit ? write_addr : '0;
+      for (int unsigned port = 0; port < READ_PORTS; port++) begin
+        if (slot_grant[slot][port]) begin
+          ram_addr = ram_addr | port_addr[port];
+        end
+      end
+    end
+
+    assign ram_en = ingress_hit || slot_grant[slot] != '0;
+    assign ram_we = ingress_hit || (slot_grant[slot][FILTER] && filter.req_write);
+    assign ram_wdata = ingress_hit ? wr.data : filter.req_wdata;
+
+    tsh_ram_sp #(
+        .DEPTH(SLOT_WORDS),
+        .WIDTH(LB_WORD_BITS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(slot_rdata[slot])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < READ_PORTS; port++) begin
+      port_ready[port] = 1'b0;
+      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
+        port_ready[port] = port_ready[port] || slot_grant[slot][port];
+      end
+    end
+  end
+
+  assign raster.req_ready  = port_ready[RASTER];
+  assign tile.req_ready    = port_ready[TILE];
+  assign matcher.req_ready = port_ready[MATCHER];
+  assign filter.req_ready  = port_ready[FILTER];
+
+  // read responses
+  logic     read_issued[READ_PORTS];
+  lb_slot_t read_slot  [READ_PORTS];
+  logic     rsp_valid  [READ_PORTS];
+  lb_word_t rsp_data   [READ_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < READ_PORTS; port++) begin
+        read_issued[port] <= 1'b0;
+        rsp_valid[port]   <= 1'b0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < READ_PORTS; port++) begin
+        read_issued[port] <= port_read[port];
+        rsp_valid[port]   <= read_issued[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < READ_PORTS; port++) begin
+      if (port_read[port]) begin
+        read_slot[port] <= port_slot[port];
+      end
+      if (read_issued[port]) begin
+        rsp_data[port] <= slot_rdata[read_slot[port]];
+      end
+    end
+  end
+
+  assign raster.rsp_valid  = rsp_valid[RASTER];
+  assign raster.rsp_data   = rsp_data[RASTER];
+  assign tile.rsp_valid    = rsp_valid[TILE];
+  assign tile.rsp_data     = rsp_data[TILE];
+  assign matcher.rsp_valid = rsp_valid[MATCHER];
+  assign matcher.rsp_data  = rsp_data[MATCHER];
+  assign filter.rsp_valid  = rsp_valid[FILTER];
+  assign filter.rsp_data   = rsp_data[FILTER];
+
+endmodule
