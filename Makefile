@@ -1,0 +1,44 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+export TMPDIR := /tmp
+
+BUILD := build
+RTL_F := rtl/tsh.f
+WAIVERS := rtl/lint/waivers.vlt
+
+# build name: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
+BUILDS := default w640 w4096 c16 c128 r8 r32
+params.default := 1920 64 24
+params.w640 := 640 64 24
+params.w4096 := 4096 64 24
+params.c16 := 1920 16 24
+params.c128 := 1920 128 24
+params.r8 := 1920 64 8
+params.r32 := 1920 64 32
+
+gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
+sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
+
+.PHONY: all ci lint elab test synth model formal
+all: ci
+ci: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module tsh_top $(WAIVERS) -f $(RTL_F) $(call gparams,$*)
+	slang --quiet --error-limit=20 --top tsh_top -f $(RTL_F) $(call sparams,$*)
+	@echo "lint $*: clean"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	syn/elab.sh -f $(RTL_F) $(call gparams,$*)
+
+include dv/model/model.mk
+include dv/unit/ram/ram.mk
+include dv/tb/tb.mk
+include dv/protocol/model.mk
+include syn/synth.mk
+
+test: test-model test-ram test-top

@@ -1,0 +1,315 @@
+module tsh_top
+  import tsh_pkg::*;
+#(
+    parameter int unsigned MAX_LINE_WIDTH = 1920,
+    // verilator lint_off UNUSEDPARAM
+    // sizes the reference tile cache, which is not instantiated yet
+    parameter int unsigned CACHE_KB = 64,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned MAX_OUTSTANDING_READS = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic [BEAT_BITS-1:0] s_axis_tdata,
+    input  logic                 s_axis_tuser,
+    input  logic                 s_axis_tlast,
+
+    output logic                 m_axis_tvalid,
+    input  logic                 m_axis_tready,
+    output logic [BEAT_BITS-1:0] m_axis_tdata,
+    output logic                 m_axis_tuser,
+    output logic                 m_axis_tlast,
+
+    output logic                     m_axi_awvalid,
+    input  logic                     m_axi_awready,
+    output logic [  AXI_ID_BITS-1:0] m_axi_awid,
+    output logic [AXI_ADDR_BITS-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_BITS-1:0] m_axi_awlen,
+    output logic [              2:0] m_axi_awsize,
+    output logic [              1:0] m_axi_awburst,
+    output logic                     m_axi_awlock,
+    output logic [              3:0] m_axi_awcache,
+    output logic [              2:0] m_axi_awprot,
+    output logic [              3:0] m_axi_awqos,
+
+    output logic                     m_axi_wvalid,
+    input  logic                     m_axi_wready,
+    output logic [AXI_DATA_BITS-1:0] m_axi_wdata,
+    output logic [AXI_STRB_BITS-1:0] m_axi_wstrb,
+    output logic                     m_axi_wlast,
+
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    input  logic [AXI_ID_BITS-1:0] m_axi_bid,
+    input  logic [            1:0] m_axi_bresp,
+
+    output logic                     m_axi_arvalid,
+    input  logic                     m_axi_arready,
+    output logic [  AXI_ID_BITS-1:0] m_axi_arid,
+    output logic [AXI_ADDR_BITS-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_BITS-1:0] m_axi_arlen,
+    output logic [              2:0] m_axi_arsize,
+    output logic [              1:0] m_axi_arburst,
+    output logic                     m_axi_arlock,
+    output logic [              3:0] m_axi_arcache,
+    output logic [              2:0] m_axi_arprot,
+    output logic [              3:0] m_axi_arqos,
+
+    input  logic                     m_axi_rvalid,
+    output logic                     m_axi_rready,
+    input  logic [  AXI_ID_BITS-1:0] m_axi_rid,
+    input  logic [AXI_DATA_BITS-1:0] m_axi_rdata,
+    input  logic [              1:0] m_axi_rresp,
+    input  logic                     m_axi_rlast,
+
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic [APB_ADDR_BITS-1:0] paddr,
+    input  logic [             31:0] pwdata,
+    input  logic [              3:0] pstrb,
+    input  logic [              2:0] pprot,
+    output logic                     pready,
+    output logic [             31:0] prdata,
+    output logic                     pslverr,
+
+    output logic irq
+);
+
+  // parameter ranges
+  if (MAX_LINE_WIDTH < 640 || MAX_LINE_WIDTH > 4096 || MAX_LINE_WIDTH % 64 != 0) begin : g_bad_width
+    $error("MAX_LINE_WIDTH must be a multiple of 64 from 640 to 4096");
+  end
+  if (CACHE_KB < 16 || CACHE_KB > 128 || (CACHE_KB & (CACHE_KB - 1)) != 0) begin : g_bad_cache
+    $error("CACHE_KB must be a power of two from 16 to 128");
+  end
+  if (MAX_OUTSTANDING_READS < 8 || MAX_OUTSTANDING_READS > 32) begin : g_bad_reads
+    $error("MAX_OUTSTANDING_READS must be from 8 to 32");
+  end
+
+  // unit buses
+  tsh_ctx_if ctx_bus ();
+  tsh_lb_wr_if lb_wr ();
+  tsh_lb_status_if lb_status ();
+  tsh_lb_port_if lb_raster ();
+  tsh_lb_port_if lb_tile ();
+  tsh_lb_port_if lb_matcher ();
+  tsh_lb_port_if lb_filter ();
+  tsh_axi_rd_if rd_cache ();
+  tsh_axi_rd_if rd_vec ();
+  tsh_axi_rd_if rd_spec ();
+  tsh_axi_rd_if rd_dec ();
+  tsh_axi_wr_if wr_tile ();
+  tsh_axi_wr_if wr_vec ();
+  tsh_axi_wr_if wr_dec ();
+  tsh_axi_wr_if wr_spec ();
+  tsh_record_if records ();
+  tsh_window_if window ();
+  tsh_lut_if lut_match ();
+  tsh_lut_if lut_filter ();
+
+  events_t ingress_events;
+  events_t writer_events;
+  events_t events;
+  logic dec_write_error;
+  logic input_active;
+  logic output_active;
+  logic [7:0] hist_index;
+
+  always_comb begin
+    events = ingress_events | writer_events;
+    events.write_error = ingress_events.write_error | writer_events.write_error | dec_write_error;
+  end
+
+  // control
+  tsh_ctrl #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .ctx(ctx_bus.ctrl),
+      .lut_match(lut_match.ctrl),
+      .lut_filter(lut_filter.ctrl),
+      .events(events),
+      .input_active(input_active),
+      .output_active(output_active),
+      .confidence_mean(8'd0),
+      .confidence_low(16'd0),
+      .peak_late_count(16'd0),
+      .hist_index(hist_index),
+      .hist_count(16'd0)
+  );
+
+  // pixel path
+  tsh_ingress #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .s_axis_tlast(s_axis_tlast),
+      .ctx(ctx_bus.ingress),
+      .lb(lb_wr.ingress),
+      .dec_wr(wr_dec.client),
+      .window(window.ingress),
+      .events(ingress_events),
+      .dec_write_error(dec_write_error),
+      .input_active(input_active)
+  );
+
+  tsh_linebuf #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_linebuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr(lb_wr.linebuf),
+      .status(lb_status.linebuf),
+      .raster(lb_raster.linebuf),
+      .tile(lb_tile.linebuf),
+      .matcher(lb_matcher.linebuf),
+      .filter(lb_filter.linebuf)
+  );
+
+  tsh_writer #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tuser(m_axis_tuser),
+      .m_axis_tlast(m_axis_tlast),
+      .ctx(ctx_bus.writer),
+      .lb_status(lb_status.writer),
+      .raster(lb_raster.client),
+      .tile(lb_tile.client),
+      .records(records.sink),
+      .tile_wr(wr_tile.client),
+      .vec_wr(wr_vec.client),
+      .events(writer_events),
+      .output_active(output_active)
+  );
+
+  // memory port
+  tsh_axi_arb #(
+      .MAX_OUTSTANDING_READS(MAX_OUTSTANDING_READS)
+  ) u_axi_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .rd_cache(rd_cache.arbiter),
+      .rd_vec(rd_vec.arbiter),
+      .rd_spec(rd_spec.arbiter),
+      .rd_dec(rd_dec.arbiter),
+      .wr_tile(wr_tile.arbiter),
+      .wr_vec(wr_vec.arbiter),
+      .wr_dec(wr_dec.arbiter),
+      .wr_spec(wr_spec.arbiter)
+  );
+
+  // units not yet built
+  //
+  // The matcher, MC fetch, filter, cache, FFT, correlation and statistics
+  // units attach here. Until they do, lines are final as soon as they
+  // arrive, every block record is a zero record, and no unit reads memory.
+  assign lb_status.processed = lb_status.written;
+
+  assign lb_matcher.req_valid = 1'b0;
+  assign lb_matcher.req_write = 1'b0;
+  assign lb_matcher.req_slot = '0;
+  assign lb_matcher.req_col = '0;
+  assign lb_matcher.req_wdata = '0;
+  assign lb_filter.req_valid = 1'b0;
+  assign lb_filter.req_write = 1'b0;
+  assign lb_filter.req_slot = '0;
+  assign lb_filter.req_col = '0;
+  assign lb_filter.req_wdata = '0;
+
+  assign records.valid = 1'b1;
+  assign records.record = '0;
+
+  assign rd_cache.ar_valid = 1'b0;
+  assign rd_cache.ar_addr = '0;
+  assign rd_cache.ar_len = '0;
+  assign rd_cache.ar_tag = '0;
+  assign rd_vec.ar_valid = 1'b0;
+  assign rd_vec.ar_addr = '0;
+  assign rd_vec.ar_len = '0;
+  assign rd_vec.ar_tag = '0;
+  assign rd_spec.ar_valid = 1'b0;
+  assign rd_spec.ar_addr = '0;
+  assign rd_spec.ar_len = '0;
+  assign rd_spec.ar_tag = '0;
+  assign rd_dec.ar_valid = 1'b0;
+  assign rd_dec.ar_addr = '0;
+  assign rd_dec.ar_len = '0;
+  assign rd_dec.ar_tag = '0;
+
+  assign wr_spec.aw_valid = 1'b0;
+  assign wr_spec.aw_addr = '0;
+  assign wr_spec.aw_len = '0;
+  assign wr_spec.w_valid = 1'b0;
+  assign wr_spec.w_data = '0;
+  assign wr_spec.w_strb = '0;
+  assign wr_spec.w_last = 1'b0;
+
+  assign lut_match.tag = '0;
+  assign lut_match.index = '0;
+  assign lut_filter.tag = '0;
+  assign lut_filter.index = '0;
+
+endmodule
