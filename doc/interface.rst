@@ -608,7 +608,9 @@ one address are issued in frame order, so the memory holds the last frame's
 data. What verification can rely on is the memory image after the writes of
 a frame have their responses, and the rule that no byte outside the layouts
 is written. A frame leaves the block, and its context is freed, only after
-every write of that frame has its response.
+every reference tile and vector-field write of that frame has its response.
+The decimated-luma writes of a window row are complete, responses included,
+before the correlation unit is told that the window row is ready.
 
 Errors
 ------

@@ -1,0 +1,322 @@
+Ingress
+=======
+
+The ingress (``tsh_ingress``) receives the video input, makes every frame
+into a frame of the format committed at its start, and writes its lines into
+the pixel line buffer as 16-pixel words. For frames with EN set it also
+decimates the luma by 4 in both directions and writes the decimated image to
+the DEC slot of the frame. It contains four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``tsh_skid``
+     - Two-entry register slice on the input stream
+   * - ``tsh_ingress_framer``
+     - Frame and line length checks, frame start, line buffer words
+   * - ``tsh_decimator``
+     - 4 x 4 box sums, accumulator row, packing into 32-byte beats
+   * - ``tsh_dec_writer``
+     - Queues, AXI write client, response count and window-row events
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction or interface
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - Video input handshake
+   * - ``s_axis_tdata``
+     - in, 96 bits
+     - Four pixels
+   * - ``s_axis_tuser``, ``s_axis_tlast``
+     - in
+     - Start of frame, end of line
+   * - ``ctx``
+     - ``tsh_ctx_if.ingress``
+     - Frame start towards control
+   * - ``lb``
+     - ``tsh_lb_wr_if.ingress``
+     - Line words towards the line buffer
+   * - ``dec_wr``
+     - ``tsh_axi_wr_if.client``
+     - Decimated luma writes towards the AXI arbiter
+   * - ``window``
+     - ``tsh_window_if.ingress``
+     - Window-row events towards the correlation unit
+   * - ``events``
+     - out, ``events_t``
+     - ``short_line``, ``long_line``, ``short_frame`` and ``long_frame``
+       pulses. Every other field is 0.
+   * - ``dec_write_error``
+     - out
+     - One-clock pulse for every decimated-luma write response other than
+       OKAY
+   * - ``input_active``
+     - out
+     - High while a frame is being received (STATUS.IN_FRAME)
+
+``MAX_LINE_WIDTH`` sizes the beat counter and the accumulator row. The queue
+depths of the DEC writer are fixed and do not depend on it.
+
+Input slice
+-----------
+
+The input stream enters a ``tsh_skid`` slice. ``s_axis_tready`` is the
+slice's own register, so it depends neither on ``tuser`` nor on any other
+unit. The framer works on the beat at the head of the slice and looks at its
+``tuser`` before it takes the beat. A beat with ``tuser`` that must wait (for
+padding, a free context or a free word register) stays at the head, and the
+slice then fills and lowers ``s_axis_tready``.
+
+Framer
+------
+
+The framer keeps the beat count of the current line, the line number *y*,
+and the frame fields latched at the start (EN, tag, WIDTH/4 − 1, HEIGHT − 1,
+the window counts and ``dec_wr_base``). Beats of a line are counted from 0.
+It emits at most one beat per clock.
+An emitted beat is either the head of the slice or, while a short line is
+padded, a copy of the last beat emitted. A beat is emitted only when the
+word register can take it, which is the case unless a complete word waits for
+``lb.ready``, and when the DEC queue has room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Beats at the head
+   * - IDLE
+     - No frame. Entered at reset and when a frame ends early.
+     - Dropped without an event until one with ``tuser``
+   * - LINE
+     - Receiving line *y*
+     - Taken and emitted
+   * - PAD
+     - Completing a short line
+     - Held. Copies of the last beat are emitted.
+   * - TAIL
+     - Line cut after beat WIDTH/4 − 1, dropping up to ``tlast``
+     - Dropped
+   * - DROP
+     - Line HEIGHT − 1 is complete
+     - Dropped until one with ``tuser``, LONG_FRAME on the first
+
+A beat with ``tuser`` is accepted as a start of frame in IDLE, TAIL, DROP and
+at a line boundary in LINE, when ``ctx.full`` is low and the beat can be
+emitted. In that clock ``ctx.start`` is raised, the context on ``ctx.next``
+and the tag on ``ctx.start_tag`` are latched, and the beat is emitted as beat
+0 of line 0. Frames therefore follow each other without a bubble.
+``ctx.input_error`` is high in that clock if the frame that ends had an input
+event, or if it ends early (a start seen in LINE, or in TAIL before line
+HEIGHT − 1 is complete). It is formed from registers only. Note that
+``ctx.start`` and the slice's ``out_ready`` depend combinationally on
+``lb.ready`` and ``ctx.full``.
+
+The length rules are those of the section "Frame format and length checks"
+of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Action
+     - Event
+   * - ``tlast`` on beat WIDTH/4 − 1
+     - Line complete
+     - none
+   * - ``tlast`` on an earlier beat
+     - PAD until beat WIDTH/4 − 1 is emitted
+     - ``short_line``
+   * - No ``tlast`` on beat WIDTH/4 − 1
+     - Line complete, TAIL until ``tlast``
+     - ``long_line``
+   * - ``tuser`` at the head in the middle of a line
+     - PAD, then the start is taken at the line boundary
+     - ``short_line``
+   * - ``tuser`` at the head at a line boundary before line HEIGHT − 1
+     - The frame ends after its last received line
+     - ``short_frame``
+   * - A beat without ``tuser`` in DROP
+     - Dropped
+     - ``long_frame``, once per frame
+
+Every event is a one-clock pulse in the clock after the beat or state that
+caused it. ``input_active`` is high in LINE and PAD, and in TAIL before line
+HEIGHT − 1 is complete. It rises in the clock after the start and falls in
+the clock after the last beat of the frame's last line is emitted, or after
+an early end is seen.
+
+Line buffer words
+-----------------
+
+Emitted beats fill a 384-bit word register. Beat *b* of a word is written
+into bits 96\ *b* + 95 to 96\ *b*, so pixel *i* of the beat is pixel 4\ *b* + *i*
+of the word. The register also holds ``col`` (the word index in the line),
+``last`` (the line's last word) and ``meta`` (tag, *y* and ``eof`` for
+*y* = HEIGHT − 1), all taken from the beat that fills it. ``lb.valid`` rises
+in the clock after the fourth beat and stays high until ``lb.ready``. In that
+clock the first beat of the next word can already be emitted, so words
+follow every four clocks at full rate.
+
+When a frame ends early, ``lb.mark_eof`` is raised for one clock once the
+frame's last word has been accepted. It is held back while a word with
+``last`` waits in the register, so it never coincides with ``lb.last``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clock
+   * - Beat accepted on ``s_axis``
+     - 0
+   * - Beat at the head of the slice, emitted
+     - 1
+   * - Word with this beat as its fourth presented on ``lb``
+     - 2
+
+Decimation
+----------
+
+The decimator sees every emitted beat of a frame with EN set, whether the
+frame is restarted, bypassed or filtered. Beat *b* of line *y* covers the
+four pixels of decimated column *dx* = *b*, and the four beats of a word
+make one accumulator entry of four 16-bit lanes. The pipeline has three
+registered stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Input
+     - Luma of the four pixels, beat index and *y*. The window checks and
+       the horizontal sum of four 12-bit samples (14 bits) are formed from
+       this register. The accumulator entry of the word is read at its first
+       beat.
+   * - Sum
+     - The horizontal sum is added into its lane. Lines with *y* mod 4 = 0
+       start from zero, the other lines from the entry read.
+   * - Accumulate
+     - At the fourth beat the entry is written back on lines with *y* mod 4
+       of 0 to 2. On lines with *y* mod 4 = 3 the four lanes are the finished
+       samples and go to the packer.
+
+A sample is the sum of 16 samples of 12 bits, at most 65,520, so it fits its
+16 bits without saturation. The accumulator is one ``tsh_ram_1r1w`` of
+``MAX_LINE_WIDTH``/16 words of 64 bits (120 words at the default width). A
+word is read at its first beat and written three clocks after its fourth, so
+a read and a write of the same entry are always a line apart. Words outside
+whole windows (*dx* of 32 × floor(WIDTH/128) and above, or *y* of
+128 × floor(HEIGHT/128) and above) use no RAM cycle and produce no sample.
+
+The packer collects four words, 16 samples, into a 256-bit beat with sample
+*k* in bits 16\ *k* + 15 to 16\ *k*. The second beat of a window's decimated
+row completes a burst, and its address is formed as::
+
+   dec_wr_base + wy * 65536 + wx * 2048 + (dy % 32) * 64
+
+where *wx* and *wy* are the window column and row and *dy* is *y*/4. The
+base, the tag and the window count are taken over from the framer when the
+first beat of a frame reaches the accumulate stage, because the framer
+already holds the next frame's context while the last words of a frame
+drain.
+
+A short frame emits only whole lines, so every burst it starts is complete.
+Samples of a line group that the frame did not finish are never written.
+
+Decimated luma writes
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Depth
+     - Entry
+   * - Samples
+     - 16 beats
+     - 256-bit data beat
+   * - Bursts
+     - 8
+     - Address, tag, window row, window count, last-row and row-final flags
+   * - Row events
+     - 2
+     - Response count to wait for, tag, window row, window count, last row
+
+The address of a burst enters its queue in the clock in which its second
+data beat enters the sample queue, so a burst is never offered before all of
+its data is present. ``aw_valid`` is raised for the burst at the head with
+``aw_len`` 1. It waits while 32 writes are without a response, and a burst
+that ends a window row also waits while the row-event queue is full. Data
+beats follow only for bursts whose address has been accepted, with ``w_last``
+on the second beat and every strobe set. Bursts leave in the order of the
+decimated rows, window by window from left to right.
+
+Write responses arrive in order because every write uses ID 0. The writer
+counts accepted addresses and responses with wrapping six-bit counters. When
+the burst that ends a window row (decimated row 31 of the window row, last
+window column) is accepted, an event is queued with the address count after
+it. When the response count reaches that number, every burst of the window
+row has its response, and ``window.row_ready`` pulses in the next clock with
+the tag, the window row, the number of window columns and ``last_row``
+(window row floor(HEIGHT/128) − 1). A response other than OKAY pulses
+``dec_write_error`` in the next clock and still counts, so the row event is
+not lost.
+
+Note that ``window.columns`` has five bits. At a WIDTH of 4096 the frame has
+32 window columns and the field reads 0.
+
+At full rate the sample queue fills by two beats every 32 clocks on the
+fourth line of each line group and takes nothing on the other three lines. If
+the memory holds the writes off until fewer than two entries are free, the
+framer stops emitting beats until there is room again. No sample is dropped,
+and the hold-off reaches ``s_axis_tready`` through the slice like any other
+stall.
+
+Checker
+-------
+
+``tsh_ingress_chk`` is bound to every ``tsh_ingress``. The FIFO and slice
+checkers are bound to the queues and the slice as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Input stream
+     - A beat held off by ``s_axis_tready`` stays unchanged
+   * - Known controls
+     - No control output is unknown after reset
+   * - Frame start
+     - ``ctx.start`` never while ``ctx.full``, the committed format is in
+       range and ``input_error`` is known
+   * - Line words
+     - A held word is stable, columns count from 0, ``last`` is on word
+       WIDTH/16 − 1 exactly, ``meta`` is constant within a line, lines of a
+       frame follow each other from line 0, and ``eof`` marks line
+       HEIGHT − 1
+   * - End of frame
+     - ``mark_eof`` is a single pulse, never with a valid ``last`` and never
+       inside a line
+   * - DEC bursts
+     - Held addresses and data are stable, ``aw_len`` is 1, addresses are
+       64-byte aligned and inside the frame's slot, data never runs ahead of
+       its address, ``w_last`` is on every second beat and strobes are full
+   * - Responses
+     - The response count never passes the address count, and
+       ``row_ready`` and ``dec_write_error`` follow a response
+   * - Events
+     - Only the four input events are driven, each for one clock

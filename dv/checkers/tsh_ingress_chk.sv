@@ -1,0 +1,292 @@
+module tsh_ingress_chk
+  import tsh_pkg::*;
+#(
+    parameter int unsigned MAX_LINE_WIDTH = 1920
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s_axis_tvalid,
+    input logic                             s_axis_tready,
+    input logic       [      BEAT_BITS-1:0] s_axis_tdata,
+    input logic                             s_axis_tuser,
+    input logic                             s_axis_tlast,
+    input logic                             ctx_start,
+    input logic                             ctx_input_error,
+    input logic                             ctx_full,
+    input ctx_tag_t                         ctx_start_tag,
+    input dim_t                             ctx_width,
+    input dim_t                             ctx_height,
+    input addr_t                            ctx_dec_base,
+    input logic                             lb_valid,
+    input logic                             lb_ready,
+    input lb_word_t                         lb_data,
+    input lb_col_t                          lb_col,
+    input logic                             lb_last,
+    input line_meta_t                       lb_meta,
+    input logic                             lb_mark_eof,
+    input logic                             aw_valid,
+    input logic                             aw_ready,
+    input addr_t                            aw_addr,
+    input axi_len_t                         aw_len,
+    input ctx_tag_t                         aw_tag,
+    input logic                             w_valid,
+    input logic                             w_ready,
+    input axi_data_t                        w_data,
+    input axi_strb_t                        w_strb,
+    input logic                             w_last,
+    input logic                             b_valid,
+    input logic                             row_ready,
+    input ctx_tag_t                         row_tag,
+    input logic       [WINDOW_ROW_BITS-1:0] row,
+    input logic       [WINDOW_COL_BITS-1:0] row_columns,
+    input logic                             row_last,
+    input events_t                          events,
+    input logic                             dec_write_error,
+    input logic                             input_active
+);
+
+  localparam int unsigned WORD_COUNT_BITS = LB_COL_BITS + 1;
+  localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW_PIXELS);
+  localparam int unsigned COUNT_BITS = 16;
+  localparam axi_len_t DEC_BURST_LEN = axi_len_t'(DEC_ROW_BYTES / AXI_BEAT_BYTES - 1);
+  localparam int unsigned DEC_ALIGN_BITS = $clog2(DEC_ROW_BYTES);
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // frame format by tag
+  dim_t       width_of    [CTX_DEPTH];
+  dim_t       height_of   [CTX_DEPTH];
+  addr_t      base_of     [CTX_DEPTH];
+  logic       lb_fire;
+  logic       aw_fire;
+  logic       w_fire;
+  logic       line_open;
+  lb_col_t    next_col;
+  line_meta_t line_meta;
+  logic       seen_line;
+  ctx_tag_t   prev_tag;
+  dim_t       prev_y;
+  dim_t       word_width;
+  dim_t       word_height;
+  count_t     bursts;
+  count_t     answers;
+  count_t     w_beats;
+  logic       w_second;
+  events_t    event_mask;
+
+  assign lb_fire = lb_valid && lb_ready;
+  assign aw_fire = aw_valid && aw_ready;
+  assign w_fire = w_valid && w_ready;
+  assign word_width = width_of[lb_meta.tag];
+  assign word_height = height_of[lb_meta.tag];
+
+  always_ff @(posedge clk) begin
+    if (ctx_start) begin
+      width_of[ctx_start_tag]  <= ctx_width;
+      height_of[ctx_start_tag] <= ctx_height;
+      base_of[ctx_start_tag]   <= ctx_dec_base;
+    end
+  end
+
+  // reference counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_open <= 1'b0;
+      next_col <= '0;
+      line_meta <= '0;
+      seen_line <= 1'b0;
+      prev_tag <= '0;
+      prev_y <= '0;
+      bursts <= '0;
+      answers <= '0;
+      w_beats <= '0;
+      w_second <= 1'b0;
+    end else begin
+      if (lb_fire) begin
+        line_open <= !lb_last;
+        next_col  <= lb_last ? '0 : next_col + 1'b1;
+        if (!line_open) begin
+          line_meta <= lb_meta;
+        end
+        if (lb_last) begin
+          seen_line <= 1'b1;
+          prev_tag  <= lb_meta.tag;
+          prev_y    <= lb_meta.y;
+        end
+      end
+      if (aw_fire) begin
+        bursts <= bursts + 1'b1;
+      end
+      if (b_valid) begin
+        answers <= answers + 1'b1;
+      end
+      if (w_fire) begin
+        w_beats  <= w_beats + 1'b1;
+        w_second <= !w_second;
+      end
+    end
+  end
+
+  // video input
+  input_held :
+  assert property (s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      {s_axis_tuser, s_axis_tlast, s_axis_tdata}
+  ))
+  else $error("input beat changed while held off");
+
+  known_controls :
+  assert property (!$isunknown(
+      {
+        s_axis_tready,
+        lb_valid,
+        lb_mark_eof,
+        aw_valid,
+        w_valid,
+        ctx_start,
+        row_ready,
+        events,
+        dec_write_error,
+        input_active
+      }
+  ))
+  else $error("control output unknown");
+
+  // frame starts
+  start_not_full :
+  assert property (ctx_start |-> !ctx_full)
+  else $error("start of frame accepted while the contexts are full");
+
+  start_format :
+  assert property (ctx_start |->
+      32'(ctx_width) >= MIN_WIDTH && 32'(ctx_width) <= MAX_LINE_WIDTH && ctx_width[3:0] == '0 &&
+      32'(ctx_height) >= MIN_HEIGHT && 32'(ctx_height) <= MAX_HEIGHT && ctx_height[2:0] == '0)
+  else $error("frame format %0d x %0d outside the supported range", ctx_width, ctx_height);
+
+  start_error_known :
+  assert property (ctx_start |-> !$isunknown(ctx_input_error))
+  else $error("input_error unknown at a start");
+
+  // line buffer words
+  lb_held :
+  assert property (lb_valid && !lb_ready |=> lb_valid && $stable(
+      lb_data
+  ) && $stable(
+      lb_col
+  ) && $stable(
+      lb_last
+  ) && $stable(
+      lb_meta
+  ))
+  else $error("line buffer word changed while held off");
+
+  lb_column_order :
+  assert property (lb_valid |-> lb_col == next_col)
+  else $error("line buffer column %0d, expected %0d", lb_col, next_col);
+
+  lb_line_length :
+  assert property (lb_valid |->
+      lb_last == (WORD_COUNT_BITS'(lb_col) + 1'b1 == WORD_COUNT_BITS'(word_width >> 4)))
+  else $error("line of tag %0d ends at word %0d, width %0d", lb_meta.tag, lb_col, word_width);
+
+  lb_meta_held :
+  assert property (lb_valid && line_open |-> lb_meta == line_meta)
+  else $error("line meta changed within a line");
+
+  lb_line_sequence :
+  assert property (lb_valid && !line_open && seen_line |->
+      lb_meta.y == '0 || (lb_meta.tag == prev_tag && lb_meta.y == prev_y + 1'b1))
+  else
+    $error(
+        "line %0d of tag %0d follows line %0d of tag %0d", lb_meta.y, lb_meta.tag, prev_y, prev_tag
+    );
+
+  lb_eof_flag :
+  assert property (lb_valid |-> lb_meta.eof == (lb_meta.y == word_height - 1'b1))
+  else $error("eof flag wrong on line %0d", lb_meta.y);
+
+  mark_eof_apart :
+  assert property (lb_mark_eof |-> !(lb_valid && lb_last))
+  else $error("mark_eof in the clock of a last word");
+
+  mark_eof_pulse :
+  assert property (lb_mark_eof |=> !lb_mark_eof)
+  else $error("mark_eof held for more than one clock");
+
+  mark_eof_after_line :
+  assert property (lb_mark_eof |-> seen_line && !line_open)
+  else $error("mark_eof with a line open");
+
+  // decimated luma writes
+  aw_held :
+  assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr) && $stable(aw_len))
+  else $error("write address changed while held off");
+
+  aw_burst_shape :
+  assert property (aw_valid |-> aw_len == DEC_BURST_LEN && aw_addr[DEC_ALIGN_BITS-1:0] == '0)
+  else $error("decimated luma burst of length %0d at 0x%010h", aw_len, aw_addr);
+
+  aw_in_slot :
+  assert property (aw_valid |-> aw_addr - base_of[aw_tag] < DEC_SLOT_BYTES)
+  else
+    $error("decimated luma address 0x%010h outside the slot at 0x%010h", aw_addr, base_of[aw_tag]);
+
+  w_held :
+  assert property (w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ))
+  else $error("write data changed while held off");
+
+  w_after_aw :
+  assert property (w_valid |-> w_beats < 2 * bursts)
+  else $error("write data ahead of its address");
+
+  w_last_on_second :
+  assert property (w_valid |-> w_last == w_second && w_strb == '1)
+  else $error("write beat framing wrong");
+
+  b_not_ahead :
+  assert property (b_valid |-> answers < bursts)
+  else $error("write response without an outstanding write");
+
+  // window rows
+  row_fields :
+  assert property (row_ready |->
+      row_columns == WINDOW_COL_BITS'(width_of[row_tag] >> WINDOW_SHIFT) &&
+      row_last == (DIM_BITS'(row) + 1'b1 == height_of[row_tag] >> WINDOW_SHIFT))
+  else $error("window row %0d of tag %0d has wrong fields", row, row_tag);
+
+  row_after_response :
+  assert property (row_ready |-> $past(b_valid))
+  else $error("window row reported without a write response");
+
+  write_error_after_response :
+  assert property (dec_write_error |-> $past(b_valid))
+  else $error("write error reported without a write response");
+
+  // events
+  always_comb begin
+    event_mask = '0;
+    event_mask.short_line = 1'b1;
+    event_mask.long_line = 1'b1;
+    event_mask.short_frame = 1'b1;
+    event_mask.long_frame = 1'b1;
+  end
+
+  events_own_fields :
+  assert property ((events & ~event_mask) == '0)
+  else $error("ingress drives an event it does not own");
+
+  events_pulse :
+  assert property ((events & $past(events)) == '0)
+  else $error("input event held for more than one clock");
+
+endmodule

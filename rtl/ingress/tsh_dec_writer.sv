@@ -1,0 +1,219 @@
+module tsh_dec_writer
+  import tsh_pkg::*;
+#(
+    parameter int unsigned SAMPLE_DEPTH = 16,
+    parameter int unsigned MAX_WRITES   = 32
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       sample_push,
+    input  axi_data_t                                  sample_data,
+    input  logic                                       burst_push,
+    input  addr_t                                      burst_addr,
+    input  logic                                       burst_row_final,
+    input  ctx_tag_t                                   burst_tag,
+    input  logic                 [WINDOW_ROW_BITS-1:0] burst_row,
+    input  logic                 [WINDOW_COL_BITS-1:0] burst_columns,
+    input  logic                                       burst_last_row,
+    output logic                                       room,
+           tsh_axi_wr_if.client                        dec_wr,
+           tsh_window_if.ingress                       window,
+    output logic                                       write_error
+);
+
+  localparam int unsigned BURST_BEATS = DEC_ROW_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned BURST_DEPTH = SAMPLE_DEPTH / BURST_BEATS;
+  localparam int unsigned EVENT_DEPTH = 2;
+  localparam int unsigned SAMPLE_COUNT_BITS = $clog2(SAMPLE_DEPTH + 1);
+  localparam int unsigned BURST_COUNT_BITS = $clog2(BURST_DEPTH + 1);
+  localparam int unsigned EVENT_COUNT_BITS = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned WRITE_COUNT_BITS = $clog2(MAX_WRITES) + 1;
+  localparam int unsigned PENDING_BITS = $clog2(BURST_DEPTH + 1);
+  localparam logic [SAMPLE_COUNT_BITS-1:0] ROOM_LIMIT = SAMPLE_COUNT_BITS'(SAMPLE_DEPTH - 2);
+  localparam axi_len_t BURST_LEN = axi_len_t'(BURST_BEATS - 1);
+
+  typedef logic [WRITE_COUNT_BITS-1:0] write_count_t;
+
+  typedef struct packed {
+    addr_t addr;
+    logic row_final;
+    ctx_tag_t tag;
+    logic [WINDOW_ROW_BITS-1:0] row;
+    logic [WINDOW_COL_BITS-1:0] columns;
+    logic last_row;
+  } burst_t;
+
+  typedef struct packed {
+    write_count_t marker;
+    ctx_tag_t tag;
+    logic [WINDOW_ROW_BITS-1:0] row;
+    logic [WINDOW_COL_BITS-1:0] columns;
+    logic last_row;
+  } row_event_t;
+
+  logic                                 sample_empty;
+  logic         [SAMPLE_COUNT_BITS-1:0] sample_count;
+  axi_data_t                            sample_head;
+  logic                                 sample_pop;
+  burst_t                               burst_in;
+  burst_t                               burst_head;
+  logic                                 burst_empty;
+  row_event_t                           event_in;
+  row_event_t                           event_head;
+  logic                                 event_full;
+  logic                                 event_empty;
+  logic                                 event_push;
+  logic                                 event_pop;
+
+  // Room and the address gate keep the queues from filling, so their full
+  // flags and counts are left unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 sample_full;
+  logic                                 burst_full;
+  logic         [ BURST_COUNT_BITS-1:0] burst_count;
+  logic         [ EVENT_COUNT_BITS-1:0] event_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  write_count_t                         issued;
+  write_count_t                         answered;
+  write_count_t                         outstanding;
+  logic         [     PENDING_BITS-1:0] pending;
+  logic                                 second_beat;
+  logic                                 aw_fire;
+  logic                                 w_fire;
+  logic                                 w_done;
+
+  // queues
+  tsh_fifo #(
+      .DEPTH(SAMPLE_DEPTH),
+      .WIDTH(AXI_DATA_BITS)
+  ) u_samples (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sample_push),
+      .push_data(sample_data),
+      .full     (sample_full),
+      .pop      (sample_pop),
+      .pop_data (sample_head),
+      .empty    (sample_empty),
+      .count    (sample_count)
+  );
+
+  assign burst_in.addr = burst_addr;
+  assign burst_in.row_final = burst_row_final;
+  assign burst_in.tag = burst_tag;
+  assign burst_in.row = burst_row;
+  assign burst_in.columns = burst_columns;
+  assign burst_in.last_row = burst_last_row;
+
+  tsh_fifo #(
+      .DEPTH(BURST_DEPTH),
+      .WIDTH($bits(burst_t))
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (burst_push),
+      .push_data(burst_in),
+      .full     (burst_full),
+      .pop      (aw_fire),
+      .pop_data (burst_head),
+      .empty    (burst_empty),
+      .count    (burst_count)
+  );
+
+  // The margin covers the one beat that can still be on its way from the
+  // decimator after the framer has seen room go low.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= sample_count <= ROOM_LIMIT;
+    end
+  end
+
+  // address channel
+  assign outstanding = issued - answered;
+  assign dec_wr.aw_valid = !burst_empty && outstanding < write_count_t'(MAX_WRITES) &&
+      !(burst_head.row_final && event_full);
+  assign dec_wr.aw_addr = burst_head.addr;
+  assign dec_wr.aw_len = BURST_LEN;
+  assign aw_fire = dec_wr.aw_valid && dec_wr.aw_ready;
+
+  // data channel
+  assign dec_wr.w_valid = pending != '0 && !sample_empty;
+  assign dec_wr.w_data = sample_head;
+  assign dec_wr.w_strb = '1;
+  assign dec_wr.w_last = second_beat;
+  assign w_fire = dec_wr.w_valid && dec_wr.w_ready;
+  assign w_done = w_fire && second_beat;
+  assign sample_pop = w_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= '0;
+      answered <= '0;
+      pending <= '0;
+      second_beat <= 1'b0;
+      write_error <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        issued <= issued + 1'b1;
+      end
+      if (dec_wr.b_valid) begin
+        answered <= answered + 1'b1;
+      end
+      if (aw_fire && !w_done) begin
+        pending <= pending + 1'b1;
+      end else if (w_done && !aw_fire) begin
+        pending <= pending - 1'b1;
+      end
+      if (w_fire) begin
+        second_beat <= !second_beat;
+      end
+      write_error <= dec_wr.b_valid && dec_wr.b_resp != AXI_RESP_OKAY;
+    end
+  end
+
+  // window rows
+  assign event_in.marker = issued + 1'b1;
+  assign event_in.tag = burst_head.tag;
+  assign event_in.row = burst_head.row;
+  assign event_in.columns = burst_head.columns;
+  assign event_in.last_row = burst_head.last_row;
+  assign event_push = aw_fire && burst_head.row_final;
+  assign event_pop = dec_wr.b_valid && !event_empty && answered + 1'b1 == event_head.marker;
+
+  tsh_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(row_event_t))
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (event_push),
+      .push_data(event_in),
+      .full     (event_full),
+      .pop      (event_pop),
+      .pop_data (event_head),
+      .empty    (event_empty),
+      .count    (event_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window.row_ready <= 1'b0;
+      window.tag <= '0;
+      window.row <= '0;
+      window.columns <= '0;
+      window.last_row <= 1'b0;
+    end else begin
+      window.row_ready <= event_pop;
+      if (event_pop) begin
+        window.tag <= event_head.tag;
+        window.row <= event_head.row;
+        window.columns <= event_head.columns;
+        window.last_row <= event_head.last_row;
+      end
+    end
+  end
+
+endmodule
