@@ -1,0 +1,210 @@
+Control
+=======
+
+The control unit ``tsh_ctrl`` holds the APB4 register file and the ring of
+frame contexts. It is built from two modules. ``tsh_ctrl_regs`` contains the
+APB slave, the shadow registers and the status registers, and
+``tsh_ctrl_ctx`` contains the context ring, the rotation state and the noise
+LUT banks. The types they share are in ``tsh_ctrl_pkg``, which must be
+compiled after ``tsh_pkg`` and before both modules.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``psel`` to ``pslverr``
+     - in, out
+     - APB4 slave, flat from the top. ``pprot`` is not used.
+   * - ``irq``
+     - out
+     - Interrupt, registered
+   * - ``ctx``
+     - ``tsh_ctx_if.ctrl``
+     - Commit, context ring and retire
+   * - ``lut_match``, ``lut_filter``
+     - ``tsh_lut_if.ctrl``
+     - Noise LUT read ports, by tag and index
+   * - ``events``
+     - in
+     - OR of the one-clock event pulses of every unit
+   * - ``input_active``, ``output_active``
+     - in
+     - STATUS IN_FRAME and OUT_FRAME
+   * - ``confidence_mean``, ``confidence_low``, ``peak_late_count``
+     - in
+     - CONFIDENCE and PEAK_LATE, held by the statistics unit
+   * - ``hist_index``, ``hist_count``
+     - out, in
+     - HIST read port of the statistics unit
+
+APB slave
+---------
+
+The word address (``paddr[11:2]``) and an aligned flag are registered in the
+setup phase. Decoding, read data and ``pslverr`` in the access phase come from
+these registers, so no path runs from ``paddr`` to ``prdata``. An address
+with ``paddr[1:0]`` nonzero is outside the map and completes with
+``pslverr``.
+
+Read data is selected from the current register values in the access phase.
+A register that changes at the end of that clock is therefore read with its
+old value. A write takes effect at the end of the access phase.
+
+A write to a read-write register replaces the strobed bytes of its read
+value and leaves the other bytes as they were. FMT is limited after the
+merge, so a write of one byte of WIDTH is rounded and clamped together with
+the byte that was kept. A write of a HI base word with ``pstrb[0]`` low
+writes no byte of the register and leaves the shadow pair unchanged. In
+ERROR and IRQ_STATUS a byte without its strobe clears nothing.
+
+The statistics unit reads HIST with the index that ``hist_index`` derives
+combinationally from ``paddr`` in the setup phase. ``hist_count`` must be
+valid in the access phase, one clock later, and goes to ``prdata`` without a
+register.
+
+Shadow registers
+----------------
+
+A write to CTRL RESTART sets a pending request, which reads back as bit 2
+until a commit consumes it. Writing 0 does not cancel it. A request written
+in the clock of a commit survives that commit and is consumed by the next
+one.
+
+Each of the six bases is held as a staged LO word (address bits 31 to 12)
+and a shadow pair (bits 39 to 12). A LO write changes only the staged word.
+A HI write loads the pair with the new high byte and the staged word. The
+commit reads only the pairs.
+
+Every shadow register is a flip-flop, reset to the value in the register
+table. The NOISE_LUT shadow is 64 words of 12 bits.
+
+Commit
+------
+
+``tsh_ctrl_ctx`` drives ``next`` and ``start_tag`` every clock. ``next`` is
+computed from registered state and ``ctx.input_error`` only, so a write in
+the clock of ``start`` changes nothing in that commit. In the clock of
+``start`` the ring entry ``start_tag`` is loaded with ``next``, its live bit
+is set, its noise LUT bank is loaded with the whole shadow LUT, and
+``start_tag`` advances. ``retire`` clears the live bit of ``retire_tag``.
+``full`` is the live bit of ``start_tag``, which equals the AND of all live
+bits because frames retire in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``next``
+     - Source
+   * - ``number``
+     - FRAME_IN before the commit
+   * - ``en``, ``bypass``, ``width``, ``height``, gains and fractions
+     - Shadow registers
+   * - ``restart``
+     - OR of the conditions below
+   * - ``tile_pitch_log2``
+     - ceil(log2(WIDTH/16)), 3 for WIDTH 128 up to 8 for WIDTH 4096
+   * - ``ref_wr_index``, ``ref_rd_index``
+     - *R*, and (*R* + 2) mod 3
+   * - ``ref_wr_base``
+     - Shadow pair of REF_BASE\ *R*
+   * - ``ref_rd_base``
+     - ``ref_wr_base`` of the last frame committed with EN set
+   * - ``dec_wr_base``, ``spec_wr_base``, ``vec_wr_base``
+     - Shadow pair plus *P* times the slot size
+   * - ``dec_rd_base``, ``spec_rd_base``, ``vec_rd_base``
+     - The write address of the last frame committed with EN set
+
+The restart flag is the OR of a first-frame flag set by reset, the pending
+RESTART request, EN set with the previous commit's EN clear, WIDTH or HEIGHT
+different from the previous commit's, ``ctx.input_error``, and a pending scene
+cut. The scene-cut flag is set by ``events.scene_cut`` and cleared by the next
+commit. A cut reported in the clock of a commit stays pending for the commit
+after it. Every flag is evaluated for frames with EN clear as well, and such
+a commit consumes the pending requests.
+
+A commit with EN set advances *R* (0, 1, 2, 0), inverts *P* and stores the
+four write addresses of the frame as the read addresses of the next one. A
+commit with EN clear leaves them unchanged. The slot offsets are single bits
+above bit 12 (``0x200000``, ``0x400000`` and ``0x80000``), added to the
+28-bit pair by one incrementer per store.
+
+STATUS RESTARTED, EN_ACTIVE and BYPASS_ACTIVE are registered at each commit.
+FRAMES is the count of live bits.
+
+Noise LUT banks
+---------------
+
+There is one bank of 64 by 12 bits for each of the four tags, loaded at the
+commit and never reset, because a bank is read only under the tag of a live
+frame. The two read ports are identical. ``sigma`` is registered and valid
+one clock after ``tag`` and ``index`` are presented.
+
+Status and interrupt
+--------------------
+
+ERROR takes ``events`` bits 0 to 8 in register order. IRQ_STATUS sets
+FRAME_DONE from ``events.frame_done``, INPUT_ERROR from any of ERROR bits 0 to
+3, MEMORY_ERROR from any of bits 4 to 8 and SCENE_CUT from
+``events.scene_cut``. Each bit becomes ``(old & ~clear) | set``, so a set in
+the clock of a write-1-to-clear keeps the bit. ``irq`` is registered from the
+next values of IRQ_STATUS and IRQ_ENABLE and equals the OR of the enabled
+status bits in every clock. FRAME_IN counts commits, FRAME_OUT counts
+``events.frame_done`` and SCENE_CUTS counts ``events.scene_cut``, all modulo
+2^16.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bits
+     - Reset
+   * - Context ring, four ``frame_ctx_t``
+     - 1,716
+     - yes
+   * - Noise LUT banks
+     - 3,072
+     - no
+   * - Noise LUT shadow
+     - 768
+     - yes
+   * - Bases, staged and pairs
+     - 288
+     - yes
+   * - Other registers, counters and rotation state
+     - about 340
+     - yes
+
+Synthesized alone with ``MAX_LINE_WIDTH`` = 4096 and timed at the slow corner
+before placement, the unit has a worst register-to-register path of 0.65 ns
+and a cell area of 4,869 µm², of which 2,100 µm² are its 5,756 flip-flops.
+
+Checker
+-------
+
+``tsh_ctrl_chk`` is bound to ``tsh_ctrl`` and asserts the following.
+
+* ``pready`` is always high, ``pslverr`` is high in the access phases to
+  unmapped or unaligned addresses and at no other time, and an errored read
+  returns zero.
+* An access phase follows a setup phase, and ID reads ``0x74530100``.
+* No ``start`` arrives while ``full``, and ``full`` equals the AND of the live bits.
+* After a commit the entry at its tag equals the ``next`` of that clock and
+  is live. No entry changes and no live bit rises without a commit to it.
+* ``start_tag`` advances by one at each commit only, and ``next.number``
+  advances with it.
+* ``retire`` names a live entry, the live count follows commits and retires,
+  and STATUS FRAMES equals it.
+* A commit consumes RESTART unless the same clock writes it again, and a
+  RESTART write is never lost.
+* ERROR and IRQ_STATUS follow ``(old & ~clear) | set`` from the events and
+  the APB writes, with strobes.
+* ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE, and the control outputs
+  are never unknown.

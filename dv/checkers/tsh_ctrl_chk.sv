@@ -1,0 +1,212 @@
+module tsh_ctrl_chk
+  import tsh_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pwrite,
+    input logic       [         11:0] paddr,
+    input logic       [         31:0] pwdata,
+    input logic       [          3:0] pstrb,
+    input logic                       pready,
+    input logic       [         31:0] prdata,
+    input logic                       pslverr,
+    input logic                       irq,
+    input logic                       start,
+    input logic                       full,
+    input ctx_tag_t                   start_tag,
+    input frame_ctx_t                 next,
+    input frame_ctx_t                 ctx            [CTX_DEPTH],
+    input logic       [CTX_DEPTH-1:0] live,
+    input logic                       retire,
+    input ctx_tag_t                   retire_tag,
+    input events_t                    events,
+    input logic       [          8:0] error_flags,
+    input logic       [ IRQ_BITS-1:0] irq_status,
+    input logic       [ IRQ_BITS-1:0] irq_enable,
+    input logic                       restart_pending,
+    input logic       [          2:0] frames
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic bit mapped(logic [11:0] addr);
+    if (addr[1:0] != 2'b00) return 1'b0;
+    if (addr <= REG_SCENE) return 1'b1;
+    if (addr >= REG_STATUS && addr <= REG_PEAK_LATE) return 1'b1;
+    if (addr >= REG_REF_BASE0_LO && addr <= REG_VEC_BASE_HI) return 1'b1;
+    if (addr >= REG_NOISE_LUT && addr < REG_HIST + 12'h400) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // $past is taken only once a clock out of reset has been sampled
+  logic running;
+
+  always_ff @(posedge clk) running <= rst_n;
+
+  logic access;
+  logic write_error;
+  logic write_irq_status;
+  logic write_restart;
+  logic [8:0] error_set;
+  logic [8:0] error_clear;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+
+  assign access = psel && penable;
+  assign write_error = access && pwrite && paddr == REG_ERROR;
+  assign write_irq_status = access && pwrite && paddr == REG_IRQ_STATUS;
+  assign write_restart = access && pwrite && paddr == REG_CTRL && pstrb[0] && pwdata[CTRL_RESTART];
+
+  assign error_set = {
+    events.error_table_full,
+    events.peak_late,
+    events.write_error,
+    events.aux_read_error,
+    events.ref_read_error,
+    events.long_frame,
+    events.short_frame,
+    events.long_line,
+    events.short_line
+  };
+  assign error_clear = write_error ?
+      9'({pstrb[1] ? pwdata[15:8] : 8'd0, pstrb[0] ? pwdata[7:0] : 8'd0}) : '0;
+  assign irq_set = {events.scene_cut, |error_set[8:4], |error_set[3:0], events.frame_done};
+  assign irq_clear = (write_irq_status && pstrb[0]) ? pwdata[IRQ_BITS-1:0] : '0;
+
+  // apb response
+  apb_no_wait :
+  assert property (pready)
+  else $error("ctrl: pready low");
+
+  apb_error_decode :
+  assert property (access |-> pslverr == !mapped(paddr))
+  else $error("ctrl: pslverr %0d at 0x%03h", pslverr, paddr);
+
+  apb_error_only_in_access :
+  assert property (!access |-> !pslverr)
+  else $error("ctrl: pslverr outside an access phase");
+
+  apb_error_reads_zero :
+  assert property (access && !pwrite && pslverr |-> prdata == '0)
+  else $error("ctrl: errored read returned 0x%08h", prdata);
+
+  apb_id_value :
+  assert property (access && !pwrite && paddr == REG_ID |-> prdata == ID_VALUE)
+  else $error("ctrl: ID read 0x%08h", prdata);
+
+  apb_setup_first :
+  assert property (running && access |-> $past(psel && !penable))
+  else $error("ctrl: access phase without a setup phase");
+
+  // commit
+  no_start_while_full :
+  assert property (start |-> !full)
+  else $error("ctrl: start of frame accepted while every context is live");
+
+  full_when_all_live :
+  assert property (full == &live)
+  else $error("ctrl: full %0d with live %b", full, live);
+
+  // previous clock, for the ring checks
+  logic committed;
+  ctx_tag_t committed_tag;
+  frame_ctx_t committed_next;
+  frame_ctx_t previous_ctx[CTX_DEPTH];
+
+  always_ff @(posedge clk) begin
+    committed      <= start && rst_n;
+    committed_tag  <= start_tag;
+    committed_next <= next;
+    previous_ctx   <= ctx;
+  end
+
+  commit_writes_next :
+  assert property (committed |-> ctx[committed_tag] == committed_next && live[committed_tag])
+  else $error("ctrl: committed context differs from next");
+
+  start_tag_advances :
+  assert property (running |-> start_tag == $past(start_tag) + ctx_tag_t'($past(start)))
+  else $error("ctrl: start tag moved without a commit");
+
+  next_number_follows :
+  assert property (start |=> next.number == $past(next.number) + 1'b1)
+  else $error("ctrl: frame number did not advance at the commit");
+
+  retire_only_live :
+  assert property (retire |-> live[retire_tag])
+  else $error("ctrl: retire of context %0d that is not live", retire_tag);
+
+  live_count :
+  assert property (running |-> $countones(
+      live
+  ) == $past(
+      $countones(live)
+  ) + int'($past(
+      start
+  )) - int'($past(
+      retire
+  )))
+  else $error("ctrl: live count does not follow commits and retires");
+
+  frames_reported :
+  assert property (frames == 3'($countones(live)))
+  else $error("ctrl: STATUS FRAMES %0d with live %b", frames, live);
+
+  restart_consumed :
+  assert property (start && !write_restart |=> !restart_pending)
+  else $error("ctrl: RESTART still pending after the commit");
+
+  restart_kept :
+  assert property (write_restart |=> restart_pending)
+  else $error("ctrl: RESTART request lost");
+
+  for (genvar entry = 0; entry < CTX_DEPTH; entry++) begin : g_entry
+    commit_only_at_start :
+    assert property (running && !(committed && committed_tag == ctx_tag_t'(entry)) |->
+        ctx[entry] == previous_ctx[entry])
+    else $error("ctrl: context %0d changed without a commit", entry);
+
+    live_only_at_start :
+    assert property (running && $rose(
+        live[entry]
+    ) |-> $past(
+        start && start_tag == ctx_tag_t'(entry)
+    ))
+    else $error("ctrl: context %0d became live without a commit", entry);
+  end
+
+  // sticky status, set wins over a clear in the same clock
+  error_w1c :
+  assert property (running |-> error_flags == (($past(
+      error_flags
+  ) & ~$past(
+      error_clear
+  )) | $past(
+      error_set
+  )))
+  else $error("ctrl: ERROR 0x%03h does not follow its sets and clears", error_flags);
+
+  irq_status_w1c :
+  assert property (running |-> irq_status == (($past(
+      irq_status
+  ) & ~$past(
+      irq_clear
+  )) | $past(
+      irq_set
+  )))
+  else $error("ctrl: IRQ_STATUS 0x%01h does not follow its sets and clears", irq_status);
+
+  irq_line :
+  assert property (irq == |(irq_status & irq_enable))
+  else $error("ctrl: irq %0d with status %b and enable %b", irq, irq_status, irq_enable);
+
+  irq_known :
+  assert property (!$isunknown({irq, pready, pslverr, full, live}))
+  else $error("ctrl: unknown control output");
+
+endmodule
