@@ -58,8 +58,8 @@ old value. A write takes effect at the end of the access phase.
 A write to a read-write register replaces the strobed bytes of its read
 value and leaves the other bytes as they were. FMT is limited after the
 merge, so a write of one byte of WIDTH is rounded and clamped together with
-the byte that was kept. A write of a HI base word with ``pstrb[0]`` low
-writes no byte of the register and leaves the shadow pair unchanged. In
+the byte that was kept. A write of a HI base word forms the shadow pair even
+with ``pstrb[0]`` low, and the pair then keeps its old high byte. In
 ERROR and IRQ_STATUS a byte without its strobe clears nothing.
 
 The statistics unit reads HIST with the index that ``hist_index`` derives

@@ -259,7 +259,7 @@ The APB4 slave has no wait states (``pready`` is always high in the access
 phase). A transfer to an address that is not in the table below completes
 with ``pslverr`` high, reads zero and changes nothing. Writes to read-only
 registers are ignored without an error. ``pstrb`` is honoured byte by byte on
-read-write registers. ``pprot`` is ignored. Reserved bits read as zero and
+read-write and write-1-to-clear registers. ``pprot`` is ignored. Reserved bits read as zero and
 ignore writes. Reset values apply after every reset.
 
 .. list-table::
@@ -393,7 +393,8 @@ the input start of frame to the frame's last input line, OUT_FRAME from the
 first output beat of a frame to its last. FRAMES counts the live frame
 contexts, each from its commit to the retirement of its frame.
 
-Bits 1 and 0 of ``paddr`` are ignored, so every register is a 32-bit word.
+Every register is a 32-bit word, and a transfer whose ``paddr`` bits 1 and 0
+are not zero completes with ``pslverr`` like an unmapped one.
 
 FMT values are limited when written. WIDTH is rounded down to a multiple of
 16 and then limited to the range 128 to ``MAX_LINE_WIDTH``, and HEIGHT is
@@ -414,7 +415,7 @@ applies to that frame in every unit.
 A 40-bit base is written as a pair. A write to a LO word is staged, and the
 following write to the HI word of the same base enters the shadow copy as
 the pair of the staged LO word and the new HI word. Any write to the HI
-word forms the pair, whatever its ``pstrb``. A commit therefore never
+word forms the pair, a byte without its strobe keeping the old high byte. A commit therefore never
 sees half of a new address. A read of a LO word returns the staged word and a
 read of a HI word returns the high byte of the shadow pair.
 

@@ -223,11 +223,11 @@ module tsh_ctrl_regs
         endcase
       end
 
-      // the pair enters only with a written high byte
+      // any high-word write forms the pair, unstrobed bytes keeping the old high byte
       if (base_write) begin
         if (!base_high) begin
           base_staged[base_index] <= write_value[31:BASE_ALIGN_BITS];
-        end else if (pstrb[0]) begin
+        end else begin
           base_pair[base_index] <= {write_value[BASE_HI_BITS-1:0], base_staged[base_index]};
         end
       end
