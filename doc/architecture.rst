@@ -137,8 +137,8 @@ Writer duties
 
 The writer emits every line below ``processed`` on ``m_axis`` in order, with
 ``tuser`` on the first beat of line 0 and ``tlast`` on the last beat of each
-line. For frames with EN set it reads every complete block row a second time,
-in tile order through its tile port, and writes each tile's luma and chroma
+line. For frames with EN set it reads every complete block row again through
+its tile port, in tile order and once for each plane, and writes each tile's luma and chroma
 as two six-beat bursts. It takes one record per block from
 ``tsh_record_if`` for every block row of a frame with EN set and writes the
 records of each complete block row to VEC. It releases a line once the line

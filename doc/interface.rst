@@ -193,17 +193,20 @@ frame when the input ends it early:
 
 A short frame is never padded to full height, because the output runs no
 faster than the input and padding would hold off most of the next frame.
-Note that the ``tuser`` flag of a beat is examined before the beat is
-accepted, so a beat with ``tuser`` that arrives while padding is in progress
-waits with ``s_axis_tready`` low and then starts the next frame.
+The input passes through a two-beat register slice before the length
+checks, so the checks see a beat only after it has been accepted at the
+port. A beat with ``tuser`` that arrives while padding is in progress waits
+in the slice, ``s_axis_tready`` is low once the slice is full, and the beat
+starts the next frame when the padding is done.
 
 A frame that set any of the four input ERROR bits is an errored frame, and
 the frame after it is restarted. A frame ends either with line *H* − 1 or,
 for a short frame, with the last line received before the next ``tuser``.
 
 At most four frames can be inside the block at once. A fifth start of frame
-waits with ``s_axis_tready`` low until the oldest frame has left the output.
-This can only happen with very short frames.
+waits in the input slice, with ``s_axis_tready`` low once the slice is full,
+until the oldest frame has left the output. This can only happen with very
+short frames.
 
 Frame processing
 ----------------
@@ -425,6 +428,10 @@ last beat of a frame leaves ``m_axis``. INPUT_ERROR is set together with any of
 ERROR bits 0 to 3, and MEMORY_ERROR with any of bits 4 to 8. SCENE_CUT is set
 when a scene cut is declared. Writing 1 to a bit of ERROR or IRQ_STATUS
 clears it.
+
+The end of a short frame is only known when the next frame's first line has
+arrived, so FRAME_DONE and the FRAME_OUT count of a short frame follow that
+line rather than the frame's last beat.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
