@@ -23,9 +23,10 @@ covers a row belongs to a unit that is not yet built, the row says so.
      - high
      - 20 line slots, giving a deadline of 7,111 clocks, and the matcher
        starts block row m at line 8m+7.
-     - ``throughput_1080p480`` (input never stalled, minimum slot slack
-       reported) and the slot overrun assertion of the line buffer checker.
-       The slack only becomes tight once the matcher and filter are built.
+     - ``throughput`` (input never stalled at the 1080p480 raster) and the
+       slot overrun assertion of the line buffer checker. The slack only
+       becomes tight once the matcher and filter are built, and its report
+       arrives with them.
    * - The smoothness predictor used the left block's final vector, so the
        next block could not decide before the last half-pel step of the one
        before. The decision chain then needs 16 + 3L clocks (L about 7),
@@ -72,7 +73,8 @@ covers a row belongs to a unit that is not yet built, the row says so.
      - Each buffer and slot remembers the base at which it was written and
        previous-frame data is read from there. A base enters the shadow set
        as a pair on its high-word write.
-     - ``base_rewrite`` and ``base_split_commit`` top-level tests.
+     - ``base_midframe`` top-level test (a base rewritten mid-frame, and a
+       start of frame between the low and the high word).
    * - The MC fetch at a refined final vector reads a tile column that no
        footprint pinned. If the set is full of younger pins the pipeline
        hangs, and the chroma for the seam and the fallback was never
@@ -102,7 +104,7 @@ covers a row belongs to a unit that is not yet built, the row says so.
      - high
      - A short frame ends at the output after its last received line and is
        flagged, and the next frame is accepted at once and restarted.
-     - ``truncated_then_long`` top-level test, with the input stall measured.
+     - ``truncated_long`` top-level test, with the input stall measured.
    * - On a steady 60-pixel pan the peaks beyond the range are dropped, but
        the temporal candidate refines by up to 1.5 pixels a frame and passes
        the range in about eight frames, voiding the associativity bound.

@@ -178,8 +178,9 @@ choice shown, and each one is also noted beside the code.
    * - STATUS while a frame is still open at the input
      - IN_FRAME is set and FRAMES is 1, and OUT_FRAME is set once a line of
        the frame is complete.
-   * - ``paddr`` bits 1 and 0
-     - They are ignored.
+   * - ``paddr`` bits 1 and 0 not zero
+     - The write changes nothing and the read returns zero, as for an
+       unmapped address.
    * - K_MIN and K_MAX above 128
      - They are kept as written.
    * - Addresses past 2^40

@@ -63,7 +63,9 @@ void tsh_regs_write(unsigned addr, uint32_t data)
   tsh_registers_t *regs = &tsh_model.regs;
   int index;
 
-  /* the low two address bits are ignored, as every register is a whole word */
+  /* an unaligned transfer completes with an error and changes nothing */
+  if (addr & 3u)
+    return;
   addr &= 0xFFCu;
 
   switch (addr) {
@@ -144,6 +146,8 @@ uint32_t tsh_regs_read(unsigned addr)
   const tsh_registers_t *regs = &tsh_model.regs;
   int index;
 
+  if (addr & 3u)
+    return 0;
   addr &= 0xFFCu;
 
   switch (addr) {

@@ -1,0 +1,431 @@
+Reference tile cache
+====================
+
+The reference tile cache (``tsh_cache``) holds the parts of the previous
+filtered frame that the candidate matcher and the MC fetch read. It is filled
+from the reference buffer in DDR through the AXI arbiter and is invalidated at
+every buffer rotation. Luma and chroma live in two separate groups, each with
+its own tags, data banks and read port. The luma port is shared by the matcher
+and the MC fetch, and the chroma port serves the MC fetch alone.
+
+Lines
+-----
+
+A line holds one half-tile of one plane, four rows of 16 samples or 768 bits,
+which is exactly three AXI beats. A luma line holds Y, and a chroma line holds
+Cb and Cr interleaved over the same 16 x 4 pixels. A line is addressed by its
+half-tile row ``hr`` (pixel row / 4) and tile column ``tc`` (pixel column / 16).
+The upper half of a tile (even ``hr``) is beats 0 to 2 of the tile slot and the
+lower half (odd ``hr``) is beats 3 to 5, so a whole tile is one six-beat read.
+The slot layout and sample packing are defined in the interface specification.
+
+Each line has a tag entry.
+
+============  ==========================================================
+Field         Meaning
+============  ==========================================================
+state         invalid, pending (fill in flight) or valid
+errored       a beat of the fill returned SLVERR or DECERR
+row, column   ``hr`` and ``tc``, less the bits implied by the set
+pin           sequence number of the newest block that needs the line
+============  ==========================================================
+
+Inside the cache, block numbers count from zero at the start of every frame.
+Because every line is invalidated at rotation, no pin outlives its frame and
+the pin never wraps, so it is 17 bits wide for the largest frame. The pin and
+read interfaces carry 8-bit block numbers, which do wrap. The cache extends
+each one against the newest number it has seen, which is unambiguous because
+fewer than 128 blocks are ever in flight. A band line stays resident for a
+whole block row, up to 256 blocks, so an 8-bit pin compared directly would
+alias and show a lapsed line as pinned.
+
+Groups and set mapping
+----------------------
+
+A line's class selects the data banks it occupies, so the class bits are part
+of the set index. Luma has four classes (``hr`` mod 2, ``tc`` mod 2) and chroma
+two (``tc`` mod 2). The rest of the index is skewed by row, so a band of lines
+across the frame spreads evenly over the sets and the lines of one footprint
+fall into few of them. With ``S`` sets in a group:
+
+* luma: set = class x S/4 + ((tc / 2 + 4 x (hr / 2)) mod S/4), class = 2 x (hr mod 2) + (tc mod 2)
+* chroma: set = class x S/2 + ((tc / 2 + 4 x hr) mod S/2), class = tc mod 2
+
+Divisions are by powers of two. CACHE_KB sets the group sizes as follows.
+
+========  ===========  ==========  ============  ===========  ========================
+CACHE_KB  Luma lines   Luma sets   Chroma lines  Chroma sets  Most lines of one
+                       x ways                    x ways       footprint in a set
+========  ===========  ==========  ============  ===========  ========================
+16        128          8 x 16      32            2 x 16       16 luma, 20 chroma
+32        256          16 x 16     64            4 x 16       8 luma, 10 chroma
+64        512          32 x 16     128           16 x 8       4 luma, 5 chroma
+128       1024         64 x 16     256           32 x 8       2 luma, 3 chroma
+========  ===========  ==========  ============  ===========  ========================
+
+The last column is the bound that deadlock freedom rests on (see Pins). For
+luma it counts every line that any vector in range can reach from one block,
+and for chroma the three chroma regions of a block placed anywhere in range.
+At CACHE_KB 16 the chroma bound (20) exceeds the 16 ways, so a block whose
+seam, final and zero-vector chroma regions are all disjoint and alias in one
+set can hang the cache. This size is not safe until a fallback for an
+unallocatable footprint exists. The bound holds at 32 KiB and above.
+
+The luma group is banked by row mod 8 and by eight-sample column group mod 4,
+so any 20 x 5 region is read in one clock. Rows 2k and 2k + 1 always belong to
+the same line, so each pair of row banks shares one address and is built as
+one 192-bit bank. In the default build a luma bank is 128 words of 192 bits, 16
+banks in all, each made of three ``fakeram7_128x64`` macros (48 macros, no
+unused bits). The chroma group is banked by row within the line and by column
+group, with the same row pairing, so a 22 x 10 chroma region takes three
+accesses and a 22 x 5 seam region two. A chroma bank is 64 words of 192 bits, 8
+banks of three ``fakeregfile_64x64`` each (24 macros, no unused bits). Data
+takes 491,520 bits of macros, 60 KiB. The tags (about 36 bits per line, 23,040
+bits in the default build) are banked like the data. A region is looked up in
+as many clocks as the most lines it places in one set. In the default build
+that is one clock for a 20 x 10 luma region and two for a 22 x 10 chroma
+region.
+
+Footprints and lookups
+----------------------
+
+A block's footprint is every line its consumers will read.
+
+=========  ===========  ================================================================
+Group      Looked up    Regions
+=========  ===========  ================================================================
+luma       at prefetch  the MC region (20 x 10) at every candidate and every refinement
+                        offset, the zero-vector region and the top seam (20 x 5) at the
+                        vector of the block above
+chroma     at decision  the top seam (22 x 5) at the vector of the block above, the MC
+                        region (22 x 10) at the final vector, and for fallback blocks the
+                        zero-vector region
+=========  ===========  ================================================================
+
+Each group receives its lookups in block order. The prefetch is in order by
+construction. Decisions must reach the chroma group in block order, although
+the matcher interleaves two blocks. A lookup raises the line's pin to the
+requesting block's number and never lowers it. Overlapping regions look the
+same line up several times, which only repeats the pin update. The matcher
+and the MC fetch read a line only after its lookup has completed, and every
+read must hit a valid line pinned for its block.
+
+Pins
+----
+
+A line is pinned while its pin is not older than the oldest block in flight.
+Retiring a block therefore costs nothing, because the oldest number moves on
+and the pins behind it lapse. A pending line is never a victim, whatever its pin.
+
+If no way of the set can be evicted, the lookup stalls until older blocks
+retire. A block waits only on older blocks, because its lookups in each group
+follow those of older blocks and its reads need only its own lines. The oldest block
+in flight can therefore always finish, and once every block older than a
+stalled lookup has retired, only the stalled block's own lines are pinned. That
+block can always allocate when its footprint places no more lines in a set than
+the set has ways, which is the bound in the table under Groups and set mapping.
+
+Victim choice
+-------------
+
+A victim is chosen from the unpinned, non-pending ways of the set in this
+order:
+
+#. An invalid way.
+#. A line that neither the rest of the current block row nor the next block
+   row can reach, oldest pin first.
+#. The line whose next use lies furthest ahead. This is first a line below the
+   next row's reach, then a line only the next row needs, then a line the rest
+   of the current row needs, each with the largest column first.
+
+Reach is computed per plane from the candidate vectors that the matcher knows
+one block row ahead. It consists of the top and bottom pixel row of each block
+row's footprints and the leftmost column of the blocks still to come in the
+current row.
+
+Misses, MSHRs and fills
+-----------------------
+
+A miss allocates the victim (state pending, pin set to the requester) and an
+MSHR. When both halves of a tile miss in the same block's footprint they are
+fetched as one six-beat read with one ID and two MSHRs, and both lines are
+pinned by that block. No line outside a footprint is fetched. The arbiter
+grants a read ID from its pool when one is free and frees it at RLAST. A
+lookup that finds its line pending only updates the pin. Nothing is attached
+to the MSHR, and the reader waits for the line to become valid.
+
+Beats of different IDs can interleave and return in any order. Each MSHR
+assembles its own rows from its beats. Completed rows go through the fill
+buffer into the banks that the current read leaves idle. R is never held off,
+so a read is held off for one clock whenever the fill buffer is full. The line
+becomes valid, and its MSHR is freed, in the clock its last row is written to
+the banks, not at RLAST.
+
+Errors
+------
+
+A fill with SLVERR or DECERR on any beat completes with the line marked
+errored, and its address enters the per-frame table of errored lines (16
+entries) in the same clock. Every lookup checks the table first, so an address
+that failed once in a frame is reported as errored for the rest of that frame
+even after the line is evicted and a clean refetch would succeed. A block
+reading an errored line, or an address in the table, receives the error mark
+for that line. A block that read the line before the failing fill completed
+keeps its clean data, which happens only when an address that once filled
+cleanly fails on a later refetch in the same frame. When the table is full, a
+further error sets pass-through and every later lookup of the frame returns
+the error mark without a fill.
+
+Rotation
+--------
+
+Rotation waits until every block of the old frame has retired, every MSHR is
+free and every read ID has returned, then invalidates every line, clears the
+error table and pass-through, and restarts the block numbers. With whole-tile
+reads limited to one block's footprint, every fill serves a line that some
+block in flight must read, so the last retirement already implies that no fill
+is outstanding. The explicit wait is kept so that a block which passes through
+without reading all of its lines cannot leave a fill to land in the new frame.
+
+Lookup pipeline
+---------------
+
+===========  =====  ==============================================================
+Stage        Clock  Action
+===========  =====  ==============================================================
+tag read     t      read the set's tag entries and the error table
+decide       t + 1  hit, merge or miss, victim choice, MSHR allocation
+tag write    t + 2  write the entry (allocation) or the pin fields (hit or merge)
+===========  =====  ==============================================================
+
+The pipeline follows these rules, each applied per set.
+
+* The tag write of a clock is forwarded to the decide stage and into the
+  snapshot taken by the tag read stage in the same clock. Without it, two
+  lookups to one set in consecutive clocks choose the same way.
+* A hit or merge writes only the pin fields. A fill that completes on the same
+  entry in the same clock keeps its state.
+* Fill completions are not forwarded. The decide stage can then only see a
+  line as still pending, which is safe.
+* A lookup that stalls in the decide stage reads its set again every clock, or
+  it would wait on pins and pending states that have since cleared.
+* The read port checks the tag state in the clock it reads, waits while the
+  line is pending and is held off while the fill buffer is full.
+
+Protocol models
+---------------
+
+The protocol is model-checked in Murphi with rumur before the RTL is written.
+``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16``,
+runs it with a five-minute time-out and fails on any error trace, time-out or
+missing tool. Both models run at the smallest sizes at which requests collide.
+On the shared build machine the message model took 30 to 60 seconds and the
+pipeline model 55 to 116 seconds, depending on its load.
+
+================================  ====================================================  ==========
+Model                             Size                                                  States
+================================  ====================================================  ==========
+message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one           2,214,692
+                                  set, 2 forming a tile), 3 MSHRs, 2 IDs, 2 blocks
+                                  per frame both in flight, 2 lines per footprint,
+                                  3-beat lines and 6-beat tiles, 1 error-table
+                                  entry and 2 addresses that may return SLVERR
+pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, 2 MSHRs, 2 IDs,          422,632
+                                  2 blocks, lines of 2 rows delivered one row per
+                                  beat, 2 banks, a 2-row fill buffer, 1 address
+                                  that may return SLVERR
+================================  ====================================================  ==========
+
+The message model is asynchronous. Every lookup, read issue, beat, line read,
+retirement and rotation is a separate step, and a message that a state does
+not expect is an error. The pipeline model is one rule per clock whose inputs
+(a lookup, a beat on any ID, a read leaving any bank idle) are chosen freely,
+with only the stalls and forwarding listed above. Both check:
+
+* Ownership. No line is evicted or refilled while pinned or pending, every
+  looked-up line stays resident until it is read, an address has at most one
+  line, and a pending line always has its MSHR.
+* Data. A read returns the fill of its own address in the current frame (row by
+  row in the pipeline model), and an address that returned an error in this
+  frame is never read as clean.
+* Responses and order. No beat arrives without an outstanding read or after
+  RLAST, RLAST comes exactly on the last beat, no ID is reused while outstanding,
+  the ID pool matches the reads outstanding, and no fill row is left over at
+  rotation.
+* Deadlock. A state with no enabled step other than idling is an error. Every
+  step other than rotation advances a bounded count within the frame, so a model
+  free of deadlock always reaches the next rotation.
+
+The following were decided to write the models. Victim choice in the message
+model is free among the evictable ways, which covers any policy. The pipeline
+model takes the lowest evictable way. SLVERR is offered on the first beat of
+each line only, because the cache ORs the responses of a line's beats. Lapsed
+pins are cleared at retirement, which changes no outcome and keeps the state
+space small.
+
+The models leave out the following.
+
+* The message model had to be cut to 2 blocks per frame and 2 lines per
+  footprint, because with 3 and 3 it ran past five minutes. A new block starting while
+  an older one retires, with a third still in flight, is not covered.
+* The pipeline model had to be cut to 2-row lines. With 3 rows it ran past five
+  minutes. It has no six-beat reads, and the error-table overflow is covered by
+  the message model only.
+* Neither model uses scalarsets or a liveness property. Symmetry reduction gave
+  more states than it saved here, and the liveness pass alone ran past five
+  minutes. Progress is checked as freedom from deadlock, as described above.
+* The luma and chroma groups are modelled as one group with in-order lookups.
+  The two groups share no state other than the ID pool.
+* Banks are modelled per row only, without column groups, and a beat carries
+  exactly one row, so the partial-row assembly inside an MSHR is not checked.
+* The arbiter is reduced to the ID pool, without its priorities and its other
+  readers.
+
+Counterexamples and directed tests
+----------------------------------
+
+Each counterexample was found on an earlier version of a model and led to a
+rule above. Each becomes a directed test of the cache unit testbench.
+
+====  ========  ======================================  ====================================  ===========================================
+Case  Model     Failing case                            Rule                                  Directed test
+====  ========  ======================================  ====================================  ===========================================
+M1    message   Block 1 misses line 2, then block 0     A lookup never lowers a pin, and      Block n + 1 pins a chroma line, block n's
+                (deciding later) hits line 2 and        each group sees lookups in block      decision then names it. The line must stay
+                lowers its pin to 0, so block 1's read  order.                                pinned until block n + 1 retires and its
+                finds the line not pinned for its                                             read hits.
+                block.
+M2    message   Block 0 pins lines 0 and 3, block 1     Chroma lookups are issued at          The matcher finishes block n + 1 before
+                pins line 2 in set 0, then block 0's    decision in block order.              block n, and n + 1's chroma lines fill every
+                decided line 1 finds both ways of set                                         way of the set of n's decided line. Block
+                0 pinned. Neither block can retire, a                                         n's lookups must go first and both blocks
+                deadlock.                                                                     complete without a hang.
+P1    pipeline  Two misses to one set in consecutive    Forward the tag write to the decide   Back-to-back misses to one set with two
+                clocks. The second decides from a       stage and into the tag-read           free ways. The misses must take different
+                stale snapshot and takes the way the    snapshot.                             ways, and neither line is allocated twice.
+                first has just allocated.
+P2    pipeline  A merge on a pending line writes back   A hit or merge writes only the pin.   A lookup hits a pending line in the clock
+                its whole snapshot entry (pending) in                                         its last fill row is written. The line must
+                the clock the fill completes, so the                                          end valid and the block's read completes.
+                line stays pending without an MSHR.
+P3    pipeline  The line turns valid at its last beat   A line turns valid when its last      A read presented the clock after RLAST
+                while a row still waits for a busy      row is in the banks.                  while one fill row waits for a busy bank.
+                bank, and a read returns the old row.                                         The read must wait and return the new rows.
+P4    pipeline  Reads keep the banks of buffered rows   Hold off the read in any clock that   Reads on every clock over the banks of a
+                busy while beats keep arriving, so the  starts with the fill buffer full.     fill arriving beat after beat. No beat is
+                fill buffer overflows (R is never held                                        lost and the read stalls while the buffer
+                off).                                                                         is full.
+P5    pipeline  A stalled lookup keeps a snapshot of    A stalled lookup reads its set again  A lookup stalls with every way pinned by
+                pending, pinned ways after the fills    every clock.                          the oldest block. It must allocate once
+                land and the pins lapse, a deadlock.                                          that block retires, with no hang.
+====  ========  ======================================  ====================================  ===========================================
+
+Each rule was checked by reverting it in the final pipeline model. Every
+reverted rule fails again, within 4 to 11 clocks. In the final message model,
+allowing a pinned victim, skipping the error table and freeing the ID before
+RLAST each fail. Rotating without the wait for fills does not fail, for the
+reason given under Rotation.
+
+Replacement trace
+-----------------
+
+A trace model of the replacement rules (``tsh_cache_trace.c``) runs one
+1920 x 1080 frame block by block. Because the cache is invalidated at every
+rotation, one frame is the steady state. Candidates per block are its window's
+peaks (motions covering at least a quarter of the area of the window's largest
+motion, taken from the previous frame pair), the best peak of the horizontally
+and the vertically nearest window, the previous frame's co-located vector and
+the zero vector. All are clamped to +/-48 x +/-24 pixels, and candidates within
+one pixel of a better one in both directions are merged. The final vector is
+the refined candidate nearest to the true motion. Blocks that straddle two
+motions, or whose final vector is more than two half-pels (summed over both
+axes) from the truth, are fallback blocks when their final vector is not zero.
+Footprints are as described under Footprints and lookups, with PREFETCH_BLOCKS
+blocks between prefetch and decision and two more until the MC fetch retires
+the block. Traffic is reference read bytes divided by the frame size
+(6,220,800 bytes), so 1.0 means every line is read exactly once.
+
+The multi-object sequence is a (+4, +2) pixel pan with six rectangles moving at
+(-16, +6), (+24, -10), (-40, 0), (+12, +20), (0, -20) and (-8, -12) pixels per
+frame. Vertical pan components 4 to 7 place a (+8, +4) pan at the four vertical
+phases mod 4.
+
+The results below were measured by ``make model`` on the default build
+(CACHE_KB 64, PREFETCH_BLOCKS 5). Reads in flight is the number of reads
+outstanding on average at 128 clocks of read latency and 39.5 clocks per block.
+
+=========================  =====  =====  ======  ===========  ===============  ======
+Sequence                   Total  Luma   Chroma  Whole-tile   Reads in flight  Target
+                                                 share
+=========================  =====  =====  ======  ===========  ===============  ======
+pan (0, 0)                 1.019  0.500  0.519   0.04         12.9             met
+pan (+8, +4)               1.017  0.500  0.517   0.98         6.7              met
+pan (+8, +5)               1.017  0.500  0.517   0.98         6.7              met
+pan (+8, +6)               1.017  0.500  0.517   0.50         9.9              met
+pan (+8, +7)               1.280  0.500  0.780   0.23         14.7             met
+pan (-8, -4)               1.019  0.500  0.519   0.49         9.9              met
+pan (+16, 0)               1.012  0.500  0.512   0.04         12.9             met
+pan (0, +12)               1.297  0.784  0.513   0.77         10.4             met
+pan (-24, +10)             1.263  0.754  0.508   0.42         12.9             met
+pan (+40, -20)             1.748  1.249  0.498   0.78         13.8             missed
+multi-object               1.268  0.682  0.586   0.61         11.4             met
+=========================  =====  =====  ======  ===========  ===============  ======
+
+The targets are at most 1.35 on global pans and at most 2.5 on a multi-object
+sequence. The (+40, -20) pan misses its target. A block needs both the
+zero-vector band and the pan band, which lie 20 rows apart, and the half-tile
+rows that following block rows share span both bands, more than the 512-line
+luma group holds. Every other measured pan, with vertical components up to 12
+pixels, meets its target.
+
+Two simpler rules were measured on the same build. One orders victims by age
+after the two dead-line classes, the other reads a whole tile whenever the
+other half lies in the band the next block row needs.
+
+=========================  ==================  ===================  =============  ==============
+Sequence                   Position, tile in   Position, tile for   Age, tile in   Age, tile for
+                           footprint (chosen)  next row             footprint      next row
+=========================  ==================  ===================  =============  ==============
+pan (0, 0)                 1.019               1.283                1.131          1.495
+pan (+8, +4)               1.017               1.017                1.130          1.130
+pan (+8, +6)               1.017               1.298                1.130          1.868
+pan (+8, +7)               1.280               1.828                1.491          2.476
+multi-object               1.268               1.512                1.750          2.267
+=========================  ==================  ===================  =============  ==============
+
+A tile fetched early for the next row occupies capacity for a whole block row,
+and age order evicts the lines the current row needs soonest. Both effects
+appear as soon as the band does not fit.
+
+The next table gives the total traffic of other sizes, splits, associativities
+and prefetch depths.
+
+==================================  ===========  ============  ============  ============  ============
+Build                               pan (0, 0)   pan (+8, +4)  pan (+8, +6)  pan (+8, +7)  multi-object
+==================================  ===========  ============  ============  ============  ============
+CACHE_KB 16                         1.517        1.782         2.046         2.301         1.987
+CACHE_KB 32                         1.175        1.440         1.705         1.959         1.700
+CACHE_KB 64 (default)               1.019        1.017         1.017         1.280         1.268
+CACHE_KB 128                        1.000        0.998         0.998         1.031         1.065
+448 luma, 224 chroma lines          1.000        1.060         1.121         1.204         1.287
+512 luma, 160 chroma lines          1.000        0.998         0.998         1.209         1.245
+576 luma, 96 chroma lines           1.074        1.073         1.073         1.338         1.309
+luma 4 ways                         1.019        1.116         1.214         1.477         1.317
+luma 8 ways                         1.019        1.050         1.083         1.345         1.264
+chroma 4 ways                       1.074        1.072         1.072         1.294         1.322
+chroma 16 ways                      1.018        1.016         1.016         1.280         1.271
+PREFETCH_BLOCKS 3                   1.019        1.017         1.017         1.280         1.288
+PREFETCH_BLOCKS 8                   1.019        1.017         1.017         1.280         1.292
+==================================  ===========  ============  ============  ============  ============
+
+Rows other than the CACHE_KB rows change one parameter of the default build,
+and the 160-line chroma group has 10 ways. The default build keeps 512 luma lines at 16 ways and 128 chroma lines at 8
+ways. The 160-line chroma group lowers the (+8, +7) pan by 0.07 but needs
+80-word banks, which would waste 37% of 128-word macros. PREFETCH_BLOCKS
+changes little between 3 and 8. It stays at 5, which covers a fill's
+128-clock latency. No configuration stalled on a full set in any sequence.
+
+The trace model does not model time beyond block order. Lookups of one block
+are instantaneous and fills land at once. The other half of a tile read for
+the next row is protected as pending for four blocks. It covers the
+1920 x 1080 frame only.
