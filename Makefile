@@ -19,9 +19,9 @@ params.r32 := 1920 64 32
 gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 
-.PHONY: all ci lint elab test synth model formal
+.PHONY: all ci lint elab test formal
 all: ci
-ci: lint elab test
+ci: lint elab test formal
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -42,3 +42,8 @@ include dv/protocol/model.mk
 include syn/synth.mk
 
 test: test-model test-ram test-top
+
+formal:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/prove tsh_axi_arb.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
