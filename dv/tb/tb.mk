@@ -1,0 +1,71 @@
+TSH_ROOT ?= $(CURDIR)
+TB_BUILD_ROOT ?= $(TSH_ROOT)/build/tb
+override TB_BUILD_ROOT := $(abspath $(TB_BUILD_ROOT))
+TB_LOG_DIR ?= $(TB_BUILD_ROOT)/logs
+TB_RTL_F ?= $(TSH_ROOT)/rtl/tsh.f
+TB_MODEL_SRCS ?= $(wildcard $(TSH_ROOT)/dv/model/*.c)
+TB_TEST_LIST ?= $(TSH_ROOT)/dv/tests/tests.list
+TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
+TB_JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+
+# parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
+TB_BUILDS ?= default min max
+TB_PARAMS_default := 1920 64 24
+TB_PARAMS_min := 640 16 8
+TB_PARAMS_max := 4096 128 32
+
+TB_SRCS := \
+	$(TSH_ROOT)/dv/tb/tsh_tb_pkg.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_axis_src.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_axis_sink.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_ddr.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_apb.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_scoreboard.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_watchdog.sv \
+	$(TSH_ROOT)/dv/tests/tsh_tb_tests.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_top.sv
+TB_CHECKERS := $(wildcard $(TSH_ROOT)/dv/checkers/*.sv)
+TB_DPI_SRCS := $(TSH_ROOT)/dv/tb/tsh_tb_dpi.cpp
+TB_RTL_SRCS = $(filter %.sv %.v,$(shell cat $(TB_RTL_F) 2>/dev/null))
+TB_CC ?= cc
+TB_VERILATOR_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TB_MODEL_OBJS = $(patsubst %.c,$(TB_BUILD_ROOT)/model/%.o,$(notdir $(TB_MODEL_SRCS)))
+
+TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
+	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
+	-I$(TSH_ROOT)/dv/tests \
+	-CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+
+# the model is C, so it is compiled as C and linked in
+vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))
+
+$(TB_BUILD_ROOT)/model/%.o: %.c $(wildcard $(TSH_ROOT)/dv/model/*.h)
+	mkdir -p $(dir $@)
+	$(TB_CC) -O2 -std=c11 -I$(TSH_ROOT)/dv/model -I$(TB_VERILATOR_ROOT)/include/vltstd -c $< -o $@
+
+.PHONY: tb-build test-top $(addprefix tb-build-,$(TB_BUILDS))
+
+tb-build: $(addprefix tb-build-,$(TB_BUILDS))
+
+$(addprefix tb-build-,$(TB_BUILDS)): tb-build-%: $(TB_BUILD_ROOT)/%/Vtsh_tb_top
+
+# the file list must exist, so a missing one fails the build
+$(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_tests.svh \
+		$(TB_CHECKERS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) $(TB_RTL_SRCS)
+	@test -n "$(TB_MODEL_SRCS)" || { echo "tb: no model sources in dv/model"; exit 1; }
+	@test -n "$(TB_PARAMS_$*)" || { echo "tb: no parameter set named $*"; exit 1; }
+	mkdir -p $(TB_BUILD_ROOT)/$*
+	cd $(TSH_ROOT) && $(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD_ROOT)/$*/obj \
+		+define+TSH_MAX_LINE_WIDTH=$(word 1,$(TB_PARAMS_$*)) \
+		+define+TSH_CACHE_KB=$(word 2,$(TB_PARAMS_$*)) \
+		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) \
+		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SRCS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) \
+		-o Vtsh_tb_top > $(TB_BUILD_ROOT)/$*/build.log 2>&1 || \
+		{ tail -40 $(TB_BUILD_ROOT)/$*/build.log; exit 1; }
+	cp $(TB_BUILD_ROOT)/$*/obj/Vtsh_tb_top $@
+
+test-top: tb-build
+	$(TSH_ROOT)/dv/tb/run_tests.sh $(TB_BUILD_ROOT) $(TB_TEST_LIST) $(TB_KNOWN_FAILURES) \
+		$(TB_LOG_DIR) $(TB_JOBS)

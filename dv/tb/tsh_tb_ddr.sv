@@ -1,0 +1,388 @@
+module tsh_tb_ddr (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              awvalid,
+    output logic                              awready,
+    input  logic [  tsh_pkg::AXI_ID_BITS-1:0] awid,
+    input  logic [tsh_pkg::AXI_ADDR_BITS-1:0] awaddr,
+    input  logic [ tsh_pkg::AXI_LEN_BITS-1:0] awlen,
+    input  logic                              wvalid,
+    output logic                              wready,
+    input  logic [tsh_pkg::AXI_DATA_BITS-1:0] wdata,
+    input  logic [tsh_pkg::AXI_STRB_BITS-1:0] wstrb,
+    input  logic                              wlast,
+    output logic                              bvalid,
+    input  logic                              bready,
+    output logic [  tsh_pkg::AXI_ID_BITS-1:0] bid,
+    output logic [                       1:0] bresp,
+    input  logic                              arvalid,
+    output logic                              arready,
+    input  logic [  tsh_pkg::AXI_ID_BITS-1:0] arid,
+    input  logic [tsh_pkg::AXI_ADDR_BITS-1:0] araddr,
+    input  logic [ tsh_pkg::AXI_LEN_BITS-1:0] arlen,
+    output logic                              rvalid,
+    input  logic                              rready,
+    output logic [  tsh_pkg::AXI_ID_BITS-1:0] rid,
+    output logic [tsh_pkg::AXI_DATA_BITS-1:0] rdata,
+    output logic [                       1:0] rresp,
+    output logic                              rlast
+);
+  import tsh_pkg::*;
+  import tsh_tb_pkg::*;
+
+  localparam int unsigned BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
+  localparam int unsigned W_BUFFER_DEPTH = 64;
+
+  typedef struct {
+    logic [AXI_ID_BITS-1:0] id;
+    longint addr;
+    int len;
+    int beat;
+    longint ready_cycle;
+    logic [1:0] resp;
+  } read_t;
+
+  typedef struct {
+    longint addr;
+    int len;
+    int beat;
+  } write_t;
+
+  typedef struct {
+    logic [AXI_DATA_BITS-1:0] data;
+    logic [AXI_STRB_BITS-1:0] strb;
+    logic last;
+  } wbeat_t;
+
+  // memory, one entry per 32-byte beat
+  logic [AXI_DATA_BITS-1:0] mem[longint];
+  logic [AXI_STRB_BITS-1:0] written[longint];
+
+  // controls
+  int read_latency = 128;
+  int read_jitter = 0;
+  bit reorder = 1'b1;
+  bit interleave = 1'b1;
+  int ar_ready_percent = 100;
+  int aw_ready_percent = 100;
+  int w_ready_percent = 100;
+  int write_latency = 16;
+
+  // injected read errors
+  longint error_lo[$];
+  longint error_hi[$];
+  logic [1:0] error_resp[$];
+
+  // traffic accounting per named region
+  string region_name[$];
+  longint region_lo[$];
+  longint region_hi[$];
+  longint region_read_bytes[$];
+  longint region_write_bytes[$];
+
+  // measurements
+  longint reads_accepted = 0;
+  longint reads_completed = 0;
+  longint read_beats = 0;
+  longint error_beats = 0;
+  longint unwritten_read_beats = 0;
+  longint writes_accepted = 0;
+  longint writes_completed = 0;
+  longint responses_sent = 0;
+  longint write_beats = 0;
+  int reads_in_flight_max = 0;
+  longint reads_in_flight_sum = 0;
+  longint last_activity_cycle = 0;
+
+  read_t reads[$];
+  write_t writes[$];
+  wbeat_t wbuffer[$];
+  longint bqueue[$];
+  int current_read = -1;
+
+  initial begin
+    awready = 1'b0;
+    wready  = 1'b0;
+    arready = 1'b0;
+    bvalid  = 1'b0;
+    bid     = '0;
+    bresp   = '0;
+    rvalid  = 1'b0;
+    rid     = '0;
+    rdata   = '0;
+    rresp   = '0;
+    rlast   = 1'b0;
+  end
+
+  function automatic void add_read_error(input longint lo, input longint hi,
+                                         input logic [1:0] resp);
+    error_lo.push_back(lo);
+    error_hi.push_back(hi);
+    error_resp.push_back(resp);
+    tsh_model_read_error(lo, hi, int'(resp));
+  endfunction
+
+  function automatic void add_region(input string name, input longint lo, input longint hi);
+    region_name.push_back(name);
+    region_lo.push_back(lo);
+    region_hi.push_back(hi);
+    region_read_bytes.push_back(0);
+    region_write_bytes.push_back(0);
+  endfunction
+
+  function automatic longint region_bytes(input string name, input bit read);
+    foreach (region_name[k])
+    if (region_name[k] == name) return read ? region_read_bytes[k] : region_write_bytes[k];
+    return -1;
+  endfunction
+
+  function automatic void count_region(input longint addr, input longint bytes, input bit read);
+    foreach (region_name[k]) begin
+      longint lo;
+      longint hi;
+      lo = (addr > region_lo[k]) ? addr : region_lo[k];
+      hi = (addr + bytes < region_hi[k]) ? addr + bytes : region_hi[k];
+      if (hi > lo) begin
+        if (read) region_read_bytes[k] += hi - lo;
+        else region_write_bytes[k] += hi - lo;
+      end
+    end
+  endfunction
+
+  function automatic logic [1:0] read_resp(input longint addr, input int len);
+    longint hi;
+    hi = addr + longint'(len + 1) * AXI_BEAT_BYTES;
+    foreach (error_lo[k]) if (addr < error_hi[k] && hi > error_lo[k]) return error_resp[k];
+    return AXI_RESP_OKAY;
+  endfunction
+
+  // unwritten memory reads as a pattern of its address, so that a use of it shows
+  function automatic logic [AXI_DATA_BITS-1:0] read_beat(input longint addr);
+    longint index;
+    logic [AXI_DATA_BITS-1:0] data;
+    index = addr >>> BEAT_SHIFT;
+    for (int word = 0; word < AXI_DATA_BITS / 32; word++) begin
+      data[32*word+:32] = hash32(32'(index), 32'(index >>> 32), word);
+    end
+    if (!mem.exists(index)) begin
+      unwritten_read_beats++;
+      return data;
+    end
+    return mem[index];
+  endfunction
+
+  function automatic logic [7:0] byte_at(input longint addr);
+    longint index;
+    index = addr >>> BEAT_SHIFT;
+    if (!mem.exists(index)) return 8'h00;
+    return mem[index][8*(addr&(AXI_BEAT_BYTES-1))+:8];
+  endfunction
+
+  function automatic void write_beat(input longint addr, input logic [AXI_DATA_BITS-1:0] data,
+                                     input logic [AXI_STRB_BITS-1:0] strb);
+    longint index;
+    logic [AXI_DATA_BITS-1:0] line;
+    index = addr >>> BEAT_SHIFT;
+    line  = mem.exists(index) ? mem[index] : '0;
+    for (int k = 0; k < AXI_STRB_BITS; k++) if (strb[k]) line[8*k+:8] = data[8*k+:8];
+    mem[index] = line;
+    written[index] = (written.exists(index) ? written[index] : '0) | strb;
+    count_region(addr, longint'($countones(strb)), 1'b0);
+  endfunction
+
+  // the block forgets its writes at reset, so only later ones are checked
+  function automatic void clear_written();
+    written.delete();
+  endfunction
+
+  function automatic bit quiet();
+    return reads.size() == 0 && writes.size() == 0 && wbuffer.size() == 0 &&
+        bqueue.size() == 0 && !rvalid && !bvalid;
+  endfunction
+
+  function automatic int ready_reads(input longint now);
+    int count = 0;
+    foreach (reads[k]) if (reads[k].ready_cycle <= now) count++;
+    return count;
+  endfunction
+
+  function automatic int pick_read(input longint now);
+    int count;
+    int choice;
+    if (current_read >= 0 && !interleave) return current_read;
+    count = ready_reads(now);
+    if (count == 0) return -1;
+    if (!reorder) return (reads[0].ready_cycle <= now) ? 0 : -1;
+    choice = $urandom % count;
+    foreach (reads[k]) begin
+      if (reads[k].ready_cycle <= now) begin
+        if (choice == 0) return k;
+        choice--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // compare with the model's image of the memory
+  function automatic string check_image();
+    logic [AXI_STRB_BITS-1:0] expected[longint];
+    int count;
+    int mismatches;
+    string first;
+    count = tsh_model_mem_count();
+    mismatches = 0;
+    first = "";
+    for (int k = 0; k < count; k++) begin
+      longint addr;
+      bit [AXI_DATA_BITS-1:0] data;
+      int unsigned strb;
+      longint index;
+      tsh_model_mem_get(k, addr, data, strb);
+      index = addr >>> BEAT_SHIFT;
+      if ((addr & (AXI_BEAT_BYTES - 1)) != 0) return $sformatf("model beat %0d at 0x%0h", k, addr);
+      expected[index] = (expected.exists(index) ? expected[index] : '0) | AXI_STRB_BITS'(strb);
+      for (int b = 0; b < AXI_STRB_BITS; b++) begin
+        if (!strb[b]) continue;
+        if (!written.exists(index) || !written[index][b]) begin
+          if (mismatches++ == 0) first = $sformatf("byte 0x%0h never written", addr + b);
+        end else if (mem[index][8*b+:8] != data[8*b+:8]) begin
+          if (mismatches++ == 0) begin
+            first = $sformatf("byte 0x%0h is 0x%02h, model 0x%02h", addr + b, mem[index][8*b+:8],
+                              data[8*b+:8]);
+          end
+        end
+      end
+    end
+    foreach (written[index]) begin
+      logic [AXI_STRB_BITS-1:0] extra;
+      extra = written[index] & ~(expected.exists(index) ? expected[index] : '0);
+      if (extra != 0) begin
+        if (mismatches++ == 0) begin
+          first = $sformatf(
+              "bytes outside the model image written in beat 0x%0h (strobe %08h)",
+              index << BEAT_SHIFT,
+              extra
+          );
+        end
+      end
+    end
+    if (mismatches == 0) return "";
+    return $sformatf(
+        "%0d memory mismatches over %0d model beats, first: %s", mismatches, count, first
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      wbuffer.delete();
+      bqueue.delete();
+      current_read = -1;
+      clear_written();
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+    end else begin
+      // address and data acceptance
+      if (awvalid && awready) begin
+        writes.push_back('{addr: longint'(awaddr), len: int'(awlen), beat: 0});
+        writes_accepted++;
+        last_activity_cycle = longint'(cycle);
+      end
+      if (wvalid && wready) begin
+        wbuffer.push_back('{data: wdata, strb: wstrb, last: wlast});
+        last_activity_cycle = longint'(cycle);
+      end
+      if (arvalid && arready) begin
+        read_t entry;
+        entry.id = arid;
+        entry.addr = longint'(araddr);
+        entry.len = int'(arlen);
+        entry.beat = 0;
+        entry.ready_cycle = longint'(cycle) + read_latency + urandom_between(0, read_jitter);
+        entry.resp = read_resp(longint'(araddr), int'(arlen));
+        reads.push_back(entry);
+        reads_accepted++;
+        count_region(longint'(araddr), longint'(arlen + 1) * AXI_BEAT_BYTES, 1'b1);
+        if (reads.size() > reads_in_flight_max) reads_in_flight_max = reads.size();
+        last_activity_cycle = longint'(cycle);
+      end
+      reads_in_flight_sum += reads.size();
+
+      // responses taken
+      if (rvalid && rready) begin
+        read_beats++;
+        if (rresp != AXI_RESP_OKAY) error_beats++;
+        reads[current_read].beat++;
+        if (rlast) begin
+          reads.delete(current_read);
+          reads_completed++;
+          current_read = -1;
+        end else if (interleave) begin
+          current_read = -1;
+        end
+        last_activity_cycle = longint'(cycle);
+      end
+      if (bvalid && bready) begin
+        void'(bqueue.pop_front());
+        responses_sent++;
+      end
+
+      // write data into memory in address order
+      while (writes.size() > 0 && wbuffer.size() > 0) begin
+        wbeat_t beat;
+        beat = wbuffer.pop_front();
+        write_beat(writes[0].addr + longint'(writes[0].beat) * AXI_BEAT_BYTES, beat.data,
+                   beat.strb);
+        write_beats++;
+        if (beat.last != (writes[0].beat == writes[0].len)) begin
+          $error("ddr: wlast %0d on beat %0d of a %0d-beat burst at 0x%0h", beat.last,
+                 writes[0].beat, writes[0].len + 1, writes[0].addr);
+        end
+        writes[0].beat++;
+        if (writes[0].beat > writes[0].len) begin
+          void'(writes.pop_front());
+          bqueue.push_back(longint'(cycle) + write_latency);
+          writes_completed++;
+        end
+      end
+
+      // next read beat
+      if (!(rvalid && !rready)) begin
+        int pick;
+        pick = pick_read(longint'(cycle) + 1);
+        if (pick >= 0) begin
+          current_read = pick;
+          rvalid <= 1'b1;
+          rid    <= reads[pick].id;
+          rdata  <= read_beat(reads[pick].addr + longint'(reads[pick].beat) * AXI_BEAT_BYTES);
+          rresp  <= reads[pick].resp;
+          rlast  <= reads[pick].beat == reads[pick].len;
+        end else begin
+          rvalid <= 1'b0;
+          rlast  <= 1'b0;
+        end
+      end
+
+      // next write response
+      if (!(bvalid && !bready)) begin
+        if (bqueue.size() > 0 && bqueue[0] <= longint'(cycle) + 1) begin
+          bvalid <= 1'b1;
+          bid    <= '0;
+          bresp  <= AXI_RESP_OKAY;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+
+      awready <= ($urandom % 100) < aw_ready_percent;
+      wready  <= wbuffer.size() < W_BUFFER_DEPTH && ($urandom % 100) < w_ready_percent;
+      arready <= ($urandom % 100) < ar_ready_percent;
+    end
+  end
+
+endmodule

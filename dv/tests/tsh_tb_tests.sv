@@ -1,0 +1,429 @@
+module tsh_tb_tests #(
+    parameter int MAX_LINE_WIDTH = 1920,
+    parameter int CACHE_KB = 64,
+    parameter int MAX_OUTSTANDING_READS = 24
+) (
+    input  logic clk,
+    output logic rst_n,
+    input  logic irq
+);
+  import tsh_pkg::*;
+  import tsh_tb_pkg::*;
+
+  localparam longint REF_AREA = 64'h01_0000_0000;
+  localparam longint REF_SPAN = 64'h00_0100_0000;
+  localparam longint DEC_AREA = 64'h01_0400_0000;
+  localparam longint SPEC_AREA = 64'h01_0500_0000;
+  localparam longint VEC_AREA = 64'h01_0600_0000;
+  localparam int unsigned REG_TOP = 12'h600;
+  localparam logic [11:0] UNMAPPED[6] = '{12'h018, 12'h01C, 12'h044, 12'h0B0, 12'h600, 12'hFFC};
+
+  // test configuration as last written
+  longint ref_base[REF_BUFFERS];
+  longint dec_base;
+  longint spec_base;
+  longint vec_base;
+  int frame_width;
+  int frame_height;
+  int frame_count;
+  int seed;
+  longint drain_cycles = 400_000;
+  bit error_written = 1'b0;
+
+  initial rst_n = 1'b0;
+
+  // bench access
+
+  task automatic tick(input int count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_dut(input int cycles = 16);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hf);
+    if (addr == REG_ERROR) error_written = 1'b1;
+    tsh_tb_top.u_apb.write(addr, data, strb);
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data);
+    tsh_tb_top.u_apb.read(addr, data);
+  endtask
+
+  task automatic write_base(input logic [11:0] lo_addr, input longint base);
+    write(lo_addr, 32'(base) & 32'hFFFF_F000);
+    write(lo_addr + 12'h4, 32'(base >>> 32) & 32'h0000_00FF);
+  endtask
+
+  function automatic logic [31:0] ctrl_word(input bit en, input bit bypass, input bit restart);
+    logic [31:0] word = '0;
+    word[CTRL_EN] = en;
+    word[CTRL_BYPASS] = bypass;
+    word[CTRL_RESTART] = restart;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] fmt_word(input int width, input int height);
+    return {3'b000, 13'(height), 3'b000, 13'(width)};
+  endfunction
+
+  task automatic set_format(input int width, input int height);
+    frame_width  = width;
+    frame_height = height;
+    write(REG_FMT, fmt_word(width, height));
+  endtask
+
+  task automatic set_bases();
+    for (int k = 0; k < REF_BUFFERS; k++) begin
+      ref_base[k] = REF_AREA + k * REF_SPAN;
+      write_base(REG_REF_BASE0_LO + 12'(8 * k), ref_base[k]);
+    end
+    dec_base  = DEC_AREA;
+    spec_base = SPEC_AREA;
+    vec_base  = VEC_AREA;
+    write_base(REG_DEC_BASE_LO, dec_base);
+    write_base(REG_SPEC_BASE_LO, spec_base);
+    write_base(REG_VEC_BASE_LO, vec_base);
+  endtask
+
+  task automatic add_regions();
+    tsh_tb_top.u_ddr.add_region("ref", REF_AREA, REF_AREA + REF_BUFFERS * REF_SPAN);
+    tsh_tb_top.u_ddr.add_region("dec", DEC_AREA, DEC_AREA + 2 * DEC_SLOT_BYTES);
+    tsh_tb_top.u_ddr.add_region("spec", SPEC_AREA, SPEC_AREA + 2 * SPEC_SLOT_BYTES);
+    tsh_tb_top.u_ddr.add_region("vec", VEC_AREA, VEC_AREA + 2 * VEC_SLOT_BYTES);
+  endtask
+
+  task automatic configure(input int width, input int height, input bit en,
+                           input bit bypass = 1'b0);
+    set_format(width, height);
+    set_bases();
+    write(REG_IRQ_ENABLE, 32'h0000_000F);
+    write(REG_CTRL, ctrl_word(en, bypass, 1'b0));
+  endtask
+
+  function automatic tsh_frame textured(input int index, input int shift_x = 3,
+                                        input int shift_y = 1, input int noise = 24);
+    tsh_frame frame;
+    frame = new(frame_width, frame_height);
+    frame.offset_x = index * shift_x;
+    frame.offset_y = index * shift_y;
+    frame.noise = noise;
+    frame.noise_seed = hash32(seed, index, 17);
+    return frame;
+  endfunction
+
+  task automatic send(input tsh_frame frame);
+    frame_count++;
+    tsh_tb_top.u_src.queue_frame(frame);
+  endtask
+
+  task automatic wait_line(input int frame, input int line);
+    tsh_tb_top.u_src.wait_frame_line(frame, line);
+  endtask
+
+  task automatic random_traffic(input int gap_percent = 10);
+    tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RANDOM;
+    tsh_tb_top.u_src.gap_percent = gap_percent;
+    tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_RANDOM;
+    tsh_tb_top.u_sink.ready_percent = 80;
+  endtask
+
+  // raster at the 1080p480 ratio of line period to active beats
+  task automatic scaled_raster(input int width, input int blank = 4);
+    tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
+    tsh_tb_top.u_src.line_period_num = (width / BEAT_PIXELS) * 16000;
+    tsh_tb_top.u_src.line_period_den = 480 * 27;
+    tsh_tb_top.u_src.blank_lines = blank;
+  endtask
+
+  task automatic busy_memory(input int latency = 128);
+    tsh_tb_top.u_ddr.read_latency = latency;
+    tsh_tb_top.u_ddr.read_jitter = latency / 2;
+    tsh_tb_top.u_ddr.ar_ready_percent = 60;
+    tsh_tb_top.u_ddr.aw_ready_percent = 60;
+    tsh_tb_top.u_ddr.w_ready_percent = 70;
+    tsh_tb_top.u_ddr.write_latency = 40;
+  endtask
+
+  // end of test
+
+  task automatic drain();
+    longint last_progress;
+    longint last_count;
+    last_progress = longint'(cycle);
+    last_count = -1;
+    tsh_tb_top.u_src.wait_idle();
+    while (tsh_tb_top.u_sb.made_beats.size() > 0 || tsh_tb_top.u_sb.raster_beats.size() > 0) begin
+      tick();
+      if (tsh_tb_top.u_sb.beats_out != last_count) begin
+        last_count = tsh_tb_top.u_sb.beats_out;
+        last_progress = longint'(cycle);
+      end
+      if (longint'(cycle) - last_progress > drain_cycles) begin
+        tb_fail($sformatf(
+                "no m_axis beat for %0d clocks with %0d beats of the input still due",
+                drain_cycles,
+                tsh_tb_top.u_sb.made_beats.size()
+                ));
+      end
+    end
+  endtask
+
+  task automatic wait_memory_quiet();
+    int quiet_for = 0;
+    longint start = longint'(cycle);
+    while (quiet_for < 512) begin
+      tick();
+      if (tsh_tb_top.u_ddr.quiet() && !tsh_tb_top.m_axi_awvalid && !tsh_tb_top.m_axi_wvalid &&
+          !tsh_tb_top.m_axi_arvalid)
+        quiet_for++;
+      else quiet_for = 0;
+      if (longint'(cycle) - start > 200_000) tb_fail("AXI traffic still running after the output");
+    end
+  endtask
+
+  task automatic check_memory();
+    string reason;
+    reason = tsh_tb_top.u_ddr.check_image();
+    if (reason != "") tb_fail(reason);
+    if (tsh_tb_top.u_ddr.reads_accepted != tsh_tb_top.u_ddr.reads_completed) begin
+      tb_fail($sformatf(
+              "%0d reads accepted, %0d completed",
+              tsh_tb_top.u_ddr.reads_accepted,
+              tsh_tb_top.u_ddr.reads_completed
+              ));
+    end
+    if (tsh_tb_top.u_ddr.writes_accepted != tsh_tb_top.u_ddr.responses_sent) begin
+      tb_fail($sformatf(
+              "%0d writes accepted, %0d responses taken",
+              tsh_tb_top.u_ddr.writes_accepted,
+              tsh_tb_top.u_ddr.responses_sent
+              ));
+    end
+  endtask
+
+  task automatic check_registers();
+    logic [31:0] irq_status;
+    logic [31:0] irq_enable;
+    for (int addr = 0; addr < REG_TOP; addr += 4) begin
+      logic [31:0] seen;
+      logic [31:0] expected;
+      if (!tsh_tb_top.u_apb.mapped(12'(addr))) continue;
+      read(12'(addr), seen);
+      expected = tsh_model_reg_read(addr);
+      if (seen !== expected) begin
+        tb_fail($sformatf("register 0x%03h reads 0x%08h, model 0x%08h", addr, seen, expected));
+      end
+      if (12'(addr) == REG_IRQ_STATUS) irq_status = seen;
+      if (12'(addr) == REG_IRQ_ENABLE) irq_enable = seen;
+      if (12'(addr) == REG_FRAME_IN && seen[15:0] != 16'(tsh_tb_top.u_sb.frames_in)) begin
+        tb_fail($sformatf("FRAME_IN %0d, %0d frames started", seen[15:0], tsh_tb_top.u_sb.frames_in
+                ));
+      end
+      if (12'(addr) == REG_FRAME_OUT && seen[15:0] != 16'(tsh_tb_top.u_sb.frames_completed())) begin
+        tb_fail(
+            $sformatf(
+            "FRAME_OUT %0d, %0d frames completed", seen[15:0], tsh_tb_top.u_sb.frames_completed()));
+      end
+      if (12'(addr) == REG_ERROR && !error_written &&
+          seen[3:0] != tsh_tb_top.u_sb.input_errors) begin
+        tb_fail($sformatf(
+                "ERROR[3:0] 0x%0h, the input made 0x%0h", seen[3:0], tsh_tb_top.u_sb.input_errors));
+      end
+    end
+    tick(2);
+    if (irq !== |(irq_status & irq_enable)) begin
+      tb_fail($sformatf(
+              "irq %0b with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h", irq, irq_status, irq_enable));
+    end
+    foreach (UNMAPPED[k]) begin
+      logic [31:0] seen;
+      read(UNMAPPED[k], seen);
+    end
+  endtask
+
+  task automatic finish();
+    bit [BEAT_BITS-1:0] data;
+    int user;
+    int last;
+    string reason;
+    drain();
+    wait_memory_quiet();
+    reason = tsh_tb_top.u_sb.drained();
+    if (reason != "") tb_fail(reason);
+    if (tsh_model_output_pop(data, user, last) != 0) begin
+      tb_fail(
+          $sformatf(
+          "m_axis stopped after %0d beats, the model expects more", tsh_tb_top.u_sb.beats_compared
+          ));
+    end
+    if (frame_count > 0 && tsh_tb_top.u_sb.beats_compared == 0) begin
+      tb_fail("no output beat was compared");
+    end
+    check_memory();
+    check_registers();
+    $display(
+        "summary: %0d frames in, %0d out, %0d beats compared, %0d memory beats compared, %0d writes, %0d reads",
+        tsh_tb_top.u_sb.frames_in, tsh_tb_top.u_sb.frames_out, tsh_tb_top.u_sb.beats_compared,
+        tsh_model_mem_count(), tsh_tb_top.u_ddr.writes_accepted, tsh_tb_top.u_ddr.reads_accepted);
+  endtask
+
+  // tile, decimation and vector layouts read back independently of the model
+  function automatic int unsigned sample_at(input longint addr, input int bit_offset);
+    longint byte_addr;
+    int unsigned value;
+    byte_addr = addr + bit_offset / 8;
+    value = {
+      tsh_tb_top.u_ddr.byte_at(byte_addr + 2),
+      tsh_tb_top.u_ddr.byte_at(byte_addr + 1),
+      tsh_tb_top.u_ddr.byte_at(byte_addr)
+    };
+    return (value >> (bit_offset % 8)) & CODE_MAX;
+  endfunction
+
+  function automatic string check_layout(input logic [BEAT_BITS-1:0] frame_beats[$],
+                                         input int width, input int height, input longint ref_at,
+                                         input longint dec_at, input longint vec_at);
+    int pitch;
+    int beats_per_line;
+    beats_per_line = width / BEAT_PIXELS;
+    pitch = 512;
+    while (pitch < 512 * (width / BLOCK_WIDTH)) pitch *= 2;
+    if (frame_beats.size() != beats_per_line * height) begin
+      return $sformatf("last frame has %0d beats, expected %0d", frame_beats.size(),
+                       beats_per_line * height);
+    end
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        logic [PIXEL_BITS-1:0] pixel;
+        longint slot;
+        int n;
+        pixel = frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:PIXEL_BITS];
+        slot = ref_at + (y / BLOCK_HEIGHT) * pitch + (x / BLOCK_WIDTH) * 512;
+        n = (y % BLOCK_HEIGHT) * BLOCK_WIDTH + (x % BLOCK_WIDTH);
+        if (sample_at(slot, 12 * n) != pixel[SAMPLE_BITS-1:0]) begin
+          return $sformatf(
+              "luma tile sample (%0d, %0d) at 0x%0h is 0x%03h, output 0x%03h",
+              x,
+              y,
+              slot,
+              sample_at(
+                  slot, 12 * n
+              ),
+              pixel[SAMPLE_BITS-1:0]
+          );
+        end
+        if (sample_at(slot + 256, 12 * n) != pixel[PIXEL_BITS-1:SAMPLE_BITS]) begin
+          return $sformatf(
+              "chroma tile sample (%0d, %0d) is 0x%03h, output 0x%03h",
+              x,
+              y,
+              sample_at(
+                  slot + 256, 12 * n
+              ),
+              pixel[PIXEL_BITS-1:SAMPLE_BITS]
+          );
+        end
+      end
+    end
+    for (int dy = 0; dy < (height / WINDOW_PIXELS) * WINDOW_SIZE; dy++) begin
+      for (int dx = 0; dx < (width / WINDOW_PIXELS) * WINDOW_SIZE; dx++) begin
+        int sum;
+        longint addr;
+        int stored;
+        sum = 0;
+        for (int j = 0; j < DECIMATION; j++) begin
+          for (int i = 0; i < DECIMATION; i++) begin
+            int x;
+            int y;
+            x = DECIMATION * dx + i;
+            y = DECIMATION * dy + j;
+            sum += int'(frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:SAMPLE_BITS]);
+          end
+        end
+        addr = dec_at + (dy / 32) * DEC_WINDOW_ROW_PITCH + (dx / 32) * DEC_WINDOW_BYTES +
+            (dy % 32) * DEC_ROW_BYTES + (dx % 32) * 2;
+        stored = {tsh_tb_top.u_ddr.byte_at(addr + 1), tsh_tb_top.u_ddr.byte_at(addr)};
+        if (stored != sum) begin
+          return $sformatf(
+              "decimated sample (%0d, %0d) at 0x%0h is %0d, the output sums to %0d",
+              dx,
+              dy,
+              addr,
+              stored,
+              sum
+          );
+        end
+      end
+    end
+    for (int by = 0; by < height / BLOCK_HEIGHT; by++) begin
+      for (int bx = 0; bx < width / BLOCK_WIDTH; bx++) begin
+        longint addr;
+        addr = vec_at + by * VEC_ROW_BYTES + bx * VEC_RECORD_BYTES;
+        for (int k = 0; k < VEC_RECORD_BYTES; k++) begin
+          if (tsh_tb_top.u_ddr.byte_at(addr + k) != 8'h00) begin
+            return $sformatf("vector record (%0d, %0d) of a restarted frame is not zero", bx, by);
+          end
+        end
+      end
+    end
+    return "";
+  endfunction
+
+  // pixels of the newest complete frame seen at the output
+  function automatic void last_output_frame(output logic [BEAT_BITS-1:0] frame_beats[$]);
+    int start;
+    start = -1;
+    frame_beats.delete();
+    foreach (tsh_tb_top.u_sink.beats[k]) if (tsh_tb_top.u_sink.beats[k][BEAT_BITS+1]) start = k;
+    if (start < 0) return;
+    for (int k = start; k < tsh_tb_top.u_sink.beats.size(); k++) begin
+      frame_beats.push_back(tsh_tb_top.u_sink.beats[k][BEAT_BITS-1:0]);
+    end
+  endfunction
+
+  // frames committed with EN set since reset write buffer index mod 3 and slot index mod 2
+  task automatic check_last_restarted_frame(input int en_frames);
+    logic [BEAT_BITS-1:0] frame_beats[$];
+    string reason;
+    int index;
+    index = en_frames - 1;
+    last_output_frame(frame_beats);
+    reason = check_layout(
+        frame_beats,
+        frame_width,
+        frame_height,
+        ref_base[index%REF_BUFFERS],
+        dec_base + (index % 2) * DEC_SLOT_BYTES,
+        vec_base + (index % 2) * VEC_SLOT_BYTES
+    );
+    if (reason != "") tb_fail(reason);
+  endtask
+
+  // tests
+
+  `include "tsh_tests.svh"
+
+  initial begin
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "none";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    test_name = name;
+    void'($urandom(seed));
+    texture_build(32'(seed) * 7 + 1);
+    frame_count = 0;
+    add_regions();
+    reset_dut();
+    run_test(name);
+    finish();
+    check_test(name);
+    tb_pass();
+  end
+
+endmodule

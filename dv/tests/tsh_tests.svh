@@ -1,0 +1,532 @@
+task automatic test_en_clear();
+  configure(128, 128, 1'b0);
+  random_traffic();
+  for (int k = 0; k < 3; k++) send(textured(k));
+endtask
+
+task automatic check_en_clear();
+  if (tsh_tb_top.u_ddr.writes_accepted != 0 || tsh_tb_top.u_ddr.reads_accepted != 0) begin
+    tb_fail($sformatf(
+            "%0d writes and %0d reads with EN clear",
+            tsh_tb_top.u_ddr.writes_accepted,
+            tsh_tb_top.u_ddr.reads_accepted
+            ));
+  end
+endtask
+
+// frame 2 restarts on the RESTART written during frame 1
+task automatic test_restart_layout();
+  configure(256, 128, 1'b1);
+  random_traffic(5);
+  for (int k = 0; k < 3; k++) send(textured(k));
+  wait_line(1, 40);
+  write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b1));
+endtask
+
+task automatic test_first_frame_layout();
+  int width;
+  int height;
+  if (!$value$plusargs("WIDTH=%d", width)) width = 128;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 128;
+  configure(width, height, 1'b1);
+  send(textured(0));
+endtask
+
+task automatic test_bypass();
+  configure(256, 128, 1'b1, 1'b1);
+  random_traffic();
+  busy_memory();
+  for (int k = 0; k < 4; k++) send(textured(k));
+endtask
+
+task automatic test_filter_pan();
+  configure(256, 128, 1'b1);
+  scaled_raster(256);
+  busy_memory();
+  for (int k = 0; k < 5; k++) send(textured(k, 3, 1, 32));
+endtask
+
+task automatic test_short_lines();
+  tsh_frame frame;
+  configure(128, 128, 1'b1);
+  random_traffic();
+  send(textured(0));
+  frame = textured(1);
+  frame.set_line(0, 5);
+  frame.set_line(17, 1);
+  frame.set_line(18, 31);
+  frame.set_line(127, 12);
+  send(frame);
+  send(textured(2));
+  frame = textured(3);
+  for (int k = 0; k < 10; k++) frame.set_line(urandom_between(0, 127), urandom_between(1, 31));
+  send(frame);
+  send(textured(4));
+endtask
+
+task automatic test_long_lines();
+  tsh_frame frame;
+  configure(128, 128, 1'b1);
+  random_traffic();
+  send(textured(0));
+  frame = textured(1);
+  frame.set_line(0, 33);
+  frame.set_line(3, 72);
+  frame.set_line(64, 40);
+  frame.set_line(127, 35);
+  send(frame);
+  send(textured(2));
+  frame = textured(3);
+  frame.set_line(10, 31);
+  frame.set_line(11, 45);
+  frame.set_line(12, 32);
+  frame.set_line(20, 32, 1'b0);
+  frame.set_line(40, 10, 1'b0);
+  send(frame);
+  send(textured(4));
+endtask
+
+// the frame after a short one must be accepted at once
+task automatic test_truncated_long();
+  tsh_frame frame;
+  configure(128, 128, 1'b1);
+  scaled_raster(128, 8);
+  send(textured(0));
+  frame = textured(1);
+  frame.truncate(40);
+  frame.blank_lines = 0;
+  send(frame);
+  frame = textured(2);
+  frame.truncate(60, 10);
+  frame.blank_lines = 0;
+  send(frame);
+  frame = textured(3);
+  frame.extend(24);
+  send(frame);
+  send(textured(4));
+  send(textured(5));
+endtask
+
+task automatic check_truncated_long();
+  int padding;
+  padding = 128 / BEAT_PIXELS - 10;
+  foreach (tsh_tb_top.u_src.frame_sof_wait[k]) begin
+    $display(
+        "measure frame %0d: start of frame waited %0d clocks, %0d clocks held off, %0d clocks tready low",
+        k, tsh_tb_top.u_src.frame_sof_wait[k], tsh_tb_top.u_src.frame_stall[k],
+        tsh_tb_top.u_src.frame_ready_low[k]);
+  end
+  // the padding of the cut line may hold off the next frame's first beat or the beats after it
+  foreach (tsh_tb_top.u_src.frame_stall[k]) begin
+    longint allowed;
+    allowed = (k == 3) ? padding + 4 : 0;
+    if (tsh_tb_top.u_src.frame_stall[k] > allowed) begin
+      tb_fail($sformatf(
+              "input held off for %0d clocks in frame %0d, %0d of them on its first beat",
+              tsh_tb_top.u_src.frame_stall[k],
+              k,
+              tsh_tb_top.u_src.frame_sof_wait[k]
+              ));
+    end
+  end
+endtask
+
+task automatic test_reg_midframe();
+  configure(256, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_STALLS;
+  tsh_tb_top.u_sink.ready_percent = 60;
+  tsh_tb_top.u_sink.stall_per_million = 500;
+  send(textured(0));
+  send(textured(1));
+  for (int k = 0; k < 4; k++) begin
+    wait_line(k, 64);
+    write(
+        REG_STRENGTH, {
+        8'h00, 8'(urandom_between(16, 64)), 8'(urandom_between(64, 128)), 8'(urandom_between(0, 32))
+        });
+    write(REG_MOTION, $urandom & 32'h00FF_FFFF);
+    write(REG_SCENE, $urandom & 32'hFF);
+    write(REG_NOISE_LUT + 12'(4 * urandom_between(0, 63)), $urandom & 32'hFFF);
+    if (k == 2) set_format(128, 128);
+    if (k < 3) send(textured(k + 2));
+  end
+endtask
+
+// REF_BASE1 and DEC_BASE move mid-frame, and a start of frame splits a base pair
+task automatic test_base_midframe();
+  longint moved;
+  configure(128, 128, 1'b1);
+  random_traffic(4);
+  busy_memory(64);
+  for (int k = 0; k < 3; k++) send(textured(k));
+  wait_line(1, 50);
+  ref_base[1] = REF_AREA + REF_BUFFERS * REF_SPAN;
+  write_base(REG_REF_BASE1_LO, ref_base[1]);
+  dec_base = DEC_AREA + 4 * DEC_SLOT_BYTES;
+  write_base(REG_DEC_BASE_LO, dec_base);
+  send(textured(3));
+  wait_line(3, frame_height - 1);
+  moved = 64'h02_0000_0000 + (REF_BUFFERS + 1) * REF_SPAN;
+  write(REG_REF_BASE2_LO, 32'(moved) & 32'hFFFF_F000);
+  if (tsh_tb_top.u_sb.frames_in != 4) tb_fail("frame 4 started before the LO write");
+  send(textured(4));
+  while (tsh_tb_top.u_sb.frames_in < 5) tick();
+  write(REG_REF_BASE2_HI, 32'(moved >>> 32));
+  send(textured(5));
+  wait_line(5, 20);
+  write(REG_VEC_BASE_HI, 32'h0000_0002);
+  send(textured(6));
+endtask
+
+task automatic test_ctrl_toggle();
+  configure(128, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+  send(textured(0));
+  send(textured(1));
+  for (int k = 0; k < 8; k++) begin
+    int writes;
+    writes = urandom_between(1, 3);
+    for (int w = 0; w < writes; w++) begin
+      wait_line(k, urandom_between(w * 40, w * 40 + 39));
+      write(REG_CTRL, ctrl_word($urandom % 4 != 0, $urandom % 3 == 0, $urandom % 4 == 0));
+    end
+    send(textured(k + 2));
+  end
+endtask
+
+task automatic test_reset_traffic();
+  tsh_frame frame;
+  configure(128, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+  for (int k = 0; k < 3; k++) send(textured(k));
+  wait_line(1, 70);
+  reset_dut(5);
+  configure(128, 128, 1'b1);
+  frame = textured(5);
+  frame.start_of_frame = 1'b0;
+  frame.truncate(3, 7);
+  send(frame);
+  for (int k = 6; k < 9; k++) send(textured(k));
+  tsh_tb_top.u_src.wait_idle();
+  tick(300);
+  reset_dut(3);
+  configure(256, 128, 1'b1);
+  for (int k = 10; k < 12; k++) send(textured(k));
+endtask
+
+// 1080p480 raster with no output backpressure
+task automatic test_throughput();
+  int frames;
+  if (!$value$plusargs("FRAMES=%d", frames)) frames = 3;
+  configure(1920, 1080, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  drain_cycles = 1_000_000;
+  for (int k = 0; k < frames; k++) send(textured(k, 4, 2, 32));
+endtask
+
+task automatic check_throughput();
+  int frames;
+  longint in_length;
+  longint out_length;
+  longint frame_bytes;
+  real line_period;
+  frames = tsh_tb_top.u_src.frame_start_cycle.size();
+  line_period = real'(tsh_tb_top.u_src.line_period_num) / real'(tsh_tb_top.u_src.line_period_den);
+  frame_bytes = 1920 * 1080 * 3;
+  for (int k = 0; k < frames; k++) begin
+    in_length  = tsh_tb_top.u_src.frame_end_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k];
+    out_length = tsh_tb_top.u_sink.frame_last_cycle[k] - tsh_tb_top.u_sink.frame_first_cycle[k];
+    $display(
+        "measure frame %0d: input %0d clocks, output %0d clocks, %0d output beats, latency %0d clocks, %0d clocks held off, tready low %0d clocks",
+        k, in_length, out_length, tsh_tb_top.u_sink.frame_beats[k],
+        tsh_tb_top.u_sink.frame_first_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k],
+        tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
+
+    if (tsh_tb_top.u_src.frame_stall[k] != 0) begin
+      tb_fail($sformatf(
+              "s_axis_tready low for %0d clocks with a beat offered in frame %0d",
+              tsh_tb_top.u_src.frame_stall[k],
+              k
+              ));
+    end
+    if (tsh_tb_top.u_src.frame_ready_low[k] != 0) begin
+      tb_fail(
+          $sformatf(
+          "s_axis_tready low for %0d clocks in frame %0d", tsh_tb_top.u_src.frame_ready_low[k], k));
+    end
+    if (real'(out_length) > real'(in_length) + 16.0 * line_period) begin
+      tb_fail($sformatf(
+              "frame %0d took %0d clocks at the output against %0d at the input",
+              k,
+              out_length,
+              in_length
+              ));
+    end
+  end
+  $display("measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average",
+           tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
+           real'(tsh_tb_top.u_ddr.reads_in_flight_sum) / real'(cycle));
+  $display("measure reference reads: %0d bytes, %0.3f frame sizes per frame",
+           tsh_tb_top.u_ddr.region_bytes("ref", 1'b1), real'(tsh_tb_top.u_ddr.region_bytes(
+           "ref", 1'b1)) / real'(frame_bytes * frames));
+  $display("measure writes: ref %0d, dec %0d, spec %0d, vec %0d bytes",
+           tsh_tb_top.u_ddr.region_bytes("ref", 1'b0), tsh_tb_top.u_ddr.region_bytes("dec", 1'b0),
+           tsh_tb_top.u_ddr.region_bytes("spec", 1'b0), tsh_tb_top.u_ddr.region_bytes("vec", 1'b0));
+endtask
+
+task automatic test_read_error();
+  configure(256, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+  tsh_tb_top.u_ddr.add_read_error(ref_base[0] + 64'h1000, ref_base[0] + 64'h3000, AXI_RESP_SLVERR);
+  tsh_tb_top.u_ddr.add_read_error(dec_base + DEC_SLOT_BYTES, dec_base + DEC_SLOT_BYTES + 64'h800,
+                                  AXI_RESP_DECERR);
+  for (int k = 0; k < 5; k++) send(textured(k));
+endtask
+
+task automatic test_scene_cut();
+  tsh_frame frame;
+  configure(256, 128, 1'b1);
+  scaled_raster(256);
+  busy_memory();
+  for (int k = 0; k < 6; k++) begin
+    frame = textured(k, 2, 1, 32);
+    if (k >= 3) frame.scene = 1;
+    send(frame);
+  end
+endtask
+
+task automatic test_fast_pan();
+  configure(256, 128, 1'b1);
+  random_traffic(3);
+  busy_memory();
+  for (int k = 0; k < 5; k++) send(textured(k, 70, -30, 16));
+endtask
+
+task automatic test_objects();
+  tsh_frame frame;
+  configure(256, 128, 1'b1);
+  scaled_raster(256);
+  busy_memory();
+  for (int k = 0; k < 5; k++) begin
+    frame = textured(k, 2, 0, 24);
+    frame.add_object(40 + 3 * k, 30, 48, 40, -5 * k, 2 * k);
+    frame.add_object(160 - 2 * k, 70, 64, 32, 6 * k, -k);
+    send(frame);
+  end
+endtask
+
+// single-line frames fill the frame contexts while the output is held off
+task automatic test_short_frames();
+  tsh_frame frame;
+  configure(128, 128, 1'b1);
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_STALLS;
+  tsh_tb_top.u_sink.ready_percent = 30;
+  tsh_tb_top.u_sink.stall_per_million = 2000;
+  send(textured(0));
+  for (int k = 1; k < 10; k++) begin
+    frame = textured(k);
+    frame.truncate(urandom_between(0, 2), urandom_between(0, 31));
+    if (frame.line_beats.size() == 0) frame.truncate(0, 1);
+    frame.blank_lines = 0;
+    send(frame);
+  end
+  send(textured(10));
+  send(textured(11));
+endtask
+
+task automatic test_registers();
+  logic [31:0] seen;
+  logic [31:0] expected;
+  read(REG_ID, seen);
+  if (seen != ID_VALUE) tb_fail($sformatf("ID reads 0x%08h", seen));
+  read(REG_FMT, seen);
+  expected = fmt_word((MAX_LINE_WIDTH < 1920) ? MAX_LINE_WIDTH : 1920, 1080);
+  if (seen != expected) tb_fail($sformatf("FMT resets to 0x%08h, expected 0x%08h", seen, expected));
+  read(REG_STRENGTH, seen);
+  if (seen != 32'h0040_8010) tb_fail($sformatf("STRENGTH resets to 0x%08h", seen));
+  read(REG_MOTION, seen);
+  if (seen != 32'h0020_0440) tb_fail($sformatf("MOTION resets to 0x%08h", seen));
+  read(REG_SCENE, seen);
+  if (seen != 32'h0000_0080) tb_fail($sformatf("SCENE resets to 0x%08h", seen));
+  for (int k = 0; k < NOISE_LUT_ENTRIES; k++) begin
+    read(REG_NOISE_LUT + 12'(4 * k), seen);
+    if (seen != 32'h200) tb_fail($sformatf("NOISE_LUT[%0d] resets to 0x%08h", k, seen));
+  end
+  check_registers();
+
+  // format limits
+  write(REG_FMT, fmt_word(8191, 8191));
+  read(REG_FMT, seen);
+  if (seen != fmt_word(MAX_LINE_WIDTH, 4096)) tb_fail($sformatf("FMT limited to 0x%08h", seen));
+  write(REG_FMT, fmt_word(100, 7));
+  read(REG_FMT, seen);
+  if (seen != fmt_word(128, 128)) tb_fail($sformatf("FMT limited to 0x%08h", seen));
+  write(REG_FMT, fmt_word(333, 201));
+  read(REG_FMT, seen);
+  if (seen != fmt_word(320, 200)) tb_fail($sformatf("FMT rounded to 0x%08h", seen));
+
+  // base pairs
+  write_base(REG_DEC_BASE_LO, 64'h12_3456_7000);
+  write(REG_DEC_BASE_LO, 32'hABCD_E123);
+  read(REG_DEC_BASE_LO, seen);
+  if (seen != 32'hABCD_E000) tb_fail($sformatf("staged DEC_BASE_LO reads 0x%08h", seen));
+  read(REG_DEC_BASE_HI, seen);
+  if (seen != 32'h12) tb_fail($sformatf("DEC_BASE_HI reads 0x%08h before its write", seen));
+  write(REG_DEC_BASE_HI, 32'hFFFF_FF34);
+  read(REG_DEC_BASE_HI, seen);
+  if (seen != 32'h34) tb_fail($sformatf("DEC_BASE_HI reads 0x%08h", seen));
+
+  // read-only and reserved bits
+  write(REG_ID, 32'h0);
+  write(REG_FRAME_IN, 32'hFFFF);
+  write(REG_CTRL, 32'hFFFF_FFFF);
+  read(REG_CTRL, seen);
+  if (seen != 32'h7) tb_fail($sformatf("CTRL reads 0x%08h after all ones", seen));
+  write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  read(REG_IRQ_ENABLE, seen);
+  if (seen != 32'hF) tb_fail($sformatf("IRQ_ENABLE reads 0x%08h after all ones", seen));
+
+  // byte strobes
+  write(REG_MOTION, 32'h0011_2233, 4'b0101);
+  write(REG_STRENGTH, 32'h0000_5500, 4'b0010);
+  write(REG_NOISE_LUT + 12'h10, 32'h0000_0ABC, 4'b0001);
+  write(REG_NOISE_LUT + 12'h14, 32'h0000_0ABC, 4'b0010);
+  write(REG_REF_BASE1_LO, 32'h7654_3000, 4'b1100);
+  write(REG_REF_BASE1_HI, 32'h0000_0099, 4'b0001);
+
+  // everything written so far, checked against the model
+  check_registers();
+
+  // a frame commits the shadow set and consumes RESTART
+  configure(128, 128, 1'b1);
+  write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b1));
+  send(textured(0));
+endtask
+
+task automatic check_registers_after();
+  logic [31:0] seen;
+  read(REG_CTRL, seen);
+  if (seen[CTRL_RESTART]) tb_fail("RESTART still reads 1 after the commit");
+endtask
+
+// random registers, formats and input shapes on a fixed seed
+task automatic test_random();
+  int frames;
+  random_traffic(urandom_between(0, 20));
+  busy_memory(urandom_between(16, 160));
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_STALLS;
+  tsh_tb_top.u_sink.ready_percent = urandom_between(40, 100);
+  tsh_tb_top.u_sink.stall_per_million = urandom_between(0, 1000);
+  tsh_tb_top.u_apb.idle_max = 8;
+  configure(16 * urandom_between(8, 16), 8 * urandom_between(16, 20), 1'b1);
+  frames = 8;
+  for (int k = 0; k < frames; k++) begin
+    tsh_frame frame;
+    int choice;
+    frame = textured(k, int'(urandom_between(0, 8)) - 4, int'(urandom_between(0, 4)) - 2,
+                     urandom_between(0, 48));
+    choice = $urandom % 10;
+    if (choice == 0) frame.truncate(urandom_between(1, frame_height - 1), $urandom % 8);
+    if (choice == 1) frame.extend(urandom_between(1, 16));
+    if (choice == 2) frame.set_line(urandom_between(0, frame_height - 1), urandom_between(1, 40));
+    if (choice == 3) frame.pattern = PATTERN_RANDOM;
+    send(frame);
+    for (int w = 0; w < 4; w++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      wait_line(k, urandom_between(w * 30, w * 30 + 29));
+      case ($urandom % 9)
+        0: begin
+          addr = REG_CTRL;
+          data = ctrl_word($urandom % 5 != 0, $urandom % 4 == 0, $urandom % 5 == 0);
+        end
+        1: begin
+          addr = REG_STRENGTH;
+          data = $urandom;
+        end
+        2: begin
+          addr = REG_NOISE_LUT + 12'(4 * urandom_between(0, 63));
+          data = $urandom;
+        end
+        3: begin
+          addr = REG_ERROR;
+          data = $urandom;
+        end
+        4: begin
+          addr = REG_IRQ_STATUS;
+          data = $urandom;
+        end
+        5: begin
+          addr = 12'h044 + 12'(4 * urandom_between(0, 14));
+          data = $urandom;
+        end
+        6: begin
+          addr = REG_HIST + 12'(4 * urandom_between(0, 255));
+          data = $urandom;
+        end
+        7: begin
+          addr = REG_MOTION;
+          data = $urandom;
+        end
+        default: begin
+          addr = REG_IRQ_ENABLE;
+          data = $urandom;
+        end
+      endcase
+      if (addr == REG_STRENGTH || addr == REG_MOTION) write(addr, data, 4'($urandom | 1));
+      else write(addr, data);
+    end
+    if (k == frames / 2) begin
+      set_format(16 * urandom_between(8, 16), 8 * urandom_between(16, 20));
+    end
+  end
+
+  // a full frame last, so that a cut frame before it ends
+  send(textured(frames));
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "en_clear": test_en_clear();
+    "first_frame_layout": test_first_frame_layout();
+    "restart_layout": test_restart_layout();
+    "bypass": test_bypass();
+    "filter_pan": test_filter_pan();
+    "short_lines": test_short_lines();
+    "long_lines": test_long_lines();
+    "truncated_long": test_truncated_long();
+    "reg_midframe": test_reg_midframe();
+    "base_midframe": test_base_midframe();
+    "ctrl_toggle": test_ctrl_toggle();
+    "reset_traffic": test_reset_traffic();
+    "throughput": test_throughput();
+    "read_error": test_read_error();
+    "scene_cut": test_scene_cut();
+    "fast_pan": test_fast_pan();
+    "objects": test_objects();
+    "short_frames": test_short_frames();
+    "registers": test_registers();
+    "random": test_random();
+    default: tb_fail($sformatf("no test named %s", name));
+  endcase
+endtask
+
+task automatic check_test(input string name);
+  case (name)
+    "en_clear": check_en_clear();
+    "first_frame_layout": check_last_restarted_frame(1);
+    "restart_layout": check_last_restarted_frame(3);
+    "truncated_long": check_truncated_long();
+    "throughput": check_throughput();
+    "registers": check_registers_after();
+    default: ;
+  endcase
+endtask
