@@ -91,6 +91,17 @@ module tsh_tb_top;
 
   always @(negedge clk) cycle++;
 
+  // line buffer occupancy, read off the documented status bus for the report
+  int unsigned lb_held_max;
+  logic [15:0] lb_held;
+
+  assign lb_held = u_dut.lb_status.written - u_dut.lb_status.released;
+
+  always @(posedge clk) begin
+    if (!rst_n) lb_held_max <= 0;
+    else if (int'(lb_held) > lb_held_max) lb_held_max <= int'(lb_held);
+  end
+
   tsh_top #(
       .MAX_LINE_WIDTH(MAX_LINE_WIDTH),
       .CACHE_KB(CACHE_KB),

@@ -270,6 +270,9 @@ task automatic check_throughput();
               ));
     end
   end
+  $display("measure line buffer: at most %0d of %0d slots held, minimum slack %0d lines (%0.0f clocks)",
+           tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES, tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max,
+           real'(tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max) * line_period);
   $display("measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average",
            tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
            real'(tsh_tb_top.u_ddr.reads_in_flight_sum) / real'(cycle));
