@@ -135,8 +135,9 @@ following.
 
 * At most one read and one write client is granted in a clock, and the read
   slice never holds more than two granted reads.
-* A read ID on the port is inside the pool and not outstanding, and every ID
-  on the port is busy in the pool.
+* A read on the port carries the address and length of the oldest granted
+  read, its ID is inside the pool and not outstanding, and every ID on the
+  port is busy in the pool.
 * Every R beat for an outstanding ID reaches the client that was granted it
   and no other, with its tag and ``r_last``, one clock later. No client sees
   a beat otherwise.
@@ -151,7 +152,7 @@ following.
   its length gives, and no burst is granted before the previous burst's data
   was taken.
 * On the port, W beats follow granted bursts with ``wlast`` on the length of
-  their address, and AW lengths leave in grant order.
+  their address, and AW addresses and lengths leave in grant order.
 * Every B response reaches the client of the oldest burst without a
   response and no other, and no client sees a response otherwise.
 * ``rready`` and ``bready`` are high.

@@ -200,8 +200,12 @@ Checker
   is live. No entry changes and no live bit rises without a commit to it.
 * ``start_tag`` advances by one at each commit only, and ``next.number``
   advances with it.
-* ``retire`` names a live entry, the live count follows commits and retires,
-  and STATUS FRAMES equals it.
+* ``retire`` names the oldest live entry, the live count follows commits and
+  retires, and STATUS FRAMES equals it.
+* A reference model of the restart rule, the rotation index, the slot parity
+  and the addresses of the last frame with EN set predicts ``next.restart``,
+  ``ref_wr_index``, ``ref_rd_index`` and the six write and read addresses at
+  every commit. EN, BYPASS and the format are those of the shadow copy.
 * A commit consumes RESTART unless the same clock writes it again, and a
   RESTART write is never lost.
 * ERROR and IRQ_STATUS follow ``(old & ~clear) | set`` from the events and

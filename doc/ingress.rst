@@ -5,15 +5,13 @@ The ingress (``tsh_ingress``) receives the video input, makes every frame
 into a frame of the format committed at its start, and writes its lines into
 the pixel line buffer as 16-pixel words. For frames with EN set it also
 decimates the luma by 4 in both directions and writes the decimated image to
-the DEC slot of the frame. It contains four modules:
+the DEC slot of the frame. It contains three modules:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Function
-   * - ``tsh_skid``
-     - Two-entry register slice on the input stream
    * - ``tsh_ingress_framer``
      - Frame and line length checks, frame start, line buffer words
    * - ``tsh_decimator``
@@ -69,15 +67,19 @@ Ports
 ``MAX_LINE_WIDTH`` sizes the beat counter and the accumulator row. The queue
 depths of the DEC writer are fixed and do not depend on it.
 
-Input slice
------------
+Input handshake
+---------------
 
-The input stream enters a ``tsh_skid`` slice. ``s_axis_tready`` is the
-slice's own register, so it depends neither on ``tuser`` nor on any other
-unit. The framer works on the beat at the head of the slice and looks at its
-``tuser`` before it takes the beat. A beat with ``tuser`` that must wait (for
-padding, a free context or a free word register) stays at the head, and the
-slice then fills and lowers ``s_axis_tready``.
+The framer works directly on the beat at ``s_axis`` and looks at its
+``tuser`` before it takes the beat. There is no register slice in front of
+it, because the commit of a new frame must fall in the clock in which the
+beat with ``tuser`` is accepted at the port. A beat with ``tuser`` that must
+wait (for padding, a free context or a free word register) is held off with
+``s_axis_tready`` low. ``s_axis_tready`` is therefore formed combinationally
+from ``s_axis_tuser`` and registers of the ingress, the line buffer
+(``lb.ready``), the DEC writer (room) and control (``ctx.full``). It does not
+depend on ``s_axis_tvalid``, so while the input is idle it shows whether a
+beat without ``tuser`` would be taken.
 
 Framer
 ------
@@ -86,8 +88,8 @@ The framer keeps the beat count of the current line, the line number *y*,
 and the frame fields latched at the start (EN, tag, WIDTH/4 − 1, HEIGHT − 1,
 the window counts and ``dec_wr_base``). Beats of a line are counted from 0.
 It emits at most one beat per clock.
-An emitted beat is either the head of the slice or, while a short line is
-padded, a copy of the last beat emitted. A beat is emitted only when the
+An emitted beat is either the input beat or, while a short line is padded,
+a copy of the last beat emitted. A beat is emitted only when the
 word register can take it, which is the case unless a complete word waits for
 ``lb.ready``, and when the DEC queue has room.
 
@@ -96,7 +98,7 @@ word register can take it, which is the case unless a complete word waits for
 
    * - State
      - Meaning
-     - Beats at the head
+     - Input beats
    * - IDLE
      - No frame. Entered at reset and when a frame ends early.
      - Dropped without an event until one with ``tuser``
@@ -120,9 +122,7 @@ and the tag on ``ctx.start_tag`` are latched, and the beat is emitted as beat
 0 of line 0. Frames therefore follow each other without a bubble.
 ``ctx.input_error`` is high in that clock if the frame that ends had an input
 event, or if it ends early (a start seen in LINE, or in TAIL before line
-HEIGHT − 1 is complete). It is formed from registers only. Note that
-``ctx.start`` and the slice's ``out_ready`` depend combinationally on
-``lb.ready`` and ``ctx.full``.
+HEIGHT − 1 is complete). It is formed from registers only.
 
 The length rules are those of the section "Frame format and length checks"
 of the interface specification.
@@ -142,10 +142,10 @@ of the interface specification.
    * - No ``tlast`` on beat WIDTH/4 − 1
      - Line complete, TAIL until ``tlast``
      - ``long_line``
-   * - ``tuser`` at the head in the middle of a line
+   * - ``tuser`` on the input in the middle of a line
      - PAD, then the start is taken at the line boundary
      - ``short_line``
-   * - ``tuser`` at the head at a line boundary before line HEIGHT − 1
+   * - ``tuser`` on the input at a line boundary before line HEIGHT − 1
      - The frame ends after its last received line
      - ``short_frame``
    * - A beat without ``tuser`` in DROP
@@ -179,12 +179,10 @@ frame's last word has been accepted. It is held back while a word with
 
    * - Step
      - Clock
-   * - Beat accepted on ``s_axis``
+   * - Beat accepted on ``s_axis`` and emitted
      - 0
-   * - Beat at the head of the slice, emitted
-     - 1
    * - Word with this beat as its fourth presented on ``lb``
-     - 2
+     - 1
 
 Decimation
 ----------
@@ -282,14 +280,13 @@ At full rate the sample queue fills by two beats every 32 clocks on the
 fourth line of each line group and takes nothing on the other three lines. If
 the memory holds the writes off until fewer than two entries are free, the
 framer stops emitting beats until there is room again. No sample is dropped,
-and the hold-off reaches ``s_axis_tready`` through the slice like any other
-stall.
+and the hold-off lowers ``s_axis_tready`` like any other stall.
 
 Checker
 -------
 
-``tsh_ingress_chk`` is bound to every ``tsh_ingress``. The FIFO and slice
-checkers are bound to the queues and the slice as well.
+``tsh_ingress_chk`` is bound to every ``tsh_ingress``. The FIFO checker is
+bound to the queues as well.
 
 .. list-table::
    :header-rows: 1
@@ -301,13 +298,14 @@ checkers are bound to the queues and the slice as well.
    * - Known controls
      - No control output is unknown after reset
    * - Frame start
-     - ``ctx.start`` never while ``ctx.full``, the committed format is in
+     - ``ctx.start`` exactly in the clocks that accept a beat with ``tuser``
+       at the port, never while ``ctx.full``, the committed format is in
        range and ``input_error`` is known
    * - Line words
      - A held word is stable, columns count from 0, ``last`` is on word
        WIDTH/16 − 1 exactly, ``meta`` is constant within a line, lines of a
-       frame follow each other from line 0, and ``eof`` marks line
-       HEIGHT − 1
+       frame follow each other from line 0, line 0 carries the tag after the
+       previous frame's, and ``eof`` marks line HEIGHT − 1
    * - End of frame
      - ``mark_eof`` is a single pulse, never with a valid ``last`` and never
        inside a line

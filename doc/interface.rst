@@ -193,20 +193,20 @@ frame when the input ends it early:
 
 A short frame is never padded to full height, because the output runs no
 faster than the input and padding would hold off most of the next frame.
-The input passes through a two-beat register slice before the length
-checks, so the checks see a beat only after it has been accepted at the
-port. A beat with ``tuser`` that arrives while padding is in progress waits
-in the slice, ``s_axis_tready`` is low once the slice is full, and the beat
-starts the next frame when the padding is done.
+Note that the ``tuser`` flag of a beat is examined before the beat is
+accepted, so a beat with ``tuser`` that arrives while padding is in progress
+waits with ``s_axis_tready`` low and then starts the next frame. The commit
+of the new frame happens in the clock in which that beat is accepted.
 
 A frame that set any of the four input ERROR bits is an errored frame, and
 the frame after it is restarted. A frame ends either with line *H* − 1 or,
 for a short frame, with the last line received before the next ``tuser``.
 
 At most four frames can be inside the block at once. A fifth start of frame
-waits in the input slice, with ``s_axis_tready`` low once the slice is full,
-until the oldest frame has left the output. This can only happen with very
-short frames.
+waits with ``s_axis_tready`` low until the oldest frame has left the output.
+This can only happen with very short frames. ``s_axis_tready`` depends on
+``s_axis_tuser`` in the same clock for this reason, and never on
+``s_axis_tvalid``.
 
 Frame processing
 ----------------

@@ -249,6 +249,10 @@ and a copy of every word written.
      - No write on the raster, tile or matcher port
    * - ``one_access_per_slot``
      - At most one grant per slot per clock, the ingress write included
+   * - ``granted_when_unopposed``
+     - A raster request is granted unless the ingress writes its slot, and a
+       shared request is granted when no other port and no ingress write
+       asks for its slot
    * - ``response_after_latency``
      - ``rsp_valid`` exactly two clocks after every read grant and at no other
        time

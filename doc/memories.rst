@@ -278,7 +278,9 @@ in which ``out_valid`` and ``out_ready`` are both asserted. A source must hold
 
 Both reset synchronously with ``rst_n`` to empty. The checkers
 ``tsh_fifo_chk`` and ``tsh_skid_chk`` carry these rules as concurrent
-assertions and are bound to every instance.
+assertions and are bound to every instance. Each also keeps a reference
+queue of the words taken and asserts that the head equals its oldest word,
+so a word that is lost, repeated or reordered fails at once.
 
 Verification
 ------------

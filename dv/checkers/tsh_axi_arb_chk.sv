@@ -3,42 +3,48 @@ module tsh_axi_arb_chk
 #(
     parameter int unsigned MAX_OUTSTANDING_READS = 24
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
+    input logic                                                          clk,
+    input logic                                                          rst_n,
     // memory port
-    input logic                                                         arvalid,
-    input logic                                                         arready,
-    input logic [                    AXI_ID_BITS-1:0]                   arid,
-    input logic                                                         rvalid,
-    input logic                                                         rready,
-    input logic [                    AXI_ID_BITS-1:0]                   rid,
-    input logic                                                         rlast,
-    input logic                                                         awvalid,
-    input logic                                                         awready,
-    input logic [                   AXI_LEN_BITS-1:0]                   awlen,
-    input logic                                                         wvalid,
-    input logic                                                         wready,
-    input logic                                                         wlast,
-    input logic                                                         bvalid,
-    input logic                                                         bready,
+    input logic                                                          arvalid,
+    input logic                                                          arready,
+    input logic [                    AXI_ID_BITS-1:0]                    arid,
+    input logic [                  AXI_ADDR_BITS-1:0]                    araddr,
+    input logic [                   AXI_LEN_BITS-1:0]                    arlen,
+    input logic                                                          rvalid,
+    input logic                                                          rready,
+    input logic [                    AXI_ID_BITS-1:0]                    rid,
+    input logic                                                          rlast,
+    input logic                                                          awvalid,
+    input logic                                                          awready,
+    input logic [                  AXI_ADDR_BITS-1:0]                    awaddr,
+    input logic [                   AXI_LEN_BITS-1:0]                    awlen,
+    input logic                                                          wvalid,
+    input logic                                                          wready,
+    input logic                                                          wlast,
+    input logic                                                          bvalid,
+    input logic                                                          bready,
     // read clients: cache, vec, spec, dec
-    input logic [                                3:0]                   ar_valid,
-    input logic [                                3:0]                   ar_ready,
-    input logic [                                3:0][ RD_TAG_BITS-1:0] ar_tag,
-    input logic [                                3:0]                   r_valid,
-    input logic [                                3:0]                   r_last,
-    input logic [                                3:0][ RD_TAG_BITS-1:0] r_tag,
+    input logic [                                3:0]                    ar_valid,
+    input logic [                                3:0]                    ar_ready,
+    input logic [                                3:0][  RD_TAG_BITS-1:0] ar_tag,
+    input logic [                                3:0][AXI_ADDR_BITS-1:0] ar_addr,
+    input logic [                                3:0][ AXI_LEN_BITS-1:0] ar_len,
+    input logic [                                3:0]                    r_valid,
+    input logic [                                3:0]                    r_last,
+    input logic [                                3:0][  RD_TAG_BITS-1:0] r_tag,
     // write clients: tile, vec, dec, spec
-    input logic [                                3:0]                   aw_valid,
-    input logic [                                3:0]                   aw_ready,
-    input logic [                                3:0][AXI_LEN_BITS-1:0] aw_len,
-    input logic [                                3:0]                   w_valid,
-    input logic [                                3:0]                   w_ready,
-    input logic [                                3:0]                   w_last,
-    input logic [                                3:0]                   b_valid,
+    input logic [                                3:0]                    aw_valid,
+    input logic [                                3:0]                    aw_ready,
+    input logic [                                3:0][AXI_ADDR_BITS-1:0] aw_addr,
+    input logic [                                3:0][ AXI_LEN_BITS-1:0] aw_len,
+    input logic [                                3:0]                    w_valid,
+    input logic [                                3:0]                    w_ready,
+    input logic [                                3:0]                    w_last,
+    input logic [                                3:0]                    b_valid,
     // id pool of the read side
-    input logic [          MAX_OUTSTANDING_READS-1:0]                   busy,
-    input logic [$clog2(MAX_OUTSTANDING_READS+1)-1:0]                   pixel_count
+    input logic [          MAX_OUTSTANDING_READS-1:0]                    busy,
+    input logic [$clog2(MAX_OUTSTANDING_READS+1)-1:0]                    pixel_count
 );
 
   localparam int unsigned IDS = MAX_OUTSTANDING_READS;
@@ -71,6 +77,8 @@ module tsh_axi_arb_chk
   // reads granted but not yet on the port, in grant order
   logic [1:0] grant_client[QUEUE_DEPTH];
   logic [RD_TAG_BITS-1:0] grant_tag[QUEUE_DEPTH];
+  logic [AXI_ADDR_BITS-1:0] grant_addr[QUEUE_DEPTH];
+  logic [AXI_LEN_BITS-1:0] grant_len[QUEUE_DEPTH];
   slot_t grant_head;
   slot_t grant_tail;
   fill_t grant_fill;
@@ -108,6 +116,8 @@ module tsh_axi_arb_chk
       if (|ar_take) begin
         grant_client[grant_tail] <= ar_client;
         grant_tag[grant_tail]    <= ar_tag[ar_client];
+        grant_addr[grant_tail]   <= ar_addr[ar_client];
+        grant_len[grant_tail]    <= ar_len[ar_client];
         grant_tail               <= grant_tail + 1'b1;
       end
       if (arvalid && arready) begin
@@ -137,6 +147,11 @@ module tsh_axi_arb_chk
   grant_held_until_port :
   assert property (grant_fill <= 2)
   else $error("arb: more reads granted than the address slice holds");
+
+  ar_as_granted :
+  assert property (arvalid && arready |-> grant_fill != 0 && araddr == grant_addr[grant_head] &&
+      arlen == grant_len[grant_head])
+  else $error("arb: read address on the port differs from the oldest granted request");
 
   id_in_pool :
   assert property (arvalid |-> 32'(arid) < IDS)
@@ -220,6 +235,7 @@ module tsh_axi_arb_chk
   // bursts granted, in order, for the data channel and the responses
   logic [1:0] burst_client[QUEUE_DEPTH];
   logic [AXI_LEN_BITS-1:0] burst_len[QUEUE_DEPTH];
+  logic [AXI_ADDR_BITS-1:0] burst_addr[QUEUE_DEPTH];
   slot_t w_head;
   slot_t port_head;
   slot_t aw_head;
@@ -258,6 +274,7 @@ module tsh_axi_arb_chk
       if (|aw_take) begin
         burst_client[burst_tail] <= aw_client;
         burst_len[burst_tail]    <= aw_len[aw_client];
+        burst_addr[burst_tail]   <= aw_addr[aw_client];
         burst_tail               <= burst_tail + 1'b1;
       end
       if (|w_take) begin
@@ -308,7 +325,8 @@ module tsh_axi_arb_chk
   else $error("arb: write burst on the port differs from its address length");
 
   port_aw_length :
-  assert property (awvalid && awready |-> awlen == burst_len[aw_head])
+  assert property (awvalid && awready |->
+      awlen == burst_len[aw_head] && awaddr == burst_addr[aw_head])
   else $error("arb: write address on the port out of grant order");
 
   // write responses

@@ -5,6 +5,7 @@ bind tsh_fifo tsh_fifo_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .push(push),
+    .push_data(push_data),
     .full(full),
     .pop(pop),
     .pop_data(pop_data),

@@ -12,6 +12,8 @@ bind tsh_ctrl tsh_ctrl_chk u_ctrl_chk (
     .pslverr        (pslverr),
     .irq            (irq),
     .start          (ctx.start),
+    .input_error    (ctx.input_error),
+    .shadow         (shadow),
     .full           (ctx.full),
     .start_tag      (ctx.start_tag),
     .next           (ctx.next),

@@ -1,5 +1,6 @@
 module tsh_ctrl_chk
   import tsh_pkg::*;
+  import tsh_ctrl_pkg::*;
 (
     input logic                       clk,
     input logic                       rst_n,
@@ -14,6 +15,8 @@ module tsh_ctrl_chk
     input logic                       pslverr,
     input logic                       irq,
     input logic                       start,
+    input logic                       input_error,
+    input shadow_t                    shadow,
     input logic                       full,
     input ctx_tag_t                   start_tag,
     input frame_ctx_t                 next,
@@ -140,6 +143,104 @@ module tsh_ctrl_chk
   retire_only_live :
   assert property (retire |-> live[retire_tag])
   else $error("ctrl: retire of context %0d that is not live", retire_tag);
+
+  // full is taken from one live bit, which holds only while frames retire in order
+  retire_oldest :
+  assert property (retire |-> retire_tag == start_tag - ctx_tag_t'($countones(live)))
+  else $error("ctrl: retire of context %0d before an older frame", retire_tag);
+
+  // reference of the restart rule and the buffer rotation
+  logic model_first;
+  logic model_scene;
+  logic model_en;
+  dim_t model_width;
+  dim_t model_height;
+  logic [1:0] model_index;
+  logic model_parity;
+  logic model_written;
+  addr_t model_ref;
+  addr_t model_dec;
+  addr_t model_spec;
+  addr_t model_vec;
+  logic expect_restart;
+  addr_t expect_ref;
+  addr_t expect_dec;
+  addr_t expect_spec;
+  addr_t expect_vec;
+
+  function automatic addr_t base_address(base_t base);
+    return {base, BASE_ALIGN_BITS'(0)};
+  endfunction
+
+  always_comb begin
+    expect_restart = model_first || shadow.restart || (shadow.en && !model_en) ||
+        shadow.width != model_width || shadow.height != model_height || input_error ||
+        model_scene;
+    expect_ref = base_address(shadow.base[model_index]);
+    expect_dec = base_address(shadow.base[BASE_DEC]) + (model_parity ? DEC_SLOT_BYTES : '0);
+    expect_spec = base_address(shadow.base[BASE_SPEC]) + (model_parity ? SPEC_SLOT_BYTES : '0);
+    expect_vec = base_address(shadow.base[BASE_VEC]) + (model_parity ? VEC_SLOT_BYTES : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_first   <= 1'b1;
+      model_scene   <= 1'b0;
+      model_en      <= 1'b0;
+      model_width   <= '0;
+      model_height  <= '0;
+      model_index   <= '0;
+      model_parity  <= 1'b0;
+      model_written <= 1'b0;
+      model_ref     <= '0;
+      model_dec     <= '0;
+      model_spec    <= '0;
+      model_vec     <= '0;
+    end else begin
+      if (events.scene_cut) begin
+        model_scene <= 1'b1;
+      end else if (start) begin
+        model_scene <= 1'b0;
+      end
+      if (start) begin
+        model_first  <= 1'b0;
+        model_en     <= shadow.en;
+        model_width  <= shadow.width;
+        model_height <= shadow.height;
+        if (shadow.en) begin
+          model_index   <= (model_index == 2'd2) ? 2'd0 : model_index + 1'b1;
+          model_parity  <= !model_parity;
+          model_written <= 1'b1;
+          model_ref     <= expect_ref;
+          model_dec     <= expect_dec;
+          model_spec    <= expect_spec;
+          model_vec     <= expect_vec;
+        end
+      end
+    end
+  end
+
+  commit_restart :
+  assert property (start |-> next.restart == expect_restart)
+  else $error("ctrl: frame committed with restart %0b, expected %0b", next.restart, expect_restart);
+
+  commit_fields :
+  assert property (start |-> next.en == shadow.en && next.bypass == shadow.bypass &&
+      next.width == shadow.width && next.height == shadow.height)
+  else $error("ctrl: committed EN, BYPASS or format differs from the shadow copy");
+
+  commit_write_addresses :
+  assert property (start |-> next.ref_wr_index == model_index && next.ref_wr_base == expect_ref &&
+      next.dec_wr_base == expect_dec && next.spec_wr_base == expect_spec &&
+      next.vec_wr_base == expect_vec)
+  else $error("ctrl: write buffer or slot of the committed frame is wrong");
+
+  commit_read_addresses :
+  assert property (start && model_written |->
+      next.ref_rd_index == ((model_index == 2'd0) ? 2'd2 : model_index - 1'b1) &&
+      next.ref_rd_base == model_ref && next.dec_rd_base == model_dec &&
+      next.spec_rd_base == model_spec && next.vec_rd_base == model_vec)
+  else $error("ctrl: read buffer or slot is not where the last frame with EN set wrote");
 
   live_count :
   assert property (running |-> $countones(

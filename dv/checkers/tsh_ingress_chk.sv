@@ -75,7 +75,7 @@ module tsh_ingress_chk
   dim_t       word_height;
   count_t     bursts;
   count_t     answers;
-  count_t     w_beats;
+  count_t     w_owed;
   logic       w_second;
   events_t    event_mask;
 
@@ -104,7 +104,7 @@ module tsh_ingress_chk
       prev_y <= '0;
       bursts <= '0;
       answers <= '0;
-      w_beats <= '0;
+      w_owed <= '0;
       w_second <= 1'b0;
     end else begin
       if (lb_fire) begin
@@ -125,8 +125,8 @@ module tsh_ingress_chk
       if (b_valid) begin
         answers <= answers + 1'b1;
       end
+      w_owed <= w_owed + (aw_fire ? count_t'(DEC_BURST_LEN) + 1'b1 : '0) - count_t'(w_fire);
       if (w_fire) begin
-        w_beats  <= w_beats + 1'b1;
         w_second <= !w_second;
       end
     end
@@ -167,6 +167,10 @@ module tsh_ingress_chk
       32'(ctx_height) >= MIN_HEIGHT && 32'(ctx_height) <= MAX_HEIGHT && ctx_height[2:0] == '0)
   else $error("frame format %0d x %0d outside the supported range", ctx_width, ctx_height);
 
+  start_at_handshake :
+  assert property (ctx_start == (s_axis_tvalid && s_axis_tready && s_axis_tuser))
+  else $error("start of frame outside the clock that accepts its beat");
+
   start_error_known :
   assert property (ctx_start |-> !$isunknown(ctx_input_error))
   else $error("input_error unknown at a start");
@@ -199,7 +203,8 @@ module tsh_ingress_chk
 
   lb_line_sequence :
   assert property (lb_valid && !line_open && seen_line |->
-      lb_meta.y == '0 || (lb_meta.tag == prev_tag && lb_meta.y == prev_y + 1'b1))
+      (lb_meta.y == '0 && lb_meta.tag == prev_tag + 1'b1) ||
+      (lb_meta.tag == prev_tag && lb_meta.y == prev_y + 1'b1))
   else
     $error(
         "line %0d of tag %0d follows line %0d of tag %0d", lb_meta.y, lb_meta.tag, prev_y, prev_tag
@@ -246,7 +251,7 @@ module tsh_ingress_chk
   else $error("write data changed while held off");
 
   w_after_aw :
-  assert property (w_valid |-> w_beats < 2 * bursts)
+  assert property (w_valid |-> w_owed != '0)
   else $error("write data ahead of its address");
 
   w_last_on_second :
@@ -254,7 +259,7 @@ module tsh_ingress_chk
   else $error("write beat framing wrong");
 
   b_not_ahead :
-  assert property (b_valid |-> answers < bursts)
+  assert property (b_valid |-> count_t'(bursts - answers) != '0)
   else $error("write response without an outstanding write");
 
   // window rows

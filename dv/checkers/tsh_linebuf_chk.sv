@@ -207,6 +207,30 @@ module tsh_linebuf_chk
     end
   end
 
+  // The raster port yields only to the ingress, and a shared port with no
+  // other request on its slot is granted in the same clock.
+  for (genvar port = 0; port < PORTS; port++) begin : g_progress
+    logic ingress_on_slot;
+    logic rival;
+
+    always_comb begin
+      ingress_on_slot = write_fire && write_slot == port_slot[port];
+      rival = 1'b0;
+      if (port != RASTER) begin
+        for (int unsigned other = 0; other < PORTS; other++) begin
+          if (other != port && port_valid[other] && port_slot[other] == port_slot[port]) begin
+            rival = 1'b1;
+          end
+        end
+      end
+    end
+
+    granted_when_unopposed :
+    assert property (port_valid[port] && in_range[port] && !ingress_on_slot && !rival |->
+        port_ready[port])
+    else $error("port %0d refused at slot %0d with no rival", port, port_slot[port]);
+  end
+
   for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_slot
     one_access_per_slot :
     assert property (slot_grants[slot] <= 1)

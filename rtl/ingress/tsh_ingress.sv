@@ -20,12 +20,8 @@ module tsh_ingress
 );
 
   localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS);
-  localparam int unsigned HEAD_BITS = BEAT_BITS + 2;
   localparam int unsigned WINDOW_COUNT_BITS = DIM_BITS - $clog2(WINDOW_PIXELS);
 
-  logic                              head_valid;
-  logic                              head_ready;
-  logic      [        HEAD_BITS-1:0] head;
   logic                              dec_ready;
 
   logic                              beat_valid;
@@ -49,31 +45,18 @@ module tsh_ingress
   logic      [  WINDOW_COL_BITS-1:0] burst_columns;
   logic                              burst_last_row;
 
-  // input slice
-  tsh_skid #(
-      .WIDTH(HEAD_BITS)
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_axis_tvalid),
-      .in_ready (s_axis_tready),
-      .in_data  ({s_axis_tuser, s_axis_tlast, s_axis_tdata}),
-      .out_valid(head_valid),
-      .out_ready(head_ready),
-      .out_data (head)
-  );
-
-  // framing and line words
+  // The framer works on the port beat itself, without a register slice,
+  // because a start of frame is committed in the clock that accepts its beat.
   tsh_ingress_framer #(
       .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
   ) u_framer (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (head_valid),
-      .head_ready    (head_ready),
-      .head_data     (head[BEAT_BITS-1:0]),
-      .head_user     (head[BEAT_BITS+1]),
-      .head_last     (head[BEAT_BITS]),
+      .head_valid    (s_axis_tvalid),
+      .head_ready    (s_axis_tready),
+      .head_data     (s_axis_tdata),
+      .head_user     (s_axis_tuser),
+      .head_last     (s_axis_tlast),
       .ctx           (ctx),
       .lb            (lb),
       .dec_ready     (dec_ready),

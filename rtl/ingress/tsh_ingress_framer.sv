@@ -65,6 +65,9 @@ module tsh_ingress_framer
   logic                          at_boundary;
   logic                          at_last;
   logic                          start_allowed;
+  logic                          start_ready;
+  logic                          take_ready;
+  logic                          drop_ready;
   logic                          start;
   logic                          end_early;
   logic                          take;
@@ -95,15 +98,20 @@ module tsh_ingress_framer
 
   assign start_allowed = state == FRAMER_IDLE || state == FRAMER_DROP || state == FRAMER_TAIL ||
       (state == FRAMER_LINE && at_boundary);
-  assign start = head_sof && start_allowed && !ctx.full && can_emit;
+  assign start_ready = start_allowed && !ctx.full && can_emit;
+  assign take_ready = state == FRAMER_LINE && can_emit;
+  assign drop_ready = state == FRAMER_IDLE || state == FRAMER_TAIL || state == FRAMER_DROP;
+  assign start = head_sof && start_ready;
   assign end_early = head_sof &&
       ((state == FRAMER_LINE && at_boundary) || (state == FRAMER_TAIL && !frame_complete));
-  assign take = state == FRAMER_LINE && head_pixel && can_emit;
+  assign take = head_pixel && take_ready;
   assign pad = state == FRAMER_PAD && can_emit;
-  assign drop = head_pixel &&
-      (state == FRAMER_IDLE || state == FRAMER_TAIL || state == FRAMER_DROP);
+  assign drop = head_pixel && drop_ready;
   assign emit = start || take || pad;
-  assign head_ready = start || take || drop;
+
+  // Ready does not wait for valid, so it shows whether the beat on the port
+  // would be taken. It still depends on tuser, because a start can wait.
+  assign head_ready = head_user ? start_ready : take_ready || drop_ready;
 
   // The beat counter is zero at every line boundary and outside a frame, so
   // only the line number needs a bypass for the start beat.
