@@ -243,10 +243,11 @@ A frame is restarted when any of these holds at its commit:
 * a scene cut was declared in the previous frame.
 
 The motion estimation and the recursive filter are not part of the block in
-its present state (see the known issues in the README). Until they are, a
-frame with EN set is processed as a restarted frame: it leaves the block
-unchanged and is written as the reference with a zero vector field. The
-restart rule still decides the RESTARTED bit of STATUS.
+its present state (see the Known issues section of the Topshell-TNR
+overview). Until they are, a frame with EN set is processed as a restarted
+frame: it leaves the block unchanged and is written as the reference with a
+zero vector field. The restart rule still decides the RESTARTED bit of
+STATUS.
 
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~

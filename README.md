@@ -56,8 +56,10 @@ The top module is `tsh_top` with the parameters `MAX_LINE_WIDTH` (640 to
 4096, default 1920), `CACHE_KB` (16 to 128, default 64) and
 `MAX_OUTSTANDING_READS` (8 to 32, default 24). `rtl/tsh.f` lists the sources
 in compile order. The ports, registers and memory layouts are specified in
-`doc/interface.rst`, and `sw/tsh_regs.h` is the register header for
-software.
+the Topshell-TNR interface specification, and `sw/tsh_regs.h` is the
+register header for software. The reference manual in `doc/` also holds
+the microarchitecture, one section per unit, the design review and the
+verification plan.
 
 ## Building and testing
 
