@@ -1,5 +1,4 @@
 SHELL := /bin/bash
-.SHELLFLAGS := -eo pipefail -c
 export TMPDIR := /tmp
 
 BUILD := build

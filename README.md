@@ -111,4 +111,55 @@ Standard-cell area after synthesis at the slow corner (`make synth`):
 
 ## Known issues
 
-KNOWN
+Each line is a feature not yet built, a target not yet met or measured, or
+a weakness found and left, with its reason.
+
+- The FFT engine, the correlation and peak unit and the candidate matcher
+  are not built, so no motion is estimated and every vector is zero.
+- The reference tile cache is not built. Its protocol is model-checked and
+  its replacement policy traced (`make model`), and its RTL, unit testbench
+  and top-level wiring remain to be written.
+- The MC fetch and the recursive filter are not built, so no frame is
+  filtered. A frame with EN set leaves unchanged and is written as the
+  reference with a zero vector field, as a restarted frame is.
+- The noise and scene statistics unit is not built. CONFIDENCE, PEAK_LATE
+  and HIST read zero, and no scene cut is ever declared.
+- The PSNR, vector accuracy, FFT SQNR and RTL reference-traffic targets are
+  not measured, because the units that they measure are not built.
+- The cache trace model predicts 1.748 frame sizes of reference reads on a
+  (+40, -20) pan against the target of 1.35, because the zero-vector band and
+  the pan band lie 20 rows apart and do not fit the 512-line luma group
+  together (`make model`).
+- The trace model shows that at CACHE_KB 16 a worst-case chroma footprint
+  can place 20 lines in one 16-way set, so adversarial vectors could hang
+  that build. A fallback for a footprint that cannot be allocated is not yet
+  designed.
+- No unit reads memory yet, so the read half of the AXI arbiter, the DDR
+  model's read latency, reordering, interleaving and error injection, and
+  the REF_READ and AUX_READ error bits are not exercised by any top-level
+  test. The read half is proved by SymbiYosys at 8 IDs (`make formal`,
+  k-induction). The proof at 24 IDs passed once outside CI in about six
+  minutes and the one at 32 IDs did not finish in 25 minutes.
+- The testbench cannot inject write-response errors, so the WRITE error
+  bit and its interrupt are not tested.
+- The tests `filter_pan`, `fast_pan`, `objects`, `read_error` and
+  `scene_cut` drive the stimulus of their features but can only check the
+  pass-through output, because those features are not built.
+- Status registers are compared with the model only at quiescent points,
+  and only with full-word APB strobes on write-1-to-clear registers.
+- The window-row event of the ingress carries the window column count in
+  five bits, so a 4096-pixel build reports 32 columns as 0, and it has no
+  end-of-frame signal for a short frame. The correlation unit, its only
+  consumer, is not built.
+- The end of a short frame is only known when the next frame starts, so a
+  short frame that is the last input is never counted in FRAME_OUT and its
+  context is not retired until a new frame arrives.
+- A scene cut declared after the next frame has been committed restarts the
+  frame after that one.
+- If memory holds off the decimated-luma writes for hundreds of clocks,
+  the ingress write queue fills and the input stalls.
+- The `coverage` and `mutants` targets and `make pnr` are not yet part of
+  the build. A routed layout and a gate-level simulation have not been run.
+- The flow is not run past synthesis, and the setup figure above is from
+  synthesis with ideal clocks and wire-load estimates.
+MUTANTS
