@@ -360,8 +360,7 @@ width by height in pixels.
      - 128 x 128, output ready 30% with long stalls, nine frames of at most
        three lines between full frames
      - No start of frame is accepted while four frames are inside
-     - Four-frame limit. Known failure: a fifth start of frame is accepted
-       while four frames are inside the block.
+     - Four-frame limit
    * - ``registers``
      - default 17, min 18, max 19
      - APB transfers, then one frame
@@ -455,8 +454,9 @@ The rows follow the table of the Design review document.
      - ``throughput`` (``s_axis_tready`` never low within a frame at the
        1080p480 raster),
        ``tsh_linebuf_chk.no_slot_overrun``, cover ``ring_full``
-     - Partly covered. The minimum slot slack is not reported, and the
-       slack becomes tight only with the matcher and the filter.
+     - Partly covered. The minimum slot slack is reported (9 lines on the
+       pass-through path), and the slack becomes tight only with the
+       matcher and the filter.
    * - The predictor chain exceeds the 34-clock budget
      - none
      - Not yet covered (matcher)
@@ -540,7 +540,7 @@ Specification errors and special cases
    * - A fifth start of frame waits until the oldest frame has left
      - ``short_frames``, ``tsh_ctrl_chk.no_start_while_full``,
        ``tsh_ingress_chk.start_not_full``
-     - Known failure of ``short_frames``
+     - Covered
    * - Write response other than OKAY (WRITE)
      - ``tsh_writer_chk.a_write_error``, cover ``c_write_error``
      - Not yet covered. The DDR model cannot return a write error.
@@ -660,8 +660,6 @@ Not verified yet
   and only the corners of each range are built.
 * The DDR model cannot return a write error, so no test sets WRITE, and
   with no reads issued no test sets any MEMORY_ERROR bit.
-* ``short_frames``, which checks the four-frame limit, is listed as a known
-  failure.
 * No test issues an APB address with bits 1 and 0 set, reads a status
   register in the clock it changes, or wraps a counter.
 * Coverage is not collected. There is no line, branch or cover-point
