@@ -99,6 +99,9 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
    * - ``tsh_model_read_error``
      - Declares that reads touching the byte range [lo, hi) return the
        given response
+   * - ``tsh_model_write_error``
+     - Declares that writes touching the byte range [lo, hi) get the given
+       response and store nothing
    * - ``tsh_model_output_pop``
      - Returns 1 and the next expected ``m_axis`` beat, or 0 while the
        model has none
@@ -136,9 +139,18 @@ The image holds the final content of every byte that the block must write.
 A later frame replaces the bytes of an earlier one at the same address, and
 the strobe of a beat is the union of the bytes ever written to it. The image
 starts empty at every ``tsh_model_init``, because the memory system is reset
-with the block. The read error ranges are kept across a reset, because they
-describe the memory. No stage reads memory yet, so the ranges have no effect
-on the present results.
+with the block. The read and write error ranges are kept across a reset,
+because they describe the memory. No stage reads memory yet, so the read
+ranges have no effect on the present results.
+
+A store of the model (one plane of a tile, one decimated row of a window or
+one row of vector records) that touches a write error range sets WRITE in
+ERROR and MEMORY_ERROR in IRQ_STATUS while the beat that completes it is
+handled. The bytes of the store inside the range leave the image and are not
+compared, while the rest of the store is expected as usual. The model does
+not know how the block cuts its stores into bursts, and the DDR model
+refuses a whole burst, so a test must program ranges that no burst crosses.
+Whole 4 KiB pages are safe because no burst crosses a 4 KiB boundary.
 
 Decisions
 ---------

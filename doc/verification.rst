@@ -74,10 +74,12 @@ Bus models
        ready percentages of AR, AW and W are programmable. Read bursts of
        different IDs return in random order with their beats interleaved.
        Reads of an address range can be set to return SLVERR or DECERR, and
-       the same range is passed to the model. Unwritten memory reads as a
-       hash of its address, so a use of it shows. Bytes read and written are
-       counted per named region (ref, dec, spec, vec). Write responses are
-       always OKAY.
+       the same range is passed to the model. Write bursts that touch a
+       programmed range get SLVERR or DECERR and store nothing, and that
+       range is passed to the model as well. The number of times each
+       refused beat was offered is counted. Unwritten memory reads as a hash of its
+       address, so a use of it shows. Bytes read and written are counted per
+       named region (ref, dec, spec, vec).
 
 Scoreboards
 ~~~~~~~~~~~
@@ -377,6 +379,20 @@ width by height in pixels.
        at frame 4, random timing on every port.
      - none
      - Input checks, shadow commit and restart rules under random traffic
+   * - ``write_error``
+     - default 25
+     - 512 x 128, six frames with EN set, random timing, busy memory,
+       IRQ_ENABLE with MEMORY_ERROR only. SLVERR on tiles 8 to 15 of tile
+       row 3 in reference buffer 1, DECERR on windows 2 and 3 of DEC slot 0,
+       SLVERR on block rows 4 to 7 of VEC slot 1, each range one 4 KiB page.
+       ERROR and IRQ_STATUS are checked and cleared at a quiet point after
+       frame 2.
+     - ``irq`` rises after the first error response, is low after the
+       clear and rises once more. Every frame completes, ERROR reads WRITE
+       only and IRQ_STATUS MEMORY_ERROR and FRAME_DONE. Every refused beat
+       was offered once per frame that writes its range, so no burst is
+       retried.
+     - WRITE and MEMORY_ERROR, no retry after an error response
 
 Cover points
 ------------
@@ -542,8 +558,9 @@ Specification errors and special cases
        ``tsh_ingress_chk.start_not_full``
      - Covered
    * - Write response other than OKAY (WRITE)
-     - ``tsh_writer_chk.a_write_error``, cover ``c_write_error``
-     - Not yet covered. The DDR model cannot return a write error.
+     - ``write_error``, ``tsh_writer_chk.a_write_error``, cover
+       ``c_write_error``
+     - Covered for reference tiles, decimated luma and vector records
    * - Read error on a reference line (REF_READ)
      - ``read_error`` drives the error range
      - Not yet covered (cache, filter)
@@ -658,8 +675,8 @@ Not verified yet
   read half of the arbiter has a formal proof at 8 IDs only. ``CACHE_KB`` and
   ``MAX_OUTSTANDING_READS`` change nothing that the top-level tests observe,
   and only the corners of each range are built.
-* The DDR model cannot return a write error, so no test sets WRITE, and
-  with no reads issued no test sets any MEMORY_ERROR bit.
+* With no reads issued, no test sets a MEMORY_ERROR bit other than WRITE,
+  and no spectrum write meets a write error because no unit writes spectra.
 * No test issues an APB address with bits 1 and 0 set, reads a status
   register in the clock it changes, or wraps a counter.
 * Coverage is not collected. There is no line, branch or cover-point

@@ -59,6 +59,11 @@ void tsh_model_read_error(long long addr_lo, long long addr_hi, int resp)
   tsh_mem_read_error((tsh_addr_t)addr_lo, (tsh_addr_t)addr_hi, resp);
 }
 
+void tsh_model_write_error(long long addr_lo, long long addr_hi, int resp)
+{
+  tsh_mem_write_error((tsh_addr_t)addr_lo, (tsh_addr_t)addr_hi, resp);
+}
+
 void tsh_output_push(const uint32_t data[TSH_BEAT_WORDS], int user, int last)
 {
   tsh_model_t *model = &tsh_model;

@@ -11,6 +11,7 @@ void tsh_model_init(int max_line_width, int cache_kb, int max_outstanding_reads)
 void tsh_model_apb_write(int addr, unsigned data);
 void tsh_model_input_beat(const svBitVecVal *tdata, int tuser, int tlast);
 void tsh_model_read_error(long long addr_lo, long long addr_hi, int resp);
+void tsh_model_write_error(long long addr_lo, long long addr_hi, int resp);
 int tsh_model_output_pop(svBitVecVal *tdata, int *tuser, int *tlast);
 int tsh_model_mem_count(void);
 void tsh_model_mem_get(int index, long long *addr, svBitVecVal *data, unsigned *strb);

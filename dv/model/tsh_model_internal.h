@@ -263,6 +263,8 @@ size_t tsh_mem_count(void);
 void tsh_mem_get(size_t index, tsh_addr_t *addr, uint8_t data[TSH_BEAT_BYTES], uint32_t *strb);
 void tsh_mem_read_error(tsh_addr_t lo, tsh_addr_t hi, int resp);
 int tsh_mem_read_response(tsh_addr_t addr, size_t length);
+void tsh_mem_write_error(tsh_addr_t lo, tsh_addr_t hi, int resp);
+int tsh_mem_write_response(tsh_addr_t addr, size_t length);
 
 /* newest committed frame context */
 const tsh_context_t *tsh_model_context(void);

@@ -14,7 +14,13 @@ typedef struct {
   tsh_addr_t lo;
   tsh_addr_t hi;
   int resp;
-} tsh_read_error_t;
+} tsh_error_range_t;
+
+typedef struct {
+  tsh_error_range_t *range;
+  size_t count;
+  size_t capacity;
+} tsh_error_list_t;
 
 static tsh_mem_beat_t *beats;
 static size_t beat_count;
@@ -27,9 +33,8 @@ static size_t table_size;
 static size_t *order;
 static int order_valid;
 
-static tsh_read_error_t *read_errors;
-static size_t read_error_count;
-static size_t read_error_capacity;
+static tsh_error_list_t read_errors;
+static tsh_error_list_t write_errors;
 
 static void *checked_realloc(void *pointer, size_t bytes)
 {
@@ -70,19 +75,27 @@ static void table_grow(void)
     table_insert(index);
 }
 
-static tsh_mem_beat_t *beat_at(tsh_addr_t addr)
+static tsh_mem_beat_t *beat_find(tsh_addr_t addr)
 {
   size_t slot;
-  tsh_mem_beat_t *beat;
 
-  if (table_size != 0) {
-    slot = hash_slot(addr);
-    while (table[slot] != 0) {
-      if (beats[table[slot] - 1].addr == addr)
-        return &beats[table[slot] - 1];
-      slot = (slot + 1) & (table_size - 1);
-    }
+  if (table_size == 0)
+    return NULL;
+  slot = hash_slot(addr);
+  while (table[slot] != 0) {
+    if (beats[table[slot] - 1].addr == addr)
+      return &beats[table[slot] - 1];
+    slot = (slot + 1) & (table_size - 1);
   }
+  return NULL;
+}
+
+static tsh_mem_beat_t *beat_at(tsh_addr_t addr)
+{
+  tsh_mem_beat_t *beat = beat_find(addr);
+
+  if (beat != NULL)
+    return beat;
 
   /* keep the table at most half full */
   if (2 * (beat_count + 1) > table_size)
@@ -100,7 +113,7 @@ static tsh_mem_beat_t *beat_at(tsh_addr_t addr)
   return beat;
 }
 
-/* read error ranges belong to the memory, so a reset of the block keeps them */
+/* error ranges belong to the memory, so a reset of the block keeps them */
 void tsh_mem_clear(void)
 {
   beat_count = 0;
@@ -109,23 +122,59 @@ void tsh_mem_clear(void)
   order_valid = 0;
 }
 
+static void range_add(tsh_error_list_t *list, tsh_addr_t lo, tsh_addr_t hi, int resp)
+{
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 16;
+    list->range = (tsh_error_range_t *)checked_realloc(
+        list->range, list->capacity * sizeof(tsh_error_range_t));
+  }
+  list->range[list->count].lo = lo;
+  list->range[list->count].hi = hi;
+  list->range[list->count].resp = resp;
+  list->count++;
+}
+
+/* the first range programmed that the access touches decides */
+static int range_response(const tsh_error_list_t *list, tsh_addr_t addr, size_t length)
+{
+  size_t entry;
+
+  for (entry = 0; entry < list->count; entry++) {
+    if (addr < list->range[entry].hi && addr + length > list->range[entry].lo)
+      return list->range[entry].resp;
+  }
+  return 0;
+}
+
 /* addresses wrap at 2^40, and a later write to a byte replaces it even where stores overlap */
 void tsh_mem_write(tsh_addr_t addr, const uint8_t *bytes, size_t length)
 {
   size_t done = 0;
+  int refused = range_response(&write_errors, addr & TSH_ADDR_MASK, length) != 0;
 
   while (done < length) {
     tsh_addr_t byte_addr = (addr + done) & TSH_ADDR_MASK;
     unsigned offset = (unsigned)(byte_addr % TSH_BEAT_BYTES);
-    tsh_mem_beat_t *beat = beat_at(byte_addr - offset);
+    tsh_addr_t beat_addr = byte_addr - offset;
+    tsh_mem_beat_t *beat = refused ? beat_find(beat_addr) : beat_at(beat_addr);
 
-    while (offset < TSH_BEAT_BYTES && done < length) {
+    for (; offset < TSH_BEAT_BYTES && done < length; offset++, done++) {
+      /* the memory keeps nothing of a refused byte, so it leaves the image */
+      if (refused && range_response(&write_errors, beat_addr + offset, 1) != 0) {
+        if (beat != NULL)
+          beat->strb &= ~(1u << offset);
+        continue;
+      }
+      if (beat == NULL)
+        beat = beat_at(beat_addr);
       beat->data[offset] = bytes[done];
       beat->strb |= 1u << offset;
-      offset++;
-      done++;
     }
   }
+
+  if (refused)
+    tsh_regs_error(TSH_ERROR_WRITE);
 }
 
 size_t tsh_mem_count(void)
@@ -168,25 +217,20 @@ void tsh_mem_get(size_t index, tsh_addr_t *addr, uint8_t data[TSH_BEAT_BYTES], u
 
 void tsh_mem_read_error(tsh_addr_t lo, tsh_addr_t hi, int resp)
 {
-  if (read_error_count == read_error_capacity) {
-    read_error_capacity = read_error_capacity ? 2 * read_error_capacity : 16;
-    read_errors = (tsh_read_error_t *)checked_realloc(
-        read_errors, read_error_capacity * sizeof(tsh_read_error_t));
-  }
-  read_errors[read_error_count].lo = lo;
-  read_errors[read_error_count].hi = hi;
-  read_errors[read_error_count].resp = resp;
-  read_error_count++;
+  range_add(&read_errors, lo, hi, resp);
 }
 
 int tsh_mem_read_response(tsh_addr_t addr, size_t length)
 {
-  size_t entry;
+  return range_response(&read_errors, addr, length);
+}
 
-  /* the first range programmed that the read touches decides */
-  for (entry = 0; entry < read_error_count; entry++) {
-    if (addr < read_errors[entry].hi && addr + length > read_errors[entry].lo)
-      return read_errors[entry].resp;
-  }
-  return 0;
+void tsh_mem_write_error(tsh_addr_t lo, tsh_addr_t hi, int resp)
+{
+  range_add(&write_errors, lo, hi, resp);
+}
+
+int tsh_mem_write_response(tsh_addr_t addr, size_t length)
+{
+  return range_response(&write_errors, addr, length);
 }

@@ -46,7 +46,13 @@ module tsh_tb_ddr (
     longint addr;
     int len;
     int beat;
+    logic [1:0] resp;
   } write_t;
+
+  typedef struct {
+    longint ready_cycle;
+    logic [1:0] resp;
+  } bresp_t;
 
   typedef struct {
     logic [AXI_DATA_BITS-1:0] data;
@@ -73,6 +79,12 @@ module tsh_tb_ddr (
   longint error_hi[$];
   logic [1:0] error_resp[$];
 
+  // injected write errors
+  longint write_error_lo[$];
+  longint write_error_hi[$];
+  logic [1:0] write_error_resp[$];
+  int refused[longint];
+
   // traffic accounting per named region
   string region_name[$];
   longint region_lo[$];
@@ -90,6 +102,9 @@ module tsh_tb_ddr (
   longint writes_completed = 0;
   longint responses_sent = 0;
   longint write_beats = 0;
+  longint refused_bursts = 0;
+  longint error_responses = 0;
+  longint first_error_response_cycle = -1;
   int reads_in_flight_max = 0;
   longint reads_in_flight_sum = 0;
   longint last_activity_cycle = 0;
@@ -97,7 +112,7 @@ module tsh_tb_ddr (
   read_t reads[$];
   write_t writes[$];
   wbeat_t wbuffer[$];
-  longint bqueue[$];
+  bresp_t bqueue[$];
   int current_read = -1;
 
   initial begin
@@ -120,6 +135,14 @@ module tsh_tb_ddr (
     error_hi.push_back(hi);
     error_resp.push_back(resp);
     tsh_model_read_error(lo, hi, int'(resp));
+  endfunction
+
+  function automatic void add_write_error(input longint lo, input longint hi,
+                                          input logic [1:0] resp);
+    write_error_lo.push_back(lo);
+    write_error_hi.push_back(hi);
+    write_error_resp.push_back(resp);
+    tsh_model_write_error(lo, hi, int'(resp));
   endfunction
 
   function automatic void add_region(input string name, input longint lo, input longint hi);
@@ -156,6 +179,25 @@ module tsh_tb_ddr (
     return AXI_RESP_OKAY;
   endfunction
 
+  function automatic logic [1:0] write_resp(input longint addr, input int len);
+    longint hi;
+    hi = addr + longint'(len + 1) * AXI_BEAT_BYTES;
+    foreach (write_error_lo[k]) begin
+      if (addr < write_error_hi[k] && hi > write_error_lo[k]) return write_error_resp[k];
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  // most times any beat in [lo, hi) was refused
+  function automatic int refused_max(input longint lo, input longint hi);
+    int most = 0;
+    foreach (refused[index]) begin
+      if ((index << BEAT_SHIFT) >= lo && (index << BEAT_SHIFT) < hi && refused[index] > most)
+        most = refused[index];
+    end
+    return most;
+  endfunction
+
   // unwritten memory reads as a pattern of its address, so that a use of it shows
   function automatic logic [AXI_DATA_BITS-1:0] read_beat(input longint addr);
     longint index;
@@ -188,6 +230,15 @@ module tsh_tb_ddr (
     mem[index] = line;
     written[index] = (written.exists(index) ? written[index] : '0) | strb;
     count_region(addr, longint'($countones(strb)), 1'b0);
+  endfunction
+
+  // a refused beat stores nothing, and any earlier bytes it covers stop counting as written
+  function automatic void refuse_beat(input longint addr, input logic [AXI_STRB_BITS-1:0] strb);
+    longint index;
+    index = addr >>> BEAT_SHIFT;
+    if (strb == 0) return;
+    refused[index] = (refused.exists(index) ? refused[index] : 0) + 1;
+    if (written.exists(index)) written[index] &= ~strb;
   endfunction
 
   // the block forgets its writes at reset, so only later ones are checked
@@ -289,7 +340,12 @@ module tsh_tb_ddr (
     end else begin
       // address and data acceptance
       if (awvalid && awready) begin
-        writes.push_back('{addr: longint'(awaddr), len: int'(awlen), beat: 0});
+        writes.push_back('{
+                         addr: longint'(awaddr),
+                         len: int'(awlen),
+                         beat: 0,
+                         resp: write_resp(longint'(awaddr), int'(awlen))
+                         });
         writes_accepted++;
         last_activity_cycle = longint'(cycle);
       end
@@ -330,14 +386,22 @@ module tsh_tb_ddr (
       if (bvalid && bready) begin
         void'(bqueue.pop_front());
         responses_sent++;
+        if (bresp != AXI_RESP_OKAY) begin
+          error_responses++;
+          if (first_error_response_cycle < 0) first_error_response_cycle = longint'(cycle);
+        end
       end
 
       // write data into memory in address order
       while (writes.size() > 0 && wbuffer.size() > 0) begin
         wbeat_t beat;
         beat = wbuffer.pop_front();
-        write_beat(writes[0].addr + longint'(writes[0].beat) * AXI_BEAT_BYTES, beat.data,
-                   beat.strb);
+        if (writes[0].resp == AXI_RESP_OKAY) begin
+          write_beat(writes[0].addr + longint'(writes[0].beat) * AXI_BEAT_BYTES, beat.data,
+                     beat.strb);
+        end else begin
+          refuse_beat(writes[0].addr + longint'(writes[0].beat) * AXI_BEAT_BYTES, beat.strb);
+        end
         write_beats++;
         if (beat.last != (writes[0].beat == writes[0].len)) begin
           $error("ddr: wlast %0d on beat %0d of a %0d-beat burst at 0x%0h", beat.last,
@@ -345,8 +409,10 @@ module tsh_tb_ddr (
         end
         writes[0].beat++;
         if (writes[0].beat > writes[0].len) begin
-          void'(writes.pop_front());
-          bqueue.push_back(longint'(cycle) + write_latency);
+          write_t done;
+          done = writes.pop_front();
+          bqueue.push_back('{ready_cycle: longint'(cycle) + write_latency, resp: done.resp});
+          if (done.resp != AXI_RESP_OKAY) refused_bursts++;
           writes_completed++;
         end
       end
@@ -370,10 +436,10 @@ module tsh_tb_ddr (
 
       // next write response
       if (!(bvalid && !bready)) begin
-        if (bqueue.size() > 0 && bqueue[0] <= longint'(cycle) + 1) begin
+        if (bqueue.size() > 0 && bqueue[0].ready_cycle <= longint'(cycle) + 1) begin
           bvalid <= 1'b1;
           bid    <= '0;
-          bresp  <= AXI_RESP_OKAY;
+          bresp  <= bqueue[0].resp;
         end else begin
           bvalid <= 1'b0;
         end

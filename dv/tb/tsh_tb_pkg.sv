@@ -22,6 +22,11 @@ package tsh_tb_pkg;
     input longint addr_hi,
     input int resp
   );
+  import "DPI-C" function void tsh_model_write_error(
+    input longint addr_lo,
+    input longint addr_hi,
+    input int resp
+  );
   import "DPI-C" function int tsh_model_output_pop(
     output bit [BEAT_BITS-1:0] tdata,
     output int tuser,

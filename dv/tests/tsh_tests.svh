@@ -496,6 +496,97 @@ task automatic test_random();
   send(textured(frames));
 endtask
 
+localparam int unsigned ERROR_WRITE = 6;
+
+int irq_rises = 0;
+longint irq_first_rise = -1;
+logic irq_before = 1'b0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    irq_before = 1'b0;
+  end else begin
+    if (irq === 1'b1 && !irq_before) begin
+      irq_rises++;
+      if (irq_first_rise < 0) irq_first_rise = longint'(cycle);
+    end
+    irq_before = irq === 1'b1;
+  end
+end
+
+// refused ranges in reference buffer 1, DEC slot 0 and VEC slot 1, each of whole 4 KiB pages
+longint write_error_lo[3];
+longint write_error_hi[3];
+int write_error_frames[3];
+
+task automatic test_write_error();
+  configure(512, 128, 1'b1);
+  write(REG_IRQ_ENABLE, 32'(1) << IRQ_MEMORY_ERROR);
+  random_traffic();
+  busy_memory();
+  write_error_lo[0] = ref_base[1] + 3 * 16384 + 4096;
+  write_error_lo[1] = dec_base + 4096;
+  write_error_lo[2] = vec_base + VEC_SLOT_BYTES + 4096;
+  foreach (write_error_lo[k]) write_error_hi[k] = write_error_lo[k] + 4096;
+  write_error_frames = '{2, 3, 3};
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[0], write_error_hi[0], AXI_RESP_SLVERR);
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[1], write_error_hi[1], AXI_RESP_DECERR);
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[2], write_error_hi[2], AXI_RESP_SLVERR);
+
+  // frames 0 to 2, then a check and a clear at a quiet point
+  for (int k = 0; k < 3; k++) send(textured(k));
+  drain();
+  wait_memory_quiet();
+  if (tsh_tb_top.u_ddr.error_responses == 0) tb_fail("no write response other than OKAY");
+  if (irq !== 1'b1) tb_fail("irq low after the first write errors");
+  if (irq_first_rise < tsh_tb_top.u_ddr.first_error_response_cycle) begin
+    tb_fail($sformatf(
+            "irq rose in clock %0d, before the first error response in clock %0d",
+            irq_first_rise,
+            tsh_tb_top.u_ddr.first_error_response_cycle
+            ));
+  end
+  check_registers();
+  write(REG_ERROR, 32'hFFFF_FFFF);
+  write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  tick(2);
+  if (irq !== 1'b0) tb_fail("irq still high after ERROR and IRQ_STATUS were cleared");
+
+  // frames 3 to 5 hit all three ranges again
+  for (int k = 3; k < 6; k++) send(textured(k));
+endtask
+
+task automatic check_write_error();
+  logic [31:0] seen;
+  if (irq_rises != 2) tb_fail($sformatf("irq rose %0d times, expected 2", irq_rises));
+  if (tsh_tb_top.u_sb.frames_completed() != 6) begin
+    tb_fail($sformatf("%0d of 6 frames completed", tsh_tb_top.u_sb.frames_completed()));
+  end
+  read(REG_ERROR, seen);
+  if (seen != 32'(1) << ERROR_WRITE) tb_fail($sformatf("ERROR reads 0x%08h", seen));
+  read(REG_IRQ_STATUS, seen);
+  if (seen != (32'(1) << IRQ_MEMORY_ERROR | 32'(1) << IRQ_FRAME_DONE)) begin
+    tb_fail($sformatf("IRQ_STATUS reads 0x%08h", seen));
+  end
+
+  // every refused beat was offered once per frame that writes its range
+  foreach (write_error_lo[k]) begin
+    int most;
+    most = tsh_tb_top.u_ddr.refused_max(write_error_lo[k], write_error_hi[k]);
+    if (most != write_error_frames[k]) begin
+      tb_fail($sformatf(
+              "a beat in [0x%0h, 0x%0h) was refused %0d times, %0d frames write it",
+              write_error_lo[k],
+              write_error_hi[k],
+              most,
+              write_error_frames[k]
+              ));
+    end
+  end
+  $display("measure write errors: %0d bursts refused, %0d error responses, irq rose %0d times",
+           tsh_tb_top.u_ddr.refused_bursts, tsh_tb_top.u_ddr.error_responses, irq_rises);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "en_clear": test_en_clear();
@@ -518,6 +609,7 @@ task automatic run_test(input string name);
     "short_frames": test_short_frames();
     "registers": test_registers();
     "random": test_random();
+    "write_error": test_write_error();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -530,6 +622,7 @@ task automatic check_test(input string name);
     "truncated_long": check_truncated_long();
     "throughput": check_throughput();
     "registers": check_registers_after();
+    "write_error": check_write_error();
     default: ;
   endcase
 endtask

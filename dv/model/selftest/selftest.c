@@ -748,6 +748,57 @@ static void case_read_errors(void)
   EXPECT("above", tsh_mem_read_response(0x3000, 512), 0);
 }
 
+/* write error ranges stay programmed, so this case runs last and uses its own addresses */
+static void case_write_errors(void)
+{
+  const uint64_t base = 0x7000000000ull;
+  const uint64_t dec = 0x7100000000ull;
+  const uint64_t vec = 0x7200000000ull;
+  const uint64_t refused_lo = base + 3 * 4096 + 512 + 64;
+  const uint64_t refused_hi = base + 3 * 4096 + 2 * 512;
+
+  tsh_model_write_error(refused_lo, refused_hi, 2);
+  tsh_model_write_error(vec + 0x80000 + 1024, vec + 0x80000 + 2048, 3);
+  start(640, 128, 128, EN);
+  set_base(TSH_REG_BASE + 0x00, base);
+  set_base(TSH_REG_BASE + 0x18, dec);
+  set_base(TSH_REG_BASE + 0x28, vec);
+  reg_write(TSH_REG_IRQ_ENABLE, TSH_IRQ_MEMORY_ERROR);
+
+  /* the error is set by the beat that completes tile row 3 */
+  send_lines(5, 0, 31, 128, 1);
+  EXPECT("ERROR before tile row 3", reg_read(TSH_REG_ERROR), 0);
+  send_lines(5, 31, 1, 128, 0);
+  EXPECT("ERROR after tile row 3", reg_read(TSH_REG_ERROR), TSH_ERROR_WRITE);
+  EXPECT("IRQ_STATUS after tile row 3", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR);
+  send_lines(5, 32, 96, 128, 0);
+  expect_lines(5, 0, 128, 128);
+  check_output("output");
+  image_load();
+
+  EXPECT("refused bytes", image_defined_in(refused_lo, refused_hi), 0);
+  EXPECT("luma bytes kept below", image_defined_in(base + 3 * 4096 + 512, refused_lo), 64);
+  EXPECT("chroma bytes of the tile", image_defined_in(base + 3 * 4096 + 768, base + 3 * 4096 + 1024),
+         0);
+  EXPECT("tile after the range", image_defined_in(base + 3 * 4096 + 1024, base + 3 * 4096 + 1536),
+         384);
+  EXPECT("decimated bytes", image_defined_in(dec, dec + 2048), 2048);
+  reg_write(TSH_REG_ERROR, 0xFFFFFFFFu);
+  reg_write(TSH_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+  /* the second frame writes vector slot 1, whose block row 1 is refused */
+  send_frame(6, 128, 128);
+  expect_lines(6, 0, 128, 128);
+  check_output("second output");
+  image_load();
+  EXPECT("ERROR of the second frame", reg_read(TSH_REG_ERROR), TSH_ERROR_WRITE);
+  EXPECT("IRQ_STATUS of the second frame", reg_read(TSH_REG_IRQ_STATUS),
+         TSH_IRQ_MEMORY_ERROR | TSH_IRQ_FRAME_DONE);
+  EXPECT("refused records", image_defined_in(vec + 0x80000 + 1024, vec + 0x80000 + 2048), 0);
+  EXPECT("records kept", image_defined_in(vec + 0x80000, vec + 0x80000 + 1024), 32);
+  EXPECT("third frame response", tsh_mem_write_response(vec + 0x80000 + 2016, 64), 3);
+}
+
 int main(void)
 {
   static const struct {
@@ -769,6 +820,7 @@ int main(void)
       {"FMT limits", case_fmt_limit},
       {"register map", case_register_map},
       {"read error ranges", case_read_errors},
+      {"write error ranges", case_write_errors},
   };
   int passed = 0;
   int failed = 0;

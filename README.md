@@ -95,19 +95,19 @@ CACHE_KB 64, 24 reads) by the make target named in its row.
 | Vectors within half a pixel of the true motion | at least 95% | not measured, the motion path is not built | none |
 | FFT SQNR against double precision | at least 60 dB | not measured, the FFT engine is not built | none |
 | SRAM macro capacity | at most 1,835,008 bits | 991,232 bits so far (line buffer 983,040, decimation accumulator 8,192), without the cache, FFT, peak table and error row | `make synth` |
-| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | +1.80 ns, on an APB output path | `make synth` |
+| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | +1.78 ns, on the path from `s_axis_tvalid` through the start of frame into the frame counter of control | `make synth` |
 
 Standard-cell area after synthesis at the slow corner (`make synth`):
 
 | Unit | Cell area (um2) | Macro area (um2) | Macros |
 | --- | --- | --- | --- |
-| top level | 1.0 | 0.0 | 0 |
-| `tsh_axi_arb` | 1233.6 | 0.0 | 0 |
-| `tsh_ctrl` | 4821.1 | 0.0 | 0 |
-| `tsh_ingress` | 4310.9 | 280.9 | 1 |
-| `tsh_linebuf` | 7700.5 | 43338.2 | 120 |
-| `tsh_writer` | 3231.2 | 0.0 | 0 |
-| total | 21298.3 | 43619.1 |  |
+| top level | 23.8 | 0.0 | 0 |
+| `tsh_axi_arb` | 1222.6 | 0.0 | 0 |
+| `tsh_ctrl` | 4832.9 | 0.0 | 0 |
+| `tsh_ingress` | 4127.9 | 280.9 | 1 |
+| `tsh_linebuf` | 7682.6 | 43338.2 | 120 |
+| `tsh_writer` | 3235.9 | 0.0 | 0 |
+| total | 21125.7 | 43619.1 |  |
 
 ## Known issues
 
@@ -161,5 +161,8 @@ a weakness found and left, with its reason.
 - The `coverage` and `mutants` targets and `make pnr` are not yet part of
   the build. A routed layout and a gate-level simulation have not been run.
 - The flow is not run past synthesis, and the setup figure above is from
-  synthesis with ideal clocks and wire-load estimates.
+  synthesis with ideal clocks and wire-load estimates. The start-of-frame
+  enable reaches about 5,000 flip-flops in control (context ring and noise
+  table banks) and has no buffer tree yet, so that path will lose slack in
+  layout.
 MUTANTS
