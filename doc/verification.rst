@@ -77,9 +77,9 @@ Bus models
        the same range is passed to the model. Write bursts that touch a
        programmed range get SLVERR or DECERR and store nothing, and that
        range is passed to the model as well. The number of times each
-       refused beat was offered is counted. Unwritten memory reads as a hash of its
-       address, so a use of it shows. Bytes read and written are counted per
-       named region (ref, dec, spec, vec).
+       refused beat was offered is counted. Unwritten memory reads as a
+       hash of its address, so a use of it shows. Bytes read and written
+       are counted per named region (ref, dec, spec, vec).
 
 Scoreboards
 ~~~~~~~~~~~

@@ -340,12 +340,8 @@ module tsh_tb_ddr (
     end else begin
       // address and data acceptance
       if (awvalid && awready) begin
-        writes.push_back('{
-                         addr: longint'(awaddr),
-                         len: int'(awlen),
-                         beat: 0,
-                         resp: write_resp(longint'(awaddr), int'(awlen))
-                         });
+        writes.push_back('{addr: longint'(awaddr), len: int'(awlen), beat: 0,
+                         resp: write_resp(longint'(awaddr), int'(awlen))});
         writes_accepted++;
         last_activity_cycle = longint'(cycle);
       end
