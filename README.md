@@ -140,8 +140,10 @@ a weakness found and left, with its reason.
   test. The read half is proved by SymbiYosys at 8 IDs (`make formal`,
   k-induction). The proof at 24 IDs passed once outside CI in about six
   minutes and the one at 32 IDs did not finish in 25 minutes.
-- The testbench cannot inject write-response errors, so the WRITE error
-  bit and its interrupt are not tested.
+- Write-error ranges in the testbench must cover whole 4 KiB pages,
+  because the DDR model refuses whole bursts and the block may split its
+  writes into bursts as it likes. Spectrum writes are not exercised, since no
+  unit writes spectra yet.
 - The tests `filter_pan`, `fast_pan`, `objects`, `read_error` and
   `scene_cut` drive the stimulus of their features but can only check the
   pass-through output, because those features are not built.
