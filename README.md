@@ -69,14 +69,15 @@ The test command is
 make ci
 ```
 
-which runs `lint`, `elab` and `test`. `.ci/run` installs what it needs and
-calls it.
+which runs `lint`, `elab`, `test` and `formal`. `.ci/run` installs what it
+needs and calls it.
 
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the default build and the builds at the edges of every parameter range; every waiver in `rtl/lint/waivers.vlt` has its reason |
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, and the top-level tests against the C model (`dv/tests/tests.list`) |
+| `formal` | SymbiYosys proof of the AXI arbiter's read ID pool and routing at 8 IDs (k-induction, depth 4), and its cover run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of the default build at 320 MHz, area per unit and worst setup paths at the slow corner (outside CI) |
 
