@@ -168,4 +168,11 @@ a weakness found and left, with its reason.
   enable reaches about 5,000 flip-flops in control (context ring and noise
   table banks) and has no buffer tree yet, so that path will lose slack in
   layout.
-MUTANTS
+- A probe of 30 deliberate one-line RTL faults, each applied to a copy of
+  the RTL and run against the top-level tests, left eight faults uncaught.
+  Three are in the read half of the AXI arbiter, which no unit drives yet,
+  one changes the response bits of write errors and was run before the
+  `write_error` test existed, one changes when the ingress pops its
+  window-row events, which have no consumer yet, and three change only
+  which RAM wrapper branch or macro tiling is chosen, which behave alike in
+  simulation. The probe is not yet a make target.
