@@ -169,7 +169,8 @@ a weakness found and left, with its reason.
   table banks) and has no buffer tree yet, so that path will lose slack in
   layout.
 - A probe of 30 deliberate one-line RTL faults, each applied to a copy of
-  the RTL and run against the top-level tests, left eight faults uncaught.
+  the RTL and run against the top-level tests, had run 29 of them when it
+  was stopped: 21 were caught and eight were not.
   Three are in the read half of the AXI arbiter, which no unit drives yet,
   one changes the response bits of write errors and was run before the
   `write_error` test existed, one changes when the ingress pops its
