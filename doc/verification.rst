@@ -683,7 +683,8 @@ Not verified yet
   report, and the cover properties above are not known to be reached.
 * No make target runs the formal proof. The write half of the arbiter and
   every other unit have no formal proof.
-* There is no mutation run, no cache unit testbench (so the directed tests
+* The mutation run left three test weaknesses and five mutants argued
+  equivalent without a proof. There is no cache unit testbench (so the directed tests
   of the protocol counterexamples are not written) and no gate-level test
   of the synthesized netlist.
 * None of the targets of the requirements other than throughput on the

@@ -169,11 +169,9 @@ a weakness found and left, with its reason.
   table banks) and has no buffer tree yet, so that path will lose slack in
   layout.
 - A probe of 30 deliberate one-line RTL faults, each applied to a copy of
-  the RTL and run against the top-level tests, had run 29 of them when it
-  was stopped: 21 were caught and eight were not.
-  Three are in the read half of the AXI arbiter, which no unit drives yet,
-  one changes the response bits of write errors and was run before the
-  `write_error` test existed, one changes when the ingress pops its
-  window-row events, which have no consumer yet, and three change only
-  which RAM wrapper branch or macro tiling is chosen, which behave alike in
-  simulation. The probe is not yet a make target.
+  the RTL and run against the top-level tests (table in `dv/mutants/`),
+  caught 22 and left eight. Three are test weaknesses: two in the read half
+  of the AXI arbiter, which no unit drives yet, and one that turns DECERR
+  into EXOKAY, which `write_error` misses because it injects SLVERR and
+  DECERR in the same frames. Five are argued equivalent, without an eqy or
+  mcy proof. The probe is not yet a make target.
