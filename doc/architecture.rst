@@ -205,3 +205,77 @@ arbiter passes one burst at a time to the port, address first and every data
 beat of that burst before the next burst's, with the same priority and wait
 limit as the reads. All writes use ID 0, and an order queue routes each B
 response to the client whose burst it answers.
+
+Block pipeline
+--------------
+
+Every block of every frame that reaches the line buffer passes once, in
+raster order, through the matcher, the MC fetch and the filter, including
+the blocks of frames with EN clear, of restarted frames and of the partial
+last block row of a short frame. Block numbers (``block_seq_t``, eight bits)
+count every block in that order and wrap. Frames whose blocks need no
+search travel as PASS jobs, which cost the units a clock or two each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From, to
+     - Carries
+   * - ``tsh_cache_pin_if`` (two)
+     - matcher to the luma and the chroma group of the cache
+     - A region lookup (*x*, *y*, width, height in pixels, clamped by the
+       cache) for block ``seq``. ``ready`` completes it once every line of
+       the region is valid or pending and pinned for the block. Luma lookups
+       are the prefetched footprint, chroma lookups are made at the decision.
+       Each group sees its lookups in block order.
+   * - ``tsh_cache_read_if`` (three)
+     - search engine and MC fetch (luma), MC fetch (chroma), to the cache
+     - A 20 × 5 region at (*x*, *y*), which may lie partly or wholly outside
+       the frame. The response holds sample (*c*, *r*) of the region in bits
+       12 × (20\ *r* + *c*) upwards, clamped as the interface specification
+       defines (parity kept in chroma), and ``rsp_error`` when a line it
+       touches is errored. Responses come in request order, at least one
+       clock later, and cannot be held off. A read may only touch lines
+       looked up for its block.
+   * - ``tsh_rotate_if``
+     - matcher and MC fetch to the cache
+     - ``request`` with the tag of the frame about to read the reference and
+       ``first_seq``, its first block number, held until ``done`` pulses.
+       The cache waits until ``oldest`` reaches ``first_seq`` and no fill is
+       outstanding, invalidates every line and serves the new frame.
+       ``oldest`` is the number of the oldest block whose reads are not yet
+       complete, driven by the MC fetch.
+   * - ``tsh_search_if``
+     - matcher to the search engine
+     - A block's clamped, merged candidates (``req_keep`` marks the kept
+       entries in list order), predictor, LAMBDA and current luma (pixel
+       (*i*, *j*) in bits 12 × (16\ *j* + *i*) upwards). The result returns in
+       request order with the final vector, its cost and SAD, the zero SAD
+       and whether any read returned an error.
+   * - ``tsh_job_if`` (two)
+     - matcher to MC fetch, MC fetch to filter
+     - One job per block, with its mode, its block record, the number of
+       lines of its block row (``lines``, below 8 only in a partial row),
+       ``last_row`` when no line of the frame follows the block row,
+       ``row_end`` and ``frame_end`` on the last block of a row and of the
+       frame, ``reads`` when the MC fetch must read, and the vector and
+       usability of the block above and the block on the left for the
+       seams. The MC fetch passes every job on in order, turning it into a
+       PASS job with a zero record and ERROR set when one of its reads
+       returned an error. The matcher watches the second interface to learn
+       every block's final vector and mode.
+   * - ``tsh_pred_if``
+     - MC fetch to filter
+     - For every FILTER or FALLBACK job, rows 0 to 8 of *M* (17 pixels each,
+       pixel *i* in bits 24\ *i* upwards packed as on the stream), and for a
+       FALLBACK job then rows 0 to 8 of *Z* with ``zero`` set. ``last`` marks
+       the block's final row.
+   * - ``tsh_record_if``
+     - filter to writer
+     - The final record of every block of a frame with EN set, in order.
+
+The filter starts a block row once line 8\ *m* + 8 is in the line buffer or
+the frame is known to end after line 8\ *m* + 7, writes each filtered block
+back in place, and raises ``processed`` by the block row's lines after its
+last block.

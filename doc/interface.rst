@@ -242,12 +242,9 @@ A frame is restarted when any of these holds at its commit:
 * the previous frame was an errored frame;
 * a scene cut was declared in the previous frame.
 
-The motion estimation and the recursive filter are not part of the block in
-its present state (see the Known issues section of the Topshell-TNR
-overview). Until they are, a frame with EN set is processed as a restarted
-frame: it leaves the block unchanged and is written as the reference with a
-zero vector field. The restart rule still decides the RESTARTED bit of
-STATUS.
+The correlation unit is not yet part of the block (see the Known issues
+section of the Topshell-TNR overview), so no window has valid peaks and
+every window admits the zero-vector fallback.
 
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,6 +252,244 @@ Pass-through arithmetic
 An unchanged frame leaves the block bit-exact as the block made it from the
 input by the length checks above. The reference tiles of a frame hold
 exactly the pixels that leave on ``m_axis`` for it.
+
+Motion estimation and filtering
+-------------------------------
+
+A frame that is filtered (EN set, not restarted, BYPASS clear) is processed
+in blocks of 16 × 8 pixels against the reference, which is the previous frame
+with EN set as it was written to its reference buffer. Block (*bx*, *by*)
+has its top-left pixel at (*X0*, *Y0*) = (16\ *bx*, 8\ *by*). Blocks are
+processed in raster order within the frame. Every rule below is exact, and
+the reference model follows it bit for bit. Divisions written as ``/`` with
+a power of two and ``>>`` are floors of signed values (arithmetic shifts).
+
+A frame with BYPASS set is searched in the same way and its vector field is
+written, but every pixel leaves unchanged (*k* = 1 below). A restarted frame
+is neither searched nor filtered and writes a zero vector field.
+
+Vectors
+~~~~~~~
+
+A vector (*vx*, *vy*) is in half pixels, with −96 ≤ *vx* ≤ 96 and
+−48 ≤ *vy* ≤ 48. Every vector that a block is given, searched or written is
+clamped to that range first. Clamping takes each component to the nearest
+limit.
+
+Reference samples
+~~~~~~~~~~~~~~~~~
+
+*W* and *H* are the frame's WIDTH and HEIGHT. The reference luma sample at
+pixel (*x*, *y*) is *R*\ (*x*, *y*) = Y of the reference at
+(clamp(*x*, 0, *W* − 1), clamp(*y*, 0, *H* − 1)), so coordinates outside the
+frame take the nearest edge sample. The reference chroma sample is
+*Q*\ (*x*, *y*) = C of the reference at (*x'*, clamp(*y*, 0, *H* − 1)), where
+*x'* keeps the parity of *x*: *x'* = *x* for 0 ≤ *x* < *W*, *x'* = *x* mod 2
+for *x* < 0, and *x'* = *W* − 2 + (*x* mod 2) for *x* ≥ *W*. Chroma therefore
+never mixes Cb with Cr.
+
+Prediction
+~~~~~~~~~~
+
+The luma prediction of block pixel (*i*, *j*) at vector *v*, for any
+integer *i* and *j*, is built from *a* = *X0* + *i* + (*vx* >> 1),
+*b* = *Y0* + *j* + (*vy* >> 1), *fx* = *vx* & 1 and *fy* = *vy* & 1:
+
+* *h*\ (*y*) = (2 − *fx*) · *R*\ (*a*, *y*) + *fx* · *R*\ (*a* + 1, *y*)
+* *P*\ :sub:`v`\ (*i*, *j*) = (*h*\ (*b*) + *h*\ (*b* + 1) + 2) >> 2 when
+  *fy* = 1, and (*h*\ (*b*) + 1) >> 1 when *fy* = 0.
+
+Chroma is sampled every second pixel in each of Cb and Cr, so a half-pixel
+vector is a quarter of a chroma sample. The chroma prediction uses
+*a* = *X0* + *i* + 2 · (*vx* >> 2), *g* = *vx* & 3 and the same *b* and
+*fy*:
+
+* *h*\ (*y*) = (4 − *g*) · *Q*\ (*a*, *y*) + *g* · *Q*\ (*a* + 2, *y*)
+* *P*\ :sub:`v`\ (*i*, *j*) = (*h*\ (*b*) + *h*\ (*b* + 1) + 4) >> 3 when
+  *fy* = 1, and (*h*\ (*b*) + 2) >> 2 when *fy* = 0.
+
+Search
+~~~~~~
+
+The current luma of the block is *C*\ (*i*, *j*) for *i* from 0 to 15 and *j*
+from 0 to 7. The SAD at a vector is the sum over the block of
+\|\ *C*\ (*i*, *j*) − *P*\ :sub:`v`\ (*i*, *j*)\|. The cost is
+SAD + LAMBDA × (\|\ *vx* − *px*\| + \|\ *vy* − *py*\|), where (*px*, *py*) is
+the block's predictor.
+
+The predictor is the component-wise median of the final vectors of the
+blocks above-left, above and above-right, taken from the current frame. A
+block that does not exist, or whose vector is not valid (VALID clear in its
+record), is replaced by the block above when that one exists and is valid,
+and otherwise by the zero vector. Blocks of block row 0 use the zero vector.
+
+The candidate list holds up to eight vectors in this order:
+
+#. the zero vector;
+#. the temporal candidate, which is the previous frame's vector record of the
+   same block when the previous frame had EN set, the record was read
+   without error and its VALID bit is set;
+#. the window's peaks (see Correlation peaks) in the table's order;
+#. the first peak of the horizontally nearest window;
+#. the first peak of the vertically nearest window.
+
+A block belongs to window (*wx*, *wy*) = (min(*X0* / 128, *NX* − 1),
+min(*Y0* / 128, *NY* − 1)) of the frame's *NX* × *NY* windows. The
+horizontally nearest window is *wx* − 1 when *X0* + 8 < 128\ *wx* + 64 and
+*wx* + 1 otherwise, or the other side where that window does not exist, and
+the vertically nearest likewise with *Y0* + 4 and 128\ *wy* + 64. Each
+candidate is clamped, and a candidate is dropped when an earlier kept
+candidate lies within 2 of it in both components.
+
+The search then evaluates, in this order, where an evaluation computes the
+cost at a vector and the best vector changes only to one of strictly lower
+cost:
+
+#. every kept candidate, giving the best vector *c*;
+#. the four integer steps *c* + (−2, 0), *c* + (2, 0), *c* + (0, −2) and
+   *c* + (0, 2), each skipped when it leaves the vector range;
+#. one horizontal half step from the best vector so far, towards −1 when the
+   cost at *c* + (−2, 0) is lower than the cost at *c* + (2, 0) and towards +1
+   otherwise (a skipped step has no cost and loses every comparison, and two
+   skipped steps go towards +1), skipped when it leaves the range;
+#. one vertical half step from the best vector so far, chosen in the same way
+   from *c* + (0, −2) and *c* + (0, 2).
+
+A vector already evaluated for the block may be evaluated again, which
+changes nothing. The block's final vector is the best vector after the
+vertical step, its SAD and cost are those at that vector, and ZERO_SAD is
+the SAD at the zero vector, which is always the first candidate.
+
+Confidence and block mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block's mean luma is *m* = (sum of *C*) >> 7, and σ is NOISE_LUT[*m* >> 6]
+of the frame's commit, in sixteenths of a code. The expected SAD of a good
+match is *E* = 9σ. The confidence is
+
+   255 − min(255, (max(0, SAD − *E*) × CONF_GAIN) >> 10)
+
+and the block has low confidence when it is below 128. The window admits the
+zero-vector fallback when it has no valid peak for the frame or its phase
+plane passes the zero test (see Correlation peaks). Each block gets a mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, first that applies
+     - Mode
+   * - A luma or chroma reference read for the block returned an error
+     - PASS, and its record is zero with ERROR set
+   * - Low confidence, a final vector that is not zero and a window that
+       admits the fallback
+     - FALLBACK
+   * - Low confidence
+     - PASS
+   * - Otherwise
+     - FILTER
+
+A PASS block leaves unchanged. The reads for a block are the two SAD reads
+at every evaluated vector and, when the search leaves it in FILTER or
+FALLBACK mode, the two luma and two chroma MC reads at its final vector, the
+luma and chroma seam reads at the vector of the block above when that seam
+is blended, and for a FALLBACK block the two luma and two chroma reads at
+the zero vector. A read is errored when any byte of the
+reference tile planes it touches lies in a read range that returns SLVERR
+or DECERR. Each read covers 20 × 5 samples of one plane: for luma the
+columns (*X0* + (*vx* >> 1)) to (*X0* + (*vx* >> 1) + 19), for chroma
+(*X0* + 2 · (*vx* >> 2)) to (*X0* + 2 · (*vx* >> 2) + 19), and rows
+(*Y0* + (*vy* >> 1) + 5\ *r*) to (*Y0* + (*vy* >> 1) + 5\ *r* + 4) for the
+read *r* (0 or 1), each coordinate clamped as for a sample. The seam read is
+read 0 only. A tile plane is touched when it holds a sample of the read.
+
+Seams and the motion-compensated prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A neighbour's seam is blended when the neighbour exists and its mode is
+FILTER or FALLBACK. The prediction *M* of the block, in luma and in chroma,
+is *P*\ :sub:`v` at its final vector *v*, except in the first two rows and
+columns:
+
+* rows 0 and 1 with the block above blended: *M* = (3\ *P*\ :sub:`v` +
+  *P*\ :sub:`a` + 2) >> 2, where *a* is the vector of the block above;
+* columns 0 and 1 with the block on the left blended: *M* = (3\ *P*\ :sub:`v` +
+  *P*\ :sub:`l` + 2) >> 2, where *l* is the vector of the block on the left;
+* the four pixels where both apply: *M* = (2\ *P*\ :sub:`v` + *P*\ :sub:`a` +
+  *P*\ :sub:`l` + 2) >> 2.
+
+Each *P* is taken at the pixel's own position (*i*, *j*) of this block. *M*
+is also defined at column 16 and at row 8, just outside the block, where it
+is *P*\ :sub:`v` without blending. For a FALLBACK block the zero-vector
+prediction *Z* is *P*\ :sub:`0` everywhere, without blending.
+
+Filter
+~~~~~~
+
+For every luma position the error is *e* = \|\ *cur* − *M*\|, where *cur* is
+the current frame's luma. Inside the block (columns 0 to 15, rows 0 to 7)
+and at column 16 and row 8 it is computed with this block's *M*. Column −1
+takes the errors of column 15 of the block on the left, row −1 those of row 7
+of the block row above (columns −1 to 16), and the corner at column −1,
+row 8 the error of column 15, row 8 of the block on the left. Where a
+neighbour's value is needed:
+
+* beyond an edge of the frame, the nearest position inside the frame in
+  this block is used instead (column 0 for column −1, row 0 for row −1,
+  column 15 for column 16 when the block is the last in its row, and row 7
+  for row 8 in the frame's last block row or when the frame ends after the
+  block row);
+* a neighbouring block whose mode is PASS contributes 4095.
+
+The smoothed error is *s* = (Σ *w* · *e* + 8) >> 4 with the weights
+[1 2 1; 2 4 2; 1 2 1] around the pixel. The noise scale at the pixel is
+ρ = min(65535, floor(2^20 / max(1, σ))), with σ = NOISE_LUT[*cur* >> 6], and
+the normalized error is *t* = min(4095, (*s* × ρ) >> 8), which is 256 for an
+error of one σ. With *k*\ :sub:`lo` = min(128, K_MIN) and
+*k*\ :sub:`hi` = max(*k*\ :sub:`lo`, min(128, K_MAX)):
+
+   *k*\ (*t*) = *k*\ :sub:`lo` + (((*k*\ :sub:`hi` − *k*\ :sub:`lo`) ×
+   clamp(*t* − 256, 0, 512)) >> 9)
+
+For a FILTER block the luma gain is *k* = *k*\ (*t*) + (((128 − *k*\ (*t*)) ×
+(255 − confidence)) >> 8) and the prediction is *M*. For a FALLBACK block
+the zero-vector error *e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same
+way into *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside
+the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside.
+Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128. Otherwise, where
+*s*\ :sub:`0` < *s* the prediction is *Z* and *k* = *k*\ (*t*\ :sub:`0`), and
+elsewhere the prediction is *M* and *k* = *k*\ (*t*). A PASS block, and
+every block of a frame with BYPASS set, has *k* = 128.
+
+The output of a sample with prediction *p* is
+
+   *out* = *p* + ((*k* × (*cur* − *p*) + 64) >> 7)
+
+in luma with the luma *k*, and in chroma with
+*k*\ :sub:`c` = min(128, (*k* × CHROMA_GAIN) >> 6) of the same pixel and the
+chroma prediction of the same kind. Since 0 ≤ *k* ≤ 128, every output lies
+between *cur* and *p*.
+
+The errors kept for the neighbours are those of the block's own *M*, also
+for a FALLBACK block.
+
+Correlation peaks
+~~~~~~~~~~~~~~~~~
+
+Each window of the frame pair (*N* − 1, *N*) gives up to four peaks, each a
+vector with a height, in descending order of height, and a zero test. Frame
+*N* + 1 uses them. A peak is a candidate when it is valid and its height is
+at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, where *h*\ :sub:`1` is the
+height of the window's first peak. A window has no valid peak for a frame
+when its predecessor was restarted, when a DEC or SPEC read of the window
+returned an error, or when its peaks were not ready when the first block of
+the window was searched, which the PEAK_LATE register counts.
+
+Vector records
+~~~~~~~~~~~~~~
+
+A searched block writes MV_X and MV_Y as its final vector, VALID set,
+ERROR clear and its confidence. A block with a read error writes zero
+with ERROR set. A restarted frame writes zero records.
 
 Registers
 ---------
@@ -634,8 +869,8 @@ Errors
      - The data is not written again
      - WRITE
    * - A read response other than OKAY on a reference line
-     - Every block whose footprint holds the line passes through unfiltered
-       with a zero vector and the ERROR bit of its record set
+     - Every block with an errored read (see Confidence and block mode)
+       passes through unfiltered with a zero record and its ERROR bit set
      - REF_READ
    * - A read response other than OKAY on decimated luma, spectra or the
        vector field

@@ -16,6 +16,7 @@ rtl/if/tsh_peak_if.sv
 rtl/if/tsh_pred_if.sv
 rtl/if/tsh_record_if.sv
 rtl/if/tsh_rotate_if.sv
+rtl/if/tsh_search_if.sv
 rtl/if/tsh_stats_if.sv
 rtl/if/tsh_window_if.sv
 rtl/common/macros/fakeram7_128x64.sv

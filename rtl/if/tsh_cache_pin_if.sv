@@ -4,35 +4,14 @@ interface tsh_cache_pin_if;
   logic valid;
   logic ready;
   block_seq_t seq;
-  logic chroma;
   coord_t x;
   coord_t y;
   logic [6:0] width;
   logic [4:0] height;
-  block_seq_t oldest;
 
-  modport matcher(
-      output valid,
-      output seq,
-      output chroma,
-      output x,
-      output y,
-      output width,
-      output height,
-      input ready
-  );
+  modport matcher(output valid, output seq, output x, output y, output width, output height, input ready);
 
-  modport cache(
-      input valid,
-      input seq,
-      input chroma,
-      input x,
-      input y,
-      input width,
-      input height,
-      input oldest,
-      output ready
-  );
+  modport cache(input valid, input seq, input x, input y, input width, input height, output ready);
 
-  modport retire(output oldest);
+  modport monitor(input valid, input seq, input x, input y, input width, input height, input ready);
 endinterface

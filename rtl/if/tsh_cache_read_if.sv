@@ -31,4 +31,15 @@ interface tsh_cache_read_if;
       output rsp_data,
       output rsp_error
   );
+
+  modport monitor(
+      input req_valid,
+      input req_seq,
+      input req_x,
+      input req_y,
+      input req_ready,
+      input rsp_valid,
+      input rsp_data,
+      input rsp_error
+  );
 endinterface

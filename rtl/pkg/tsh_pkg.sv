@@ -120,6 +120,35 @@ package tsh_pkg;
 
   typedef logic [BLOCK_SEQ_BITS-1:0] block_seq_t;
 
+  // search
+  localparam int unsigned MAX_CANDIDATES = 8;
+  localparam int unsigned CANDIDATE_BITS = 3;
+  localparam int unsigned MAX_EVALUATIONS = 14;
+  localparam int unsigned PREFETCH_BLOCKS = 5;
+  localparam int unsigned SAD_BITS = 19;
+  localparam int unsigned COST_BITS = 20;
+  localparam int unsigned BLOCK_PIXELS = BLOCK_WIDTH * BLOCK_HEIGHT;
+  localparam int unsigned BLOCK_LUMA_BITS = BLOCK_PIXELS * SAMPLE_BITS;
+  localparam int unsigned REFINE_REACH = 3;
+
+  typedef logic [SAD_BITS-1:0] sad_t;
+  typedef logic [COST_BITS-1:0] cost_t;
+  typedef logic [BLOCK_LUMA_BITS-1:0] block_luma_t;
+
+  // how the filter treats a block
+  typedef enum logic [1:0] {
+    MODE_PASS = 2'd0,
+    MODE_FILTER = 2'd1,
+    MODE_FALLBACK = 2'd2
+  } block_mode_e;
+
+  // prediction rows: the block's 16 columns and the column to its right
+  localparam int unsigned PRED_WIDTH = BLOCK_WIDTH + 1;
+  localparam int unsigned PRED_ROWS = BLOCK_HEIGHT + 1;
+  localparam int unsigned PRED_ROW_BITS = PRED_WIDTH * PIXEL_BITS;
+
+  typedef logic [PRED_ROW_BITS-1:0] pred_row_t;
+
   typedef struct packed {
     logic valid;
     logic [PEAK_HEIGHT_BITS-1:0] height;
@@ -145,8 +174,9 @@ package tsh_pkg;
     logic error;
     logic fallback;
     logic [7:0] confidence;
-    logic [15:0] cost;
-    logic [15:0] zero_sad;
+    cost_t cost;
+    sad_t sad;
+    sad_t zero_sad;
     sample_t mean_luma;
     logic [15:0] activity;
   } block_record_t;
