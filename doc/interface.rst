@@ -240,7 +240,8 @@ A frame is restarted when any of these holds at its commit:
 * EN is set and the previous committed frame had EN clear;
 * the committed WIDTH or HEIGHT differs from the previous committed frame's;
 * the previous frame was an errored frame;
-* a scene cut was declared in the previous frame.
+* a scene cut was declared in the previous frame (see Statistics and scene
+  cuts).
 
 The correlation unit is not yet part of the block (see the Known issues
 section of the Topshell-TNR overview), so no window has valid peaks and
@@ -483,6 +484,42 @@ height of the window's first peak. A window has no valid peak for a frame
 when its predecessor was restarted, when a DEC or SPEC read of the window
 returned an error, or when its peaks were not ready when the first block of
 the window was searched, which the PEAK_LATE register counts.
+
+Statistics and scene cuts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame that is searched (EN set, not restarted, BYPASS set or clear)
+gathers statistics over the blocks of its complete block rows, in block
+order, and publishes them when its last block has been filtered. A restarted
+frame publishes zero statistics. Frames with EN clear publish nothing.
+
+A block is flat when its activity is at most 24σ, with σ as for its
+confidence, where the activity is the sum of \|\ *C*\ (*i* + 1, *j*) −
+*C*\ (*i*, *j*)\| over *i* from 0 to 14 and of \|\ *C*\ (*i*, *j* + 1) −
+*C*\ (*i*, *j*)\| over *j* from 0 to 6, saturated to 65535. A block is still
+when its mode is FILTER and its final vector is zero. Each flat and still
+block adds one to histogram entry 16 × (*m* >> 8) + min(15, ZERO_SAD >> 9),
+so the difference bins are four codes of mean absolute difference wide. A
+count saturates at 65535.
+
+The confidence statistics are the number of blocks of the frame with low
+confidence, taken at the search (a block with a read error counts with
+confidence 0), and the mean confidence, floor(sum / blocks), over the same
+blocks. PEAK_LATE counts the windows whose peaks were not ready.
+
+HIST, CONFIDENCE and PEAK_LATE show the last published frame. All of them
+change in one clock, so a read never sees two frames mixed, and a read in
+that clock returns the previous frame's value.
+
+A scene cut is declared in a searched frame whose windows hold at least one
+valid peak, at the block whose low-confidence count reaches
+(CUT_FRAC × *B*) >> 8, where *B* is the number of blocks of the frame and
+CUT_FRAC is not zero. Every later block of the frame is a PASS block with a
+zero record. SCENE_CUTS counts the cut and IRQ_STATUS sets SCENE_CUT. The next
+frame in input order is restarted when it is searched, however late in the
+cut frame the cut was declared, so it leaves unchanged, writes a zero vector
+field, stores its spectrum and correlates nothing. STATUS shows RESTARTED for
+such a frame only when its commit also restarted it.
 
 Vector records
 ~~~~~~~~~~~~~~
