@@ -248,10 +248,12 @@ Decimated luma writes
      - 256-bit data beat
    * - Bursts
      - 8
-     - Address, tag, window row, window count, last-row and row-final flags
+     - Address, tag, window row, window count, last-row and row-final flags,
+       or the end of a short frame
    * - Row events
      - 2
-     - Response count to wait for, tag, window row, window count, last row
+     - Response count to wait for, tag, window row, window count, last row,
+       frame-end flag
 
 The address of a burst enters its queue in the clock in which its second
 data beat enters the sample queue, so a burst is never offered before all of
@@ -269,12 +271,22 @@ window column) is accepted, an event is queued with the address count after
 it. When the response count reaches that number, every burst of the window
 row has its response, and ``window.row_ready`` pulses in the next clock with
 the tag, the window row, the number of window columns and ``last_row``
-(window row floor(HEIGHT/128) − 1). A response other than OKAY pulses
+(window row floor(HEIGHT/128) − 1). ``window.columns`` has six bits and
+holds floor(WIDTH/128), from 1 to 32. A response other than OKAY pulses
 ``dec_write_error`` in the next clock and still counts, so the row event is
 not lost.
 
-Note that ``window.columns`` has five bits. At a WIDTH of 4096 the frame has
-32 window columns and the field reads 0.
+A frame with EN set that ends early (see Framer) is closed by a
+``window.frame_end`` pulse with its tag, after the ``row_ready`` pulses of
+all its window rows. The framer raises the end in the clock after the start
+of frame that ends it. The writer delays it by two more clocks, past the
+decimator's stages, so that it enters the burst queue behind the frame's
+last burst, and at the head of that queue it moves to the event queue
+without a write of its own. It pulses once every write queued before it has
+its response. In that clock ``row_ready`` is low and only ``tag`` is
+meaningful. A frame that ends with line HEIGHT − 1 gets no
+``frame_end``, because its last window row carries ``last_row``. A short
+frame that ends after line 128 × floor(HEIGHT/128) − 1 gets both.
 
 At full rate the sample queue fills by two beats every 32 clocks on the
 fourth line of each line group and takes nothing on the other three lines. If

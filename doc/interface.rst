@@ -485,6 +485,266 @@ when its predecessor was restarted, when a DEC or SPEC read of the window
 returned an error, or when its peaks were not ready when the first block of
 the window was searched, which the PEAK_LATE register counts.
 
+The peaks come from phase correlation of the decimated luma (see Decimated
+luma), one window of 32 × 32 samples at a time. Every frame with EN set
+transforms each of its windows and stores the normalized spectrum in its
+SPEC slot. A frame that is not restarted also multiplies each spectrum by
+the conjugate of the spectrum that the previous frame stored for the same
+window, transforms the product back and searches the result, the phase
+plane, for peaks. A frame that is not restarted always follows a complete
+frame with EN set and the same format, so every window it reads was
+written. The rules below are exact and the reference model follows them bit
+for bit. All values are integers, products are exact, ``>>`` is an
+arithmetic shift (a floor of signed values), and round() rounds to the
+nearest integer and is used only to build the constant tables. A complex
+value is written (*re*, *im*).
+
+Window input
+^^^^^^^^^^^^
+
+With *s*\ (*x*, *y*) the decimated samples of the window as read from DEC,
+for *x* and *y* from 0 to 31, the mean is removed, the raised-cosine window
+is applied and the result is scaled to the full input range::
+
+   m      = (sum of s(x, y) over the window) >> 10
+   d      = s(x, y) - m
+   c(x,y) = (W(x) * W(y) + 2^15) >> 16
+   a0     = (d * c(x, y) * 2^L0 + 2^15) >> 16
+
+The scale L\ :sub:`0` comes from a bound on \|\ *d* · *c*\|. The points with
+*c* ≥ 1 fall into 16 bands by *j* = floor(log2 *c*). For each band that holds
+a point, *D*\ :sub:`j` is the largest \|\ *s* − *m*\| over its points, that is
+max(max *s* − *m*, *m* − min *s*) over the band, and::
+
+   A  = max over the bands of D_j * 2^(j+1)
+   L0 = 33 - floor(log2 A), or 0 when A = 0          (2 <= L0 <= 32 otherwise)
+
+*a*\ :sub:`0` is the real part of the first pass's input and its imaginary
+part is zero. The window is separable, with 16-bit coefficients
+W(*n*) = round(65536 · sin²(π(*n* + 0.5)/32)) and W(31 − *n*) = W(*n*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - *n*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - W(*n*)
+     - 158
+     - 1411
+     - 3869
+     - 7438
+     - 11980
+     - 17321
+     - 23256
+     - 29556
+     - 35980
+     - 42280
+     - 48215
+     - 53556
+     - 58098
+     - 61667
+     - 64125
+     - 65378
+
+Every value entering a transform lies in [−2^18, 2^18], and no value inside
+one leaves 24 bits, so nothing overflows or saturates for any input.
+
+The 32-point transform
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each pass applies one 32-point transform to each of 32 vectors. A transform
+takes an input *x*\ [0..31] of 20-bit values, forms *z*\ [*n*] = 16 · *x*\ [*n*],
+so that four guard bits are carried, and runs five radix-2 stages of span
+*h* = 16, 8, 4, 2 and 1. The stage of span *h* replaces every pair
+(*z*\ [*p*], *z*\ [*p* + *h*]) with *p* mod 2\ *h* < *h*, in the real and
+imaginary parts separately, by::
+
+   z[p]     = (z[p] + z[p+h] + 1) >> 1
+   z[p + h] = (z[p] - z[p+h] + 1) >> 1
+
+where both right-hand sides use the old values. Between the stages:
+
+* after span 16, *z*\ [*p*] for *p* from 24 to 31 is multiplied by −j, which
+  takes (*re*, *im*) to (*im*, −\ *re*);
+* after span 8, every *z*\ [*p*] is multiplied by the twiddle of exponent
+  *e* = (*p* mod 8) × (((*p* >> 4) & 1) + 2 × ((*p* >> 3) & 1));
+* after span 4, *z*\ [*p*] with *p* mod 8 of 6 or 7 is multiplied by −j;
+* after span 2, every *z*\ [*p*] is multiplied by the twiddle of exponent
+  *e* = 4 × (*p* & 1) × (((*p* >> 2) & 1) + 2 × ((*p* >> 1) & 1)).
+
+The twiddle of exponent *e* (0 to 21) is (C(*e*), S(*e*)) with
+C(*e*) = round(16384 · cos(2π\ *e*/32)) and S(*e*) = round(−16384 ·
+sin(2π\ *e*/32)), 16-bit values with 14 fraction bits. A product with it is::
+
+   re' = (re * C(e) - im * S(e) + 2^13) >> 14
+   im' = (re * S(e) + im * C(e) + 2^13) >> 14
+
+The result is Z[*k*] = (*z*\ [rev(*k*)] + 8) >> 4, a 20-bit value, where rev
+reverses the five bits of *k*. Z[*k*] approximates
+(1/32) Σ *x*\ [*n*] · e^(−2πj\ *nk*/32).
+
+Block scaling
+^^^^^^^^^^^^^
+
+The second and fourth passes start with a shift taken from the largest
+magnitude among the 1024 results of the pass before them. With
+μ(*v*) = *v* for *v* ≥ 0 and μ(*v*) = −\ *v* − 1 otherwise, and *O* the
+bitwise OR of μ(*re*) and μ(*im*) over those results::
+
+   L = 17 - floor(log2 O), or 18 when O = 0          (-1 <= L <= 18)
+   v enters as v * 2^L, or as (v + 1) >> 1 when L = -1
+
+Forward transform and normalization
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The row pass transforms *a*\ :sub:`0`\ (*x*, *y*) over *x* for every *y* and
+gives F\ :sub:`1`\ (*u*, *y*) = Z[*u*]. The column pass transforms
+F\ :sub:`1`\ (*u*, *y*) over *y* for every *u*, after the block shift
+L\ :sub:`1` taken from F\ :sub:`1`, and gives F(*u*, *v*) = Z[*v*].
+F(*u*, *v*) · 2^(10 − L\ :sub:`0` − L\ :sub:`1`) approximates the
+two-dimensional DFT of *d*\ (*x*, *y*) · W(*x*) · W(*y*) / 2^32, and it is this
+value that is checked against double precision (at least 60 dB SQNR).
+
+Each point F(*u*, *v*) = (*a*, *b*) is then scaled to unit magnitude by a
+table-seeded reciprocal square root of *a*\ ² + *b*\ ² with one Newton step.
+The stored point is S = (0, 0) when *a* = *b* = 0, and otherwise::
+
+   q  = a*a + b*b
+   k  = floor(floor(log2 q) / 2)
+   M  = floor(q * 2^(14 - 2k))                       (2^14 <= M < 2^16)
+   R0 = T(M >> 9)
+   s  = (R0 * R0 + 2^15) >> 16
+   t  = (M * s + 2^13) >> 14
+   R1 = (R0 * (3 * 2^16 - t) + 2^16) >> 17
+   S  = ((a * R1 + 2^(k+1)) >> (k + 2), (b * R1 + 2^(k+1)) >> (k + 2))
+
+The seed table has 96 entries of 16 bits, T(*i*) = round(2^16 ·
+sqrt(32 / (*i* + 0.5))) for *i* from 32 to 127. Both parts of S have 14
+fraction bits and the magnitude of S lies within 2^−12 of 1. S is the point stored in the
+SPEC slot (see Window spectra).
+
+Cross-power and inverse transform
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With S = (*sr*, *si*) the point just computed and P = (*pr*, *pi*) the same
+point of the previous frame's spectrum as read from memory, the cross-power
+point is::
+
+   G = ((sr * pr + si * pi + 2^10) >> 11, (si * pr - sr * pi + 2^10) >> 11)
+
+with each part then limited to [−2^17, 2^17 − 1], which only a corrupted
+previous spectrum can reach. G is set to zero at the nine points whose *u*
+and *v* are each 0, 1 or 31. These points hold the window's own spectrum and
+the rest of the mean, which would otherwise draw every window towards zero
+displacement. G has 17 fraction bits.
+
+The inverse transform uses the same 32-point transform on conjugated data.
+The inverse column pass transforms (*Gr*, −\ *Gi*) over *v* for every *u* and
+gives H\ :sub:`1`\ (*u*, *y*) = Z[*y*], without a block shift. The inverse row
+pass transforms H\ :sub:`1`\ (*u*, *y*) over *u* for every *y*, after the
+block shift L\ :sub:`3` taken from H\ :sub:`1`, and gives H(*x*, *y*) = Z[*x*].
+The phase plane is ρ(*x*, *y*), the real part of H(*x*, *y*), a 20-bit
+value. ρ · 2^(−17 − L\ :sub:`3`) approximates the inverse DFT of G / 2^17.
+
+Peak search
+^^^^^^^^^^^
+
+The height of a point is ρ on a scale where 32768 is a perfect match::
+
+   h = clamp((rho + 2^(L3+1)) >> (L3 + 2), 0, 65535)
+
+Coordinates in the phase plane are taken mod 32, so every point has eight
+neighbours. A point is a local maximum when its ρ is greater than ρ at the
+offsets (−1, −1), (0, −1), (1, −1) and (−1, 0) and at least equal to ρ at
+(1, 0), (−1, 1), (0, 1) and (1, 1), so a plateau gives one maximum. The peaks
+are the four local maxima of height at least 1 with the largest ρ, in
+descending order of ρ and, for equal ρ, in ascending order of 32\ *y* + *x*.
+A window with fewer local maxima has fewer peaks.
+
+Each peak at (*x*, *y*) is refined in *x* from *l* = ρ(*x* − 1, *y*),
+*c* = ρ(*x*, *y*) and *r* = ρ(*x* + 1, *y*) by a parabolic fit::
+
+   n  = r - l
+   e  = 2c - l - r                                   (always > 0)
+   fx = sign(n) * floor((8 * |n| + e) / (2e))        (0 <= |fx| <= 4)
+
+The quotient is 3 bits, computed by a serial divider, and is 4\ *n*/*e*
+rounded to the nearest integer with halves away from zero, that is the
+offset in eighths of a decimated sample. *fy* is formed in the same way from
+ρ(*x*, *y* − 1), ρ(*x*, *y*) and ρ(*x*, *y* + 1). With the signed position
+*X* = *x* − 32 for *x* ≥ 16 and *X* = *x* otherwise, and *Y* likewise, the
+window's content has moved by *δ* = −(*X* + *fx*/8) decimated samples, which
+is 8\ *δ* half pixels at full resolution::
+
+   mv_x = -(8X + fx)
+   mv_y = -(8Y + fy)
+
+so that, as in the vector field, the content of the current frame lies at
+its own position plus the vector in the previous frame. A peak is discarded
+when *mv_x* is outside −96 to 96 or *mv_y* outside −48 to 48 (±48 and ±24
+pixels). The peaks that are kept fill the window's four entries from the
+first, in the order above, each valid with its vector and its height h. The
+remaining entries are not valid and hold zero.
+
+Zero test
+^^^^^^^^^
+
+The phase plane passes the zero test when h at (0, 0) is at least
+(PEAK_FRAC × *h*\ :sub:`1`) >> 8, with *h*\ :sub:`1` the height of the first
+entry and PEAK_FRAC committed for frame *N*. The window admits the
+zero-vector fallback (see Confidence and block mode) when it has no valid
+peak or passes the zero test.
+
+Restarts, errors and readiness
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in frame *N*
+     - Peaks of the window for frame *N* + 1
+     - Spectrum of the window
+   * - Frame *N* restarted
+     - None valid
+     - Stored, and used by frame *N* + 1
+   * - A DEC read of the window returned an error
+     - None valid
+     - Stored from the data as returned. Frame *N* + 2 uses no peak of the
+       window either.
+   * - A SPEC read of the previous spectrum returned an error
+     - None valid
+     - Stored
+   * - A SPEC write of the window's spectrum returned an error
+     - Unchanged
+     - Not written again. Frame *N* + 2 uses no peak of the window.
+
+Every read response other than OKAY on DEC or SPEC sets ERROR.AUX_READ, and
+every write response other than OKAY on SPEC sets ERROR.WRITE. No read or
+write is repeated, and the processing of every window runs to its end.
+
+The windows of frame *N* are processed in window rows, in order, and left to
+right within a row. A window's entry is complete once the DEC writes of its
+window row have their responses (see Memory traffic), its DEC and SPEC reads
+have returned and its four passes are done. A window of a row that a short
+frame did not complete gets no entry, and the next frame, which is
+restarted, does not ask for it. A request for a window whose entry is not
+yet complete finds the peaks not ready.
+
 Statistics and scene cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -4,21 +4,23 @@ module tsh_dec_writer
     parameter int unsigned SAMPLE_DEPTH = 16,
     parameter int unsigned MAX_WRITES   = 32
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       sample_push,
-    input  axi_data_t                                  sample_data,
-    input  logic                                       burst_push,
-    input  addr_t                                      burst_addr,
-    input  logic                                       burst_row_final,
-    input  ctx_tag_t                                   burst_tag,
-    input  logic                 [WINDOW_ROW_BITS-1:0] burst_row,
-    input  logic                 [WINDOW_COL_BITS-1:0] burst_columns,
-    input  logic                                       burst_last_row,
-    output logic                                       room,
-           tsh_axi_wr_if.client                        dec_wr,
-           tsh_window_if.ingress                       window,
-    output logic                                       write_error
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         sample_push,
+    input  axi_data_t                                    sample_data,
+    input  logic                                         burst_push,
+    input  addr_t                                        burst_addr,
+    input  logic                                         burst_row_final,
+    input  ctx_tag_t                                     burst_tag,
+    input  logic                 [  WINDOW_ROW_BITS-1:0] burst_row,
+    input  logic                 [WINDOW_COUNT_BITS-1:0] burst_columns,
+    input  logic                                         burst_last_row,
+    input  logic                                         frame_end,
+    input  ctx_tag_t                                     frame_end_tag,
+    output logic                                         room,
+           tsh_axi_wr_if.client                          dec_wr,
+           tsh_window_if.ingress                         window,
+    output logic                                         write_error
 );
 
   localparam int unsigned BURST_BEATS = DEC_ROW_BYTES / AXI_BEAT_BYTES;
@@ -36,18 +38,20 @@ module tsh_dec_writer
 
   typedef struct packed {
     addr_t addr;
+    logic end_only;
     logic row_final;
     ctx_tag_t tag;
     logic [WINDOW_ROW_BITS-1:0] row;
-    logic [WINDOW_COL_BITS-1:0] columns;
+    logic [WINDOW_COUNT_BITS-1:0] columns;
     logic last_row;
   } burst_t;
 
   typedef struct packed {
     write_count_t marker;
+    logic end_only;
     ctx_tag_t tag;
     logic [WINDOW_ROW_BITS-1:0] row;
-    logic [WINDOW_COL_BITS-1:0] columns;
+    logic [WINDOW_COUNT_BITS-1:0] columns;
     logic last_row;
   } row_event_t;
 
@@ -64,6 +68,13 @@ module tsh_dec_writer
   logic                                 event_empty;
   logic                                 event_push;
   logic                                 event_pop;
+  logic                                 end_delay;
+  ctx_tag_t                             end_delay_tag;
+  logic                                 end_push;
+  ctx_tag_t                             end_push_tag;
+  logic                                 end_move;
+  logic                                 burst_queue_push;
+  logic                                 burst_pop;
 
   // Room and the address gate keep the queues from filling, so their full
   // flags and counts are left unread.
@@ -99,12 +110,40 @@ module tsh_dec_writer
       .count    (sample_count)
   );
 
-  assign burst_in.addr = burst_addr;
-  assign burst_in.row_final = burst_row_final;
-  assign burst_in.tag = burst_tag;
-  assign burst_in.row = burst_row;
-  assign burst_in.columns = burst_columns;
-  assign burst_in.last_row = burst_last_row;
+  // The end of a short frame is queued behind the frame's bursts. It is
+  // delayed past the decimator's three stages, so its last burst is already
+  // queued, and it can never meet a burst push, which needs a word that the
+  // next frame has not finished yet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_delay <= 1'b0;
+      end_push <= 1'b0;
+      end_delay_tag <= '0;
+      end_push_tag <= '0;
+    end else begin
+      end_delay <= frame_end;
+      end_push <= end_delay;
+      end_delay_tag <= frame_end_tag;
+      end_push_tag <= end_delay_tag;
+    end
+  end
+
+  always_comb begin
+    burst_in.addr = burst_addr;
+    burst_in.end_only = 1'b0;
+    burst_in.row_final = burst_row_final;
+    burst_in.tag = burst_tag;
+    burst_in.row = burst_row;
+    burst_in.columns = burst_columns;
+    burst_in.last_row = burst_last_row;
+    if (end_push) begin
+      burst_in = '0;
+      burst_in.end_only = 1'b1;
+      burst_in.tag = end_push_tag;
+    end
+  end
+
+  assign burst_queue_push = burst_push || end_push;
 
   tsh_fifo #(
       .DEPTH(BURST_DEPTH),
@@ -112,10 +151,10 @@ module tsh_dec_writer
   ) u_bursts (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (burst_push),
+      .push     (burst_queue_push),
       .push_data(burst_in),
       .full     (burst_full),
-      .pop      (aw_fire),
+      .pop      (burst_pop),
       .pop_data (burst_head),
       .empty    (burst_empty),
       .count    (burst_count)
@@ -133,11 +172,13 @@ module tsh_dec_writer
 
   // address channel
   assign outstanding = issued - answered;
-  assign dec_wr.aw_valid = !burst_empty && outstanding < write_count_t'(MAX_WRITES) &&
-      !(burst_head.row_final && event_full);
+  assign dec_wr.aw_valid = !burst_empty && !burst_head.end_only &&
+      outstanding < write_count_t'(MAX_WRITES) && !(burst_head.row_final && event_full);
   assign dec_wr.aw_addr = burst_head.addr;
   assign dec_wr.aw_len = BURST_LEN;
   assign aw_fire = dec_wr.aw_valid && dec_wr.aw_ready;
+  assign end_move = !burst_empty && burst_head.end_only && !event_full;
+  assign burst_pop = aw_fire || end_move;
 
   // data channel
   assign dec_wr.w_valid = pending != '0 && !sample_empty;
@@ -174,14 +215,16 @@ module tsh_dec_writer
     end
   end
 
-  // window rows
-  assign event_in.marker = issued + 1'b1;
+  // window rows and frame ends
+  assign event_in.marker = end_move ? issued : issued + 1'b1;
+  assign event_in.end_only = end_move;
   assign event_in.tag = burst_head.tag;
   assign event_in.row = burst_head.row;
   assign event_in.columns = burst_head.columns;
   assign event_in.last_row = burst_head.last_row;
-  assign event_push = aw_fire && burst_head.row_final;
-  assign event_pop = dec_wr.b_valid && !event_empty && answered + 1'b1 == event_head.marker;
+  assign event_push = (aw_fire && burst_head.row_final) || end_move;
+  assign event_pop = !event_empty && (event_head.end_only ? answered == event_head.marker :
+      dec_wr.b_valid && answered + 1'b1 == event_head.marker);
 
   tsh_fifo #(
       .DEPTH(EVENT_DEPTH),
@@ -201,12 +244,14 @@ module tsh_dec_writer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window.row_ready <= 1'b0;
+      window.frame_end <= 1'b0;
       window.tag <= '0;
       window.row <= '0;
       window.columns <= '0;
       window.last_row <= 1'b0;
     end else begin
-      window.row_ready <= event_pop;
+      window.row_ready <= event_pop && !event_head.end_only;
+      window.frame_end <= event_pop && event_head.end_only;
       if (event_pop) begin
         window.tag <= event_head.tag;
         window.row <= event_head.row;

@@ -1,9 +1,8 @@
 module tsh_decimator
   import tsh_pkg::*;
 #(
-    parameter  int unsigned MAX_LINE_WIDTH    = 1920,
-    localparam int unsigned BEAT_INDEX_BITS   = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS),
-    localparam int unsigned WINDOW_COUNT_BITS = DIM_BITS - $clog2(WINDOW_PIXELS)
+    parameter  int unsigned MAX_LINE_WIDTH  = 1920,
+    localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -24,7 +23,7 @@ module tsh_decimator
     output logic                              burst_row_final,
     output ctx_tag_t                          burst_tag,
     output logic      [  WINDOW_ROW_BITS-1:0] burst_row,
-    output logic      [  WINDOW_COL_BITS-1:0] burst_columns,
+    output logic      [WINDOW_COUNT_BITS-1:0] burst_columns,
     output logic                              burst_last_row
 );
 
@@ -100,7 +99,7 @@ module tsh_decimator
   logic                                  beat_complete;
   addr_t                                 base;
   ctx_tag_t                              tag;
-  logic          [  WINDOW_COL_BITS-1:0] columns;
+  window_count_t                         columns;
 
   // input beat
   always_ff @(posedge clk) begin
@@ -226,7 +225,7 @@ module tsh_decimator
     end else if (acc_valid && acc_token.first) begin
       base <= frame_dec_base;
       tag <= frame_tag;
-      columns <= WINDOW_COL_BITS'(frame_columns);
+      columns <= frame_columns;
     end
   end
 

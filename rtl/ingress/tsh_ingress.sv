@@ -20,7 +20,6 @@ module tsh_ingress
 );
 
   localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS);
-  localparam int unsigned WINDOW_COUNT_BITS = DIM_BITS - $clog2(WINDOW_PIXELS);
 
   logic                              dec_ready;
 
@@ -42,8 +41,10 @@ module tsh_ingress
   logic                              burst_row_final;
   ctx_tag_t                          burst_tag;
   logic      [  WINDOW_ROW_BITS-1:0] burst_row;
-  logic      [  WINDOW_COL_BITS-1:0] burst_columns;
+  logic      [WINDOW_COUNT_BITS-1:0] burst_columns;
   logic                              burst_last_row;
+  logic                              frame_end;
+  ctx_tag_t                          frame_end_tag;
 
   // The framer works on the port beat itself, without a register slice,
   // because a start of frame is committed in the clock that accepts its beat.
@@ -70,6 +71,8 @@ module tsh_ingress
       .frame_columns (frame_columns),
       .frame_rows    (frame_rows),
       .frame_dec_base(frame_dec_base),
+      .frame_end     (frame_end),
+      .frame_end_tag (frame_end_tag),
       .events        (events),
       .input_active  (input_active)
   );
@@ -113,6 +116,8 @@ module tsh_ingress
       .burst_row      (burst_row),
       .burst_columns  (burst_columns),
       .burst_last_row (burst_last_row),
+      .frame_end      (frame_end),
+      .frame_end_tag  (frame_end_tag),
       .room           (dec_ready),
       .dec_wr         (dec_wr),
       .window         (window),

@@ -1,9 +1,8 @@
 module tsh_ingress_framer
   import tsh_pkg::*;
 #(
-    parameter  int unsigned MAX_LINE_WIDTH    = 1920,
-    localparam int unsigned BEAT_INDEX_BITS   = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS),
-    localparam int unsigned WINDOW_COUNT_BITS = DIM_BITS - $clog2(WINDOW_PIXELS)
+    parameter  int unsigned MAX_LINE_WIDTH  = 1920,
+    localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS)
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -25,6 +24,8 @@ module tsh_ingress_framer
     output logic                [WINDOW_COUNT_BITS-1:0] frame_columns,
     output logic                [WINDOW_COUNT_BITS-1:0] frame_rows,
     output addr_t                                       frame_dec_base,
+    output logic                                        frame_end,
+    output ctx_tag_t                                    frame_end_tag,
     output events_t                                     events,
     output logic                                        input_active
 );
@@ -219,6 +220,8 @@ module tsh_ingress_framer
       frame_error <= 1'b0;
       long_reported <= 1'b0;
       eof_pending <= 1'b0;
+      frame_end <= 1'b0;
+      frame_end_tag <= '0;
       events <= '0;
     end else begin
       state <= state_next;
@@ -236,6 +239,11 @@ module tsh_ingress_framer
         long_reported <= 1'b0;
       end else if (long_frame) begin
         long_reported <= 1'b1;
+      end
+
+      frame_end <= end_early && frame_en;
+      if (end_early) begin
+        frame_end_tag <= frame_tag;
       end
 
       if (end_early) begin

@@ -30,6 +30,7 @@ package tsh_pkg;
   localparam int unsigned WINDOW_COL_BITS = 5;
   localparam int unsigned WINDOW_ROW_BITS = 5;
   localparam int unsigned WINDOW_INDEX_BITS = WINDOW_COL_BITS + WINDOW_ROW_BITS;
+  localparam int unsigned WINDOW_COUNT_BITS = DIM_BITS - $clog2(WINDOW_PIXELS);
   localparam int unsigned DEC_SAMPLE_BITS = 16;
 
   typedef logic [BLOCK_COL_BITS-1:0] block_col_t;
@@ -228,8 +229,9 @@ package tsh_pkg;
 
   // fft samples
   localparam int unsigned FFT_POINTS = 32;
-  localparam int unsigned FFT_SAMPLE_BITS = 18;
-  localparam int unsigned FFT_EXP_BITS = 5;
+  localparam int unsigned FFT_SAMPLE_BITS = 20;
+  localparam int unsigned FFT_EXP_BITS = 7;
+  localparam int unsigned FFT_INDEX_BITS = 10;
 
   typedef enum logic [1:0] {
     FFT_FORWARD_ROWS = 2'd0,

@@ -1,0 +1,237 @@
+module tsh_corr_sched
+  import tsh_pkg::*;
+  import tsh_corr_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+           tsh_window_if.correlation window,
+           tsh_ctx_if.unit           ctx,
+    output corr_read_job_t           dec_job,
+    output logic                     dec_job_valid,
+    input  logic                     dec_job_done,
+    output corr_read_job_t           load_job,
+    output logic                     load_job_valid,
+    input  logic                     load_job_done,
+    output logic                     product_correlate,
+    output logic                     product_job_valid,
+    input  logic                     product_job_done,
+    output corr_read_job_t           write_job,
+    output logic                     write_job_valid,
+    input  logic                     write_job_done,
+    output corr_result_job_t         result_job,
+    output logic                     result_job_valid,
+    input  logic                     result_job_done,
+    output logic                     claim,
+    output logic                     claim_bank,
+    output ctx_tag_t                 claim_tag
+);
+
+  localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned STAGE_DEPTH = 2;
+  localparam int unsigned RESULT_DEPTH = 3;
+
+  typedef struct packed {
+    logic                         end_only;
+    ctx_tag_t                     tag;
+    window_row_t                  row;
+    logic [WINDOW_COUNT_BITS-1:0] columns;
+    logic                         restart;
+    logic [7:0]                   peak_frac;
+    addr_t                        dec_base;
+    addr_t                        spec_rd_base;
+    addr_t                        spec_wr_base;
+  } window_event_t;
+
+  window_event_t                              event_in;
+  window_event_t                              event_head;
+  logic                                       event_empty;
+  logic                                       event_pop;
+  logic                                       event_push;
+  window_col_t                                column;
+  logic                                       last_column;
+  logic                                       any_frame;
+  ctx_tag_t                                   frame_tag;
+  logic                                       frame_bank;
+  logic                                       frame_parity;
+  logic                                       new_frame;
+  logic                                       job_bank;
+  logic                                       job_parity;
+  corr_job_t                                  job;
+  logic                                       dispatch;
+  logic                                       room;
+  logic                                       dec_full;
+  logic                                       load_full;
+  logic                                       product_full;
+  logic                                       write_full;
+  logic                                       result_full;
+  logic                                       dec_empty;
+  logic                                       load_empty;
+  logic                                       product_empty;
+  logic                                       write_empty;
+  logic                                       result_empty;
+
+  // only the flags are used from the stage queues
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                       event_full;
+  logic          [ $clog2(EVENT_DEPTH+1)-1:0] event_count;
+  logic          [ $clog2(STAGE_DEPTH+1)-1:0] dec_count;
+  logic          [ $clog2(STAGE_DEPTH+1)-1:0] load_count;
+  logic          [ $clog2(STAGE_DEPTH+1)-1:0] product_count;
+  logic          [ $clog2(STAGE_DEPTH+1)-1:0] write_count;
+  logic          [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  logic                                       last_row_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign last_row_unused = window.last_row;
+
+  // events, with the frame fields taken while the frame is live
+  assign event_push = window.row_ready || window.frame_end;
+  assign event_in.end_only = window.frame_end;
+  assign event_in.tag = window.tag;
+  assign event_in.row = window.row;
+  assign event_in.columns = window.columns;
+  assign event_in.restart = ctx.ctx[window.tag].restart;
+  assign event_in.peak_frac = ctx.ctx[window.tag].peak_frac;
+  assign event_in.dec_base = ctx.ctx[window.tag].dec_wr_base;
+  assign event_in.spec_rd_base = ctx.ctx[window.tag].spec_rd_base;
+  assign event_in.spec_wr_base = ctx.ctx[window.tag].spec_wr_base;
+
+  tsh_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(window_event_t))
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (event_push),
+      .push_data(event_in),
+      .full     (event_full),
+      .pop      (event_pop),
+      .pop_data (event_head),
+      .empty    (event_empty),
+      .count    (event_count)
+  );
+
+  // frames alternate between the two table banks and the two error slots
+  assign new_frame = !event_empty && (!any_frame || event_head.tag != frame_tag);
+  assign job_bank = new_frame ? !frame_bank : frame_bank;
+  assign job_parity = new_frame ? !frame_parity : frame_parity;
+
+  assign room = !dec_full && !load_full && !product_full && !write_full && !result_full;
+  assign last_column = {1'b0, column} + 1'b1 == event_head.columns;
+  assign dispatch = !event_empty && !event_head.end_only && room;
+  assign event_pop = !event_empty && (event_head.end_only || (dispatch && last_column));
+
+  assign claim = new_frame && (event_head.end_only || dispatch);
+  assign claim_bank = job_bank;
+  assign claim_tag = event_head.tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column <= '0;
+      any_frame <= 1'b0;
+      frame_tag <= '0;
+      frame_bank <= 1'b1;
+      frame_parity <= 1'b1;
+    end else begin
+      if (dispatch) begin
+        column <= last_column ? '0 : column + 1'b1;
+      end
+      if (claim) begin
+        any_frame <= 1'b1;
+        frame_tag <= event_head.tag;
+        frame_bank <= job_bank;
+        frame_parity <= job_parity;
+      end
+    end
+  end
+
+  // one job per window, queued for every stage
+  assign job.tag = event_head.tag;
+  assign job.row = event_head.row;
+  assign job.col = column;
+  assign job.correlate = !event_head.restart;
+  assign job.bank = job_bank;
+  assign job.parity = job_parity;
+
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH($bits(corr_read_job_t))
+  ) u_dec_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data({job, event_head.dec_base + addr_t'({job.row, job.col, 11'b0})}),
+      .full     (dec_full),
+      .pop      (dec_job_done),
+      .pop_data (dec_job),
+      .empty    (dec_empty),
+      .count    (dec_count)
+  );
+
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH($bits(corr_read_job_t))
+  ) u_load_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data({job, event_head.spec_rd_base + addr_t'({job.row, job.col, 12'b0})}),
+      .full     (load_full),
+      .pop      (load_job_done),
+      .pop_data (load_job),
+      .empty    (load_empty),
+      .count    (load_count)
+  );
+
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(1)
+  ) u_product_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data(job.correlate),
+      .full     (product_full),
+      .pop      (product_job_done),
+      .pop_data (product_correlate),
+      .empty    (product_empty),
+      .count    (product_count)
+  );
+
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH($bits(corr_read_job_t))
+  ) u_write_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data({job, event_head.spec_wr_base + addr_t'({job.row, job.col, 12'b0})}),
+      .full     (write_full),
+      .pop      (write_job_done),
+      .pop_data (write_job),
+      .empty    (write_empty),
+      .count    (write_count)
+  );
+
+  tsh_fifo #(
+      .DEPTH(RESULT_DEPTH),
+      .WIDTH($bits(corr_result_job_t))
+  ) u_result_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data({job, event_head.peak_frac}),
+      .full     (result_full),
+      .pop      (result_job_done),
+      .pop_data (result_job),
+      .empty    (result_empty),
+      .count    (result_count)
+  );
+
+  assign dec_job_valid = !dec_empty;
+  assign load_job_valid = !load_empty;
+  assign product_job_valid = !product_empty;
+  assign write_job_valid = !write_empty;
+  assign result_job_valid = !result_empty;
+
+endmodule
