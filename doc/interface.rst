@@ -349,12 +349,23 @@ cost:
 #. every kept candidate, giving the best vector *c*;
 #. the four integer steps *c* + (−2, 0), *c* + (2, 0), *c* + (0, −2) and
    *c* + (0, 2), each skipped when it leaves the vector range;
-#. one horizontal half step from the best vector so far, towards −1 when the
-   cost at *c* + (−2, 0) is lower than the cost at *c* + (2, 0) and towards +1
-   otherwise (a skipped step has no cost and loses every comparison, and two
-   skipped steps go towards +1), skipped when it leaves the range;
-#. one vertical half step from the best vector so far, chosen in the same way
-   from *c* + (0, −2) and *c* + (0, 2).
+#. one horizontal half step from the best vector so far, *b*, skipped when
+   it leaves the range. With *C* the cost at *c*, and *L* and *R* the costs
+   at *c* + (−2, 0) and *c* + (2, 0), where a skipped step counts as the cost
+   2^20 − 1, which no evaluation reaches, the step goes
+
+   * when *b* lies at *c* + (2, 0), towards −1 if *C* − *R* < *L* − *C*, and
+     towards +1 otherwise;
+   * when *b* lies at *c* + (−2, 0), towards +1 if *C* − *L* < *R* − *C*,
+     and towards −1 otherwise;
+   * otherwise towards −1 if *L* < *R*, and towards +1 otherwise;
+
+#. one vertical half step from the best vector after the horizontal step,
+   chosen in the same way from *C*, the costs *U* and *D* at *c* + (0, −2)
+   and *c* + (0, 2), and the vertical position of that vector against *c*.
+
+The first two cases place the half step on the side of the cost minimum
+that the three costs of a V-shaped cost curve point to.
 
 A vector already evaluated for the block may be evaluated again, which
 changes nothing. The block's final vector is the best vector after the
