@@ -350,18 +350,18 @@ cost:
 #. the four integer steps *c* + (−2, 0), *c* + (2, 0), *c* + (0, −2) and
    *c* + (0, 2), each skipped when it leaves the vector range;
 #. one horizontal half step from the best vector so far, *b*, skipped when
-   it leaves the range. With *C* the cost at *c*, and *L* and *R* the costs
+   it leaves the range. With *K* the cost at *c*, and *L* and *R* the costs
    at *c* + (−2, 0) and *c* + (2, 0), where a skipped step counts as the cost
    2^20 − 1, which no evaluation reaches, the step goes
 
-   * when *b* lies at *c* + (2, 0), towards −1 if *C* − *R* < *L* − *C*, and
+   * when *b* lies at *c* + (2, 0), towards −1 if *K* − *R* < *L* − *K*, and
      towards +1 otherwise;
-   * when *b* lies at *c* + (−2, 0), towards +1 if *C* − *L* < *R* − *C*,
+   * when *b* lies at *c* + (−2, 0), towards +1 if *K* − *L* < *R* − *K*,
      and towards −1 otherwise;
    * otherwise towards −1 if *L* < *R*, and towards +1 otherwise;
 
 #. one vertical half step from the best vector after the horizontal step,
-   chosen in the same way from *C*, the costs *U* and *D* at *c* + (0, −2)
+   chosen in the same way from *K*, the costs *U* and *D* at *c* + (0, −2)
    and *c* + (0, 2), and the vertical position of that vector against *c*.
 
 The first two cases place the half step on the side of the cost minimum
