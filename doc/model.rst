@@ -11,9 +11,9 @@ block against it. Where the two disagree, the specification decides which
 one is fixed.
 
 The model is plain C99 in ``dv/model``. Every ``.c`` file directly in that
-folder is compiled into the testbench, which builds them as C++, so the code
-is also valid C++. The only outside header is ``svdpi.h`` from the Verilator
-include path.
+folder is compiled as C and linked into the testbench, and the code is also
+valid C++. The only outside header is ``svdpi.h`` from the Verilator
+include path. A 1920 x 1080 frame that is searched takes about a second.
 
 Stages
 ------
@@ -21,13 +21,17 @@ Stages
 Each stage of the block is one function that works on a line or a block row
 of the frame at the input. The frame context is taken at commit and carries
 the committed registers and the resolved addresses, as in ``frame_ctx_t``.
+Its ``process`` field says how the frame is handled: ``TSH_PROCESS_UNCHANGED``
+for EN clear, ``TSH_PROCESS_RESTART`` for a restarted frame and
+``TSH_PROCESS_SEARCH`` for a frame that is searched, with BYPASS set or
+clear. The restart rule alone decides the RESTARTED bit.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Function
-     - Present behaviour
+     - Behaviour
    * - Ingress
      - ``tsh_frame_beat``
      - Length checks, padding of short lines, cut of long lines, frame
@@ -36,15 +40,31 @@ the committed registers and the resolved addresses, as in ``frame_ctx_t``.
      - ``decimate_line``
      - Box sums of 4 × 4 luma samples, written per decimated row of every
        whole window
+   * - Reference and previous vectors
+     - ``tsh_motion_begin_frame``
+     - At the commit of a searched frame, the reference tiles at the read
+       base and the previous vector records at the VEC read slot are read
+       from the memory image, and every tile plane and record is marked
+       when it touches a read error range
+   * - Peaks
+     - ``tsh_model_window_peaks``
+     - The four peaks and the zero test of a window. It returns no valid
+       peak until the correlation path is modelled, so every window admits
+       the fallback.
    * - Candidate matcher
      - ``match_block_row``
-     - The zero record for every block
-   * - Recursive filter
+     - Current luma and mean, candidate list with clamping and merge,
+       predictor, search, confidence, mode, and the reads of every block
+       with their errors
+   * - MC fetch and recursive filter
      - ``filter_block_row``
-     - The current pixels unchanged
+     - Predictions *M* with seams and *Z*, errors with their neighbours and
+       frame edges, smoothing, ρ, *t*, *k*, gating by confidence, fallback,
+       chroma gain and output. PASS blocks and frames with BYPASS set leave
+       unchanged.
    * - Statistics
      - ``scene_cut``
-     - No scene cut is declared
+     - No scene cut is declared, because no window has a valid peak
    * - Writer
      - ``write_line``, ``write_block_row``
      - Output beats per line, then tiles and vector records per complete
@@ -54,11 +74,18 @@ the committed registers and the resolved addresses, as in ``frame_ctx_t``.
      - Shadow registers, base pairs, restart rule, buffer rotation and
        slot parity, status and interrupt bits
 
-A frame with EN set is processed as a restarted frame, because the motion
-estimation and the filter are not built. Its ``process`` field in the
-context is ``TSH_PROCESS_RESTART``, while the restart rule alone decides the
-RESTARTED bit. A frame with EN clear is ``TSH_PROCESS_UNCHANGED`` and makes
-no memory traffic.
+A restarted frame passes through and writes zero records. A searched frame
+holds the lines of two block rows. Block row *m* is matched and filtered when
+line 8\ *m* + 8 is complete, or when the frame ends after line 8\ *m* + 7, and
+its eight output lines, its tiles and its records follow at once. The lines
+of a partial last block row leave unchanged when the frame ends.
+
+The arithmetic of each rule is a small function declared in
+``tsh_model_motion.h`` (for example ``tsh_predict_luma``, ``tsh_search``,
+``tsh_gather_errors`` and ``tsh_blend``), so the self-test can check the
+rules one at a time. ``tsh_model_window_peaks`` lives alone in
+``tsh_model_peaks.c``, which the correlation model replaces when it supplies
+the peaks.
 
 The fixed-point types follow the widths of the specification.
 
@@ -112,6 +139,9 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
        for every defined byte
    * - ``tsh_model_reg_read``
      - Expected value of a register at a quiescent point
+   * - ``tsh_model_undefined_reads``
+     - Number of bytes of reference tiles and previous vector records that
+       searched frames read from the image but that were never written
 
 The block commits its shadow registers in the clock in which it accepts a
 beat with ``tuser``, and an APB write of that clock applies from the next
@@ -119,18 +149,21 @@ commit. The testbench therefore calls ``tsh_model_input_beat`` before
 ``tsh_model_apb_write`` when both happen in one clock. Padding beats of a
 short line are made by the model and are never passed in.
 
-An output line becomes available once it is complete. A line cut at beat
-*W*/4 is complete at that beat, and a line ended by ``tuser`` is completed by
-padding when the ``tuser`` beat arrives. Tiles and vector records of a block
-row enter the image when its eighth line is complete, and a decimated row
-when its fourth line is complete.
+An output line of an unchanged or restarted frame becomes available once it
+is complete. A line cut at beat *W*/4 is complete at that beat, and a line
+ended by ``tuser`` is completed by padding when the ``tuser`` beat arrives.
+Tiles and vector records of a block row enter the image when its eighth line
+is complete, and a decimated row when its fourth line is complete. In a
+searched frame the lines, tiles and records of a block row become available
+together when the block row is filtered.
 
 Register values are those of a quiescent point, at which every input beat
 has been handled, every expected output beat has left and every write has
 its response. The model sets the ERROR and IRQ_STATUS bits of a frame while
 it handles the beats that cause them, and FRAME_DONE when the frame's last
-line is complete. CONFIDENCE, PEAK_LATE and HIST read their reset values
-until the statistics are modelled.
+line is complete. REF_READ, AUX_READ and ERROR_TABLE_FULL are set while the
+block row that makes the errored read is processed. CONFIDENCE, PEAK_LATE
+and HIST read their reset values until the statistics are modelled.
 
 Memory image
 ------------
@@ -140,8 +173,15 @@ A later frame replaces the bytes of an earlier one at the same address, and
 the strobe of a beat is the union of the bytes ever written to it. The image
 starts empty at every ``tsh_model_init``, because the memory system is reset
 with the block. The read and write error ranges are kept across a reset,
-because they describe the memory. No stage reads memory yet, so the read
-ranges have no effect on the present results.
+because they describe the memory.
+
+A searched frame reads its reference and the previous vector field from the
+image as the previous frame left it. A byte that was never written, or whose
+last write was refused, reads as zero and is counted by
+``tsh_model_undefined_reads``. The block reads whatever the memory holds
+there, so the testbench fails a test in which the count is not zero. A read
+range marks the tile planes and records it touches, and the model decides
+from the marks which block reads are errored.
 
 A store of the model (one plane of a tile, one decimated row of a window or
 one row of vector records) that touches a write error range sets WRITE in
@@ -203,6 +243,51 @@ choice shown, and each one is also noted beside the code.
    * - Read base of the first frame with EN set after reset
      - Buffer 2 and slot 1 at address 0. The frame is restarted, so nothing
        is read.
+   * - The partial last block row of a short frame that is searched
+     - Its blocks are not searched and its lines leave unchanged. It writes
+       no tiles and no records, like any incomplete block row.
+   * - An error position beyond a frame edge whose other coordinate is not
+       beyond one, such as row −1, column −1 in block row 0
+     - Each coordinate is replaced on its own, so that position takes
+       row 0, column −1, which is column 15 of the block on the left.
+   * - *e*\ :sub:`0` at column 16 of the last block of a row, or at row 8 of
+       the last block row
+     - Column 15 or row 7 is used, as for *e*, because the current pixel
+       does not exist there.
+   * - The prediction of a FALLBACK pixel with *t* ≥ 768 and
+       *t*\ :sub:`0` ≥ 768, which matters for chroma when CHROMA_GAIN is
+       below 64
+     - The prediction is chosen by *s*\ :sub:`0` < *s* as elsewhere, and only
+       *k* is forced to 128.
+   * - Chroma of a PASS block or of a frame with BYPASS set when
+       CHROMA_GAIN is below 64
+     - It leaves unchanged like the luma, because such a block has no
+       prediction.
+   * - Reads of a frame with BYPASS set
+     - The same as in a filtered frame, MC, seam and fallback reads
+       included, so a read error gives the same records.
+   * - A SAD read with an error
+     - The block is PASS and makes no MC, seam or fallback read.
+   * - The bytes of a tile plane that a read error range must touch
+     - The 192 used bytes of the plane. The 64 unused bytes of its slot do
+       not count.
+   * - Errored lines counted against the table of 16
+     - The distinct 96-byte half-tile lines that the frame's reads touch and
+       that touch a read error range, counted in block order. The block
+       that brings the count above 16, and every later block of the frame,
+       is a PASS block with a zero record and ERROR set and makes no reads.
+       ERROR_TABLE_FULL is set. Tests keep every error range within 16
+       lines, because the block also counts lines that its prefetch fetches
+       and no read touches.
+   * - An errored read of the previous vector field
+     - Decided per four-byte record. Every searched block whose own record
+       touches a read error range sets AUX_READ and has no temporal
+       candidate.
+   * - The first peak of the horizontally or vertically nearest window
+     - It is taken when it is valid, with no height test.
+   * - A block whose previous record was never written
+     - The record reads as zero, so it gives no temporal candidate, and the
+       bytes are counted as undefined.
 
 Self-test
 ---------
@@ -261,6 +346,68 @@ sample from the image bit by bit.
        taken at commit
    * - Read error ranges
      - The response of reads at and across the range edges
+   * - Luma and chroma prediction
+     - Bilinear luma at the four half-pixel fractions and chroma at the
+       four quarter-sample fractions, positive and negative vectors, and the
+       rounding of each formula on hand-picked samples
+   * - Prediction at the frame edges
+     - Luma clamped on every side, chroma columns −4 to −1 and *W* to
+       *W* + 3 keeping their parity, and Cb and Cr predicted across both
+       edges
+   * - Search order and half steps
+     - The evaluation order on cost bowls, the half-step direction towards
+       +1 and −1, a tie that keeps the earlier vector, integer and half
+       steps skipped at both ends of the range, and the smoothness penalty
+   * - Candidate merge
+     - Candidates within 2 of an earlier one in both components, and
+       clamping to the vector range
+   * - Predictor median
+     - Block row 0, the first and last block of a row, an invalid or
+       errored block above, and an invalid neighbour replaced by the block
+       above
+   * - Temporal candidate
+     - A valid, an invalid, a merged, a clamped and an errored previous
+       record, and AUX_READ
+   * - Confidence and mode
+     - Confidence at and around *E* and the low-confidence threshold, and
+       every mode of the search
+   * - Seams
+     - The blend of each seam and of the corner, rows 0 and 1 and columns 0
+       and 1 in luma and chroma, and the unblended column 16 and row 8
+   * - Errors at the block edges
+     - Every position of the ring around the block with neighbours, at each
+       of the four frame edges and at the four corners, and the zero-vector
+       errors
+   * - Filter arithmetic
+     - Smoothing weights and rounding, ρ, *t*, *k*\ (*t*) with K_MIN and
+       K_MAX out of order or above 128, gating by confidence and the chroma
+       gain
+   * - Fallback gain
+     - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), and the
+       noise bound at and below 768
+   * - Output rounding
+     - *k* = 0, 1, 64, 127 and 128 with the current sample above and below
+       the prediction
+   * - Convex combination
+     - 200,000 random predictions, samples, errors and gains, each output
+       between the current sample and the prediction
+   * - Integer pan
+     - A random picture moved by one pixel, so that every block but the
+       last column finds (2, 0) with SAD 0 and leaves unchanged, and no
+       undefined byte is read
+   * - Read error blocks
+     - One errored tile on flat frames. Exactly the eight blocks whose
+       search reads touch it pass with ERROR records, and the pixels next
+       to them, the diagonal corner included, get *k* = 1 from the
+       saturated errors while the rest get K_MIN.
+   * - Error table full
+     - Three errored tile rows. The first block row is filtered, and every
+       later block passes through with an ERROR record once more than 16
+       lines have failed, also below the errored rows.
+   * - Write error ranges
+     - Refused tile and record bytes leave the image, WRITE and
+       MEMORY_ERROR are set by the store that touches the range
 
-The self-test was run with gcc 12 and passed all 15 cases. It was also run
-built with the address and undefined-behaviour sanitizers, with no report.
+The self-test was run with gcc 12 and passed all 32 cases. It was also run
+built with the address and undefined-behaviour sanitizers, with no report,
+and built and run as C++.

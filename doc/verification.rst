@@ -52,11 +52,12 @@ Bus models
        of frame. Pictures are a value-noise texture with a pan offset per
        frame, moving rectangles, a scene change that moves and inverts the
        texture, and added noise whose sigma is given in codes, or random,
-       ramp or flat pixels. Timing is back to back, random gaps, or a raster
-       with a programmed line period and blanking. The default raster is the
-       1080p480 one, with a line period of 16,000/27 clocks and 45 blank
-       lines. The source records per frame the start and end clock, the
-       clocks it was held off and the wait of its first beat.
+       ramp or flat pixels. A pan offset can hold a half pixel, for which the
+       neighbouring texels are averaged. Timing is back to back, random gaps,
+       or a raster with a programmed line period and blanking. The default
+       raster is the 1080p480 one, with a line period of 16,000/27 clocks and
+       45 blank lines. The source records per frame the start and end clock,
+       the clocks it was held off and the wait of its first beat.
    * - ``tsh_tb_axis_sink``
      - Takes ``m_axis`` with ``tready`` always high, high at a random
        percentage, or random with long stalls (200 to 3,000 clocks at a
@@ -79,7 +80,8 @@ Bus models
        range is passed to the model as well. The number of times each
        refused beat was offered is counted. Unwritten memory reads as a
        hash of its address, so a use of it shows. Bytes read and written
-       are counted per named region (ref, dec, spec, vec).
+       are counted per named region (ref, dec, spec, vec), and reads in flight
+       are averaged over the clocks in which a test measures.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -104,6 +106,8 @@ every test.
   at least one beat was compared.
 * Every byte of the model's memory image was written with the model's value,
   and no byte outside the image was written.
+* The model read no byte of a reference or a vector field that was never
+  written, because the block would read whatever the memory holds there.
 * Every accepted read burst completed and every accepted write burst got
   its response.
 * Every mapped register reads as the model expects. FRAME_IN and FRAME_OUT
@@ -199,7 +203,7 @@ Runs
      - Content
    * - ``make test-model``
      - yes
-     - Self-test of the C model, 15 cases against values worked out by hand
+     - Self-test of the C model, 32 cases against values worked out by hand
        or computed independently in the test
    * - ``make test-ram``
      - yes
@@ -271,14 +275,39 @@ width by height in pixels.
      - 256 x 128 with EN and BYPASS, four frames, random timing, busy
        memory
      - none
-     - BYPASS processing and BYPASS_ACTIVE
+     - BYPASS processing and BYPASS_ACTIVE, frames searched with their
+       vector fields written
    * - ``filter_pan``
-     - default 4
-     - 256 x 128 at the 1080p480 line ratio, five frames of a (3, 1) pixel
-       pan with noise of sigma 32 codes, busy memory
-     - none
-     - Stimulus for the noise target only. No filter is built, so every
-       frame leaves unchanged.
+     - default 4 (6, 2), 43 (5, 3)
+     - 256 x 128 at the 1080p480 line ratio, nine frames of a pan in half
+       pixels per frame (``+VX``, ``+VY``) with noise of sigma 32 codes,
+       busy memory
+     - Luma PSNR of the last frame against the noiseless picture at least
+       6 dB above the input's, and at least 95% of the blocks of its vector
+       field within half a pixel of the pan in both components
+       (``measure psnr``, ``measure vectors``)
+     - Noise and vector targets after eight filtered frames
+   * - ``pan``
+     - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
+       34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
+       min 39 (640 x 128, (7, −1)), max 40 (4096 x 128, (−3, 1))
+     - 256 x 128 unless given, four to six frames of a textured pan in half
+       pixels per frame with noise of sigma 32 codes, 1080p480 line ratio,
+       output ready 90%, busy memory
+     - Share of the vectors within half a pixel of the pan, reported
+     - Filtered output, reference tiles and vector fields at integer and
+       half-pixel velocities, vectors pointing off each frame edge, content
+       moving by the range limit
+   * - ``fallback``
+     - default 41
+     - 256 x 128, six frames of a still background with noise of sigma 8
+       codes, one rectangle moving by (−3, −1) and one by (2, 1) pixels per
+       frame
+     - The last two vector fields hold FALLBACK blocks (low confidence and a
+       vector other than zero) and blended seams between different vectors
+       (``measure fallback``)
+     - Static-background fallback, seams between blocks with different
+       vectors
    * - ``short_lines``
      - default 5
      - 128 x 128, lines of 5, 1, 31 and 12 beats in frame 1 and ten random
@@ -332,31 +361,50 @@ width by height in pixels.
        read latency 128, output always ready
      - ``s_axis_tready`` never low within a frame, and no output frame
        takes more than 16 line periods longer than its input frame. Clocks,
-       latency, reads in flight and bytes per region are reported.
-     - Throughput target on the pass-through path
+       latency, line-buffer slack, reads in flight (peak and mean at the
+       AXI port), reference reads per searched frame and bytes per region
+       are reported, with the matcher and search figures that their
+       checkers print.
+     - Throughput target with two searched frames
+   * - ``traffic``
+     - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), all
+       with ``+TIMEOUT_CYCLES=3000000``
+     - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
+       (+8, +7) pixel pan, or of the multi-object sequence of the Reference
+       tile cache document (section Replacement trace) on a (+4, +2) pan,
+       noise of sigma 32 codes, read latency 128, output always ready
+     - Reference bytes read per searched frame, divided by the frame size
+       of three bytes per pixel, at most 1.35 on a pan and 2.5 on the
+       multi-object sequence (``measure traffic``)
+     - Reference read traffic target at the four vertical phases mod 4
    * - ``read_error``
-     - default 12
-     - 256 x 128, five frames, SLVERR on 8 KiB of reference buffer 0 and
-       DECERR on the first 2 KiB of DEC slot 1
-     - none
-     - Stimulus only. No unit reads memory yet, so no error response is
-       ever returned.
+     - default 12 (SLVERR), 42 (DECERR, ``+RESP=3``)
+     - 256 x 128, five frames of a (3, 1) pixel pan, random timing, busy
+       memory. The error response on tiles (5, 6) and (6, 6) of reference
+       buffer 0, which frames 1 and 4 read, SLVERR on block rows 10 and 11
+       of VEC slot 0, which frames 1 and 3 read, and DECERR on the first
+       2 KiB of DEC slot 1.
+     - The vector field of frame 4 read from memory holds records with
+       ERROR set, and ERROR reads REF_READ and AUX_READ (``measure read
+       errors``)
+     - Read errors on reference lines and on the previous vector field,
+       without a hang
    * - ``scene_cut``
      - default 13
      - 256 x 128, six frames, the content changing at frame 3
      - none
-     - Stimulus only. The statistics unit is not built, so no cut is
-       declared.
+     - Searched frames across a content change. No cut is declared while
+       no window has a valid peak.
    * - ``fast_pan``
      - default 14
      - 256 x 128, five frames of a (70, −30) pixel pan
      - none
-     - Stimulus only, for the vector range and vectors off the frame edge
+     - A steady pan faster than the vector range
    * - ``objects``
      - default 15
      - 256 x 128, five frames of a (2, 0) pan with two moving rectangles
      - none
-     - Stimulus only, for multi-object traffic
+     - Blocks with different vectors on a small frame
    * - ``short_frames``
      - default 16
      - 128 x 128, output ready 30% with long stalls, nine frames of at most
@@ -386,7 +434,8 @@ width by height in pixels.
        row 3 in reference buffer 1, DECERR on windows 2 and 3 of DEC slot 0,
        SLVERR on block rows 4 to 7 of VEC slot 1, each range one 4 KiB page.
        ERROR and IRQ_STATUS are checked and cleared at a quiet point after
-       frame 2.
+       frame 2. RESTART is written during every frame, so that no frame
+       reads the bytes that were refused.
      - ``irq`` rises after the first error response, is low after the
        clear and rises once more. Every frame completes, ERROR reads WRITE
        only and IRQ_STATUS MEMORY_ERROR and FRAME_DONE. Every refused beat
@@ -413,15 +462,21 @@ Invariants and corner cases
      - Test or property
      - State
    * - Every output is a convex combination of cur and mc
-     - Every frame leaves unchanged today, which the scoreboard checks
-     - Not yet covered (filter)
+     - The model comparison of every filtered frame, in ``filter_pan``,
+       ``pan``, ``fallback`` and every test with more than one frame with EN
+       set. The model's own rule is checked by its self-test on random
+       values (case Convex combination).
+     - Not yet covered in RTL (MC fetch, filter). The tests fail until the
+       filter is built.
    * - Each pixel leaves exactly once per frame, in raster order
      - Scoreboard raster and model comparison in every test.
        ``tsh_axis_chk.first_is_start``, ``start_on_line``, ``line_bound``,
        ``line_length_same``, ``tsh_writer_chk.a_axis_line_length``,
        ``a_axis_tuser``, ``a_axis_line_written``. Backpressure that reaches
        the input in ``reg_midframe``, ``short_frames`` and ``random``.
-     - Covered on the pass-through path
+     - Covered on the pass-through path by the tests that pass. The tests
+       with backpressure that reaches the input now fail at their first
+       searched frame until the filter is built.
    * - No cache line survives buffer rotation
      - Murphi message model, invariant "no line of another frame". Pipeline
        model, error "fill rows left over at rotation".
@@ -438,21 +493,30 @@ Invariants and corner cases
    * - A scene cut in mid-sequence
      - ``scene_cut`` drives the content change.
        ``tsh_ctrl_chk.commit_restart`` includes the cut in its rule.
-     - Not yet covered (statistics)
+     - Not yet covered (statistics, correlation). No cut can be declared
+       while no window has a valid peak.
    * - A truncated frame followed by a long one
      - ``truncated_long``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Vectors pointing off the frame edge
-     - ``fast_pan`` drives the motion
-     - Not yet covered (matcher, MC fetch)
+     - ``pan`` 33 to 38 (pans towards and away from each edge, and content
+       moving by the range limit) and ``fast_pan``, compared bit-exact with
+       the model. The model's clamping is checked by its self-test (case
+       Prediction at the frame edges).
+     - Not yet covered in RTL (matcher, MC fetch)
    * - SLVERR on a reference read degrades the affected blocks without a
        hang
-     - ``read_error`` drives the error range
-     - Not yet covered (cache, filter)
+     - ``read_error`` 12 (SLVERR) and 42 (DECERR), compared bit-exact with
+       the model, with ERROR records in the vector field. The model's
+       choice of blocks is checked by its self-test (case Read error
+       blocks).
+     - Not yet covered in RTL (cache, matcher, filter)
    * - A register write mid-frame, with output backpressure and misses in
        flight
      - ``reg_midframe``, ``random``
-     - Partly covered. Misses in flight arrive with the cache.
+     - Not yet covered. Both tests now filter their frames and fail until
+       the filter is built, and misses in flight arrive with the cache.
 
 Design review findings
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -470,17 +534,20 @@ The rows follow the table of the Design review document.
      - ``throughput`` (``s_axis_tready`` never low within a frame at the
        1080p480 raster),
        ``tsh_linebuf_chk.no_slot_overrun``, cover ``ring_full``
-     - Partly covered. The minimum slot slack is reported (9 lines on the
-       pass-through path), and the slack becomes tight only with the
-       matcher and the filter.
+     - Partly covered. The minimum slot slack was 9 lines on the
+       pass-through path. ``throughput`` now fails at its first searched
+       frame until the filter is built, and the slack becomes tight only
+       with the matcher and the filter.
    * - The predictor chain exceeds the 34-clock budget
-     - none
+     - ``throughput`` reports the figures that the matcher and search
+       checkers print
      - Not yet covered (matcher)
    * - The shared band of lines was undercounted
      - ``make model``, replacement trace on pans at the four vertical phases
        and on a multi-object sequence
-     - Partly covered. The trace model estimates the traffic, and the RTL
-       traffic test arrives with the cache and the matcher.
+     - Partly covered. The trace model estimates the traffic. The RTL
+       traffic tests (``traffic`` 50 to 54) fail until the cache and the
+       matcher are built.
    * - Fills and tag lookups collide at 2.5 times the frame size
      - none
      - Not yet covered (cache)
@@ -493,27 +560,30 @@ The rows follow the table of the Design review document.
        of a base
      - ``base_midframe``, ``tsh_ctrl_chk.commit_write_addresses``,
        ``commit_read_addresses``
-     - Covered for the writes and for the read bases in every context. The
-       reads themselves arrive with the cache.
+     - Was covered for the writes and for the read bases in every context.
+       ``base_midframe`` now fails at its first searched frame until the
+       filter is built, and the reads themselves arrive with the cache.
    * - The MC fetch reads a tile column that no footprint pinned
      - none
      - Not yet covered (cache, MC fetch)
    * - SLVERR on a footprint line reaches the neighbours and the next frame
-     - ``read_error`` drives the error range
-     - Not yet covered (cache, filter)
+     - ``read_error``, bit-exact against the model, which gives the blocks
+       next to a degraded one saturated errors and no seam from it
+     - Not yet covered in RTL (cache, filter)
    * - An early start of frame padded to full height holds off the next
        frame
      - ``truncated_long``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - The temporal candidate leaves the vector range on a fast pan
-     - ``fast_pan`` drives the pan
-     - Not yet covered (matcher)
+     - ``fast_pan`` and ``pan`` 37 and 38, bit-exact against the model
+     - Not yet covered in RTL (matcher)
    * - Side lobes pass the range check and pull in a second band
      - none
      - Not yet covered (correlation)
    * - Fallback and seam need data that no unit holds
-     - none
-     - Not yet covered (MC fetch, filter)
+     - ``fallback``, ``objects``, bit-exact against the model
+     - Not yet covered in RTL (MC fetch, filter)
    * - The FFT engine load is about 77%, not 37%
      - none
      - Not yet covered (FFT)
@@ -532,44 +602,55 @@ Specification errors and special cases
        line, are dropped
      - ``reset_traffic``, ``truncated_long``, ``random``,
        ``tsh_axis_chk.first_is_start``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Short line (SHORT_LINE)
      - ``short_lines``, ``long_lines``, ``random``,
        ``tsh_ingress_chk.lb_line_length``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Long line (LONG_LINE)
      - ``long_lines``, ``random``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - ``tuser`` while a line is incomplete
      - ``truncated_long``, ``short_frames``, ``random``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Short frame (SHORT_FRAME)
      - ``truncated_long``, ``short_frames``, ``random``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Long frame (LONG_FRAME)
      - ``truncated_long``, ``random``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - The frame after an errored frame is restarted
      - ``short_lines``, ``long_lines``, ``truncated_long``,
        ``tsh_ctrl_chk.commit_restart``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - A fifth start of frame waits until the oldest frame has left
      - ``short_frames``, ``tsh_ctrl_chk.no_start_while_full``,
        ``tsh_ingress_chk.start_not_full``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - Write response other than OKAY (WRITE)
      - ``write_error``, ``tsh_writer_chk.a_write_error``, cover
        ``c_write_error``
      - Covered for reference tiles, decimated luma and vector records
    * - Read error on a reference line (REF_READ)
-     - ``read_error`` drives the error range
-     - Not yet covered (cache, filter)
+     - ``read_error`` 12 and 42
+     - Not yet covered in RTL (cache, filter)
    * - Read error on decimated luma, spectra or vectors (AUX_READ)
-     - ``read_error`` drives the DEC error range
-     - Not yet covered (correlation, matcher)
+     - ``read_error`` drives the VEC and DEC error ranges
+     - Not yet covered in RTL (matcher for VEC, correlation for DEC)
    * - More than 16 errored reference lines (ERROR_TABLE_FULL)
-     - Murphi message model, with a one-entry table
-     - Not yet covered in RTL (cache)
+     - Murphi message model, with a one-entry table. The model's rule is
+       checked by its self-test (case Error table full).
+     - Not yet covered in RTL (cache). No top-level test programs more
+       than 16 errored lines, because the lines that the block's prefetch
+       counts are not visible at the ports.
    * - APB transfer to an unmapped address
      - ``registers``, ``random``, every test at its end,
        ``tsh_ctrl_chk.apb_error_decode``, ``apb_error_reads_zero``,
@@ -600,10 +681,12 @@ Requests that meet
      - Checked but not forced
    * - Start of frame between the LO and HI writes of a base
      - ``base_midframe``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - HI written again without a new LO
      - ``base_midframe``
-     - Covered
+     - Was covered on the pass-through path. The tests now fail at their
+       first searched frame until the filter is built.
    * - RESTART with EN in one write, or written twice before a commit
      - ``registers``, ``ctrl_toggle``, ``tsh_ctrl_chk.restart_kept``,
        ``restart_consumed``, ``commit_restart``
@@ -637,22 +720,28 @@ Targets
    * - Throughput of a sustained four pixels per clock with 128 clocks of
        read latency and no output backpressure
      - ``throughput``
-     - Measured on the pass-through path only. Nothing reads memory yet, so
-       the read latency has no effect.
+     - Not yet measured with the filtered path. The test filters its second
+       and third frames and fails until the matcher, cache, MC fetch and
+       filter are built.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
-     - ``make model`` (replacement trace)
+     - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4) and 54
+       (multi-object sequence), ``make model`` (replacement trace)
      - Not yet measured in RTL (cache, matcher). The trace model estimates
        it. Its figures are in the Reference tile cache document, section
        Replacement trace, where the (+40, −20) pan misses the pan target.
+       The RTL tests fail until the cache and the matcher are built, and
+       until the correlation unit is built no peak candidate follows a pan
+       of 8 pixels per frame.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
-     - none
-     - Not yet measured (filter, matcher, correlation). The testbench has no
-       PSNR computation yet, and ``filter_pan`` runs five frames.
+     - ``filter_pan`` 4 and 43
+     - Not yet measured in RTL (matcher, cache, MC fetch, filter,
+       correlation). The tests fail at the first filtered frame until the
+       filter is built.
    * - At least 95% of vectors within half a pixel of the true motion
-     - none
-     - Not yet measured (matcher, correlation)
+     - ``filter_pan`` 4 and 43
+     - Not yet measured in RTL (matcher, correlation)
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth``
@@ -667,9 +756,21 @@ Not verified yet
 ----------------
 
 * The cache, matcher, MC fetch, filter, FFT engine, correlation and
-  statistics are not built, and the model passes every frame through. The
-  tests ``filter_pan``, ``read_error``, ``scene_cut``, ``fast_pan`` and
-  ``objects`` drive their stimulus but check only the pass-through result.
+  statistics are not built in the RTL, which passes every frame through. The
+  model filters every frame that the specification filters, so every test
+  with a searched frame fails against the present RTL at its first searched
+  frame: ``bypass``, ``filter_pan``, ``pan``, ``fallback``, ``traffic``,
+  ``throughput``, ``read_error``, ``scene_cut``, ``fast_pan``, ``objects``,
+  ``short_lines``, ``long_lines``, ``truncated_long``, ``reg_midframe``,
+  ``base_midframe``, ``ctrl_toggle``, ``reset_traffic``, ``restart_layout``,
+  ``short_frames`` and all ``random`` seeds except 103. The tests that filter
+  no frame (``en_clear``, ``first_frame_layout``, ``registers``,
+  ``write_error`` and ``random`` 103) pass.
+* The model gives no window a valid peak until the correlation path is
+  modelled, so candidates are the zero vector and the temporal one, and the
+  peak and zero-test rules of the matcher are not exercised.
+* The statistics (HIST, CONFIDENCE, PEAK_LATE) and scene cuts are not
+  modelled, so those registers are compared at their reset values.
 * No unit issues reads, so the AXI read channel, read reordering and
   interleaving and every read error are not exercised in simulation. The
   read half of the arbiter has a formal proof at 8 IDs only. ``CACHE_KB`` and
@@ -687,5 +788,295 @@ Not verified yet
   equivalent without a proof. There is no cache unit testbench (so the directed tests
   of the protocol counterexamples are not written) and no gate-level test
   of the synthesized netlist.
-* None of the targets of the requirements other than throughput on the
-  pass-through path is measured in RTL.
+* None of the targets of the requirements is measured in RTL with the
+  filtered path.
+
+Correlation path checks
+-----------------------
+
+The correlation path has a bit-exact model of its own, written from the
+Topshell-TNR interface specification (section Correlation peaks) and the
+FFT engine document without reference to the RTL of the FFT engine or the
+correlation unit. ``dv/model/tsh_model_fft.c`` holds the window input, the
+32-point transform, the block scaling and the four passes, and
+``dv/model/tsh_model_corr.c`` the normalization, the cross-power, the peak
+search, the fit, the range gate and the zero test. Both are declared in
+``tsh_model_corr.h``, whose entry point ``tsh_corr_window`` takes one window
+of decimated samples and the previous frame's spectrum words and returns the
+spectrum words to store and the window's four peak entries. It is the entry
+point for the frame model. The same two files are built into a shared
+library for the NumPy checks and linked into the FFT unit testbench.
+
+NumPy checks
+~~~~~~~~~~~~
+
+``check_fft.py`` and ``check_peaks.py`` in ``dv/numpy`` load the library
+with ctypes and compare it with a double-precision computation in NumPy. The
+stimulus classes are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Class
+     - Windows
+     - Content
+   * - random
+     - 200
+     - Uniform decimated samples from 0 to 65,520
+   * - impulse
+     - 2,248
+     - One nonzero sample: 200 at random positions and heights, then every
+       position at a height of 1,000 and at 65,520
+   * - constant
+     - 50
+     - One random level over the window
+   * - full_scale
+     - 200
+     - Checkerboard, random binary, step edge and full-range cosine
+       patterns between 0 and 65,520
+   * - low_level
+     - 200
+     - Random values spanning 2 to 64 codes, on zero or on a random level
+   * - textured
+     - 200
+     - A periodic 1/f texture of random mean and contrast, 128 × 128
+       pixels decimated by 4, with Gaussian noise of sigma 0, 8 or 32 codes
+       at full resolution
+
+``check_fft`` takes every window through the model and measures two SQNR
+figures. The forward figure compares the spectrum scaled by
+2\ :sup:`10 − L0 − L1` with the DFT of *d*\ (*x*, *y*) · W(*x*) · W(*y*) /
+2\ :sup:`32`, where *d* is the sample less the window's integer mean. The
+inverse figure compares the phase plane scaled by 2\ :sup:`−17 − L3` with
+the conjugate inverse DFT of G / 2\ :sup:`17`, where G is the model's
+cross-power of the window against another window of its class. Both must
+reach 60 dB in every window, and a window whose reference and result are
+both zero counts as exact. The check also reports the forward figure
+against the window as the design rounds it, c(*x*, *y*) / 2\ :sup:`16`,
+which isolates the transform from the window coefficients. It compares the
+window, twiddle and seed tables with their formulas, checks every
+intermediate plane against its specified range and every value inside a
+transform against 24 bits, and requires every stored spectrum point to lie
+within 2\ :sup:`−12` of unit magnitude.
+
+``check_peaks`` builds pairs of textured windows of one scene, the current
+window moved by a known shift, and runs them through the model at PEAK_FRAC
+64, 128 and 192. The double-precision reference uses the exact
+raised-cosine window, unit-magnitude spectra, the same nine cleared points,
+the same neighbour rule for maxima, an unrounded parabolic fit and the same
+range gate. Each set has 60 pairs at each noise sigma of 0, 8 and 32 codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Set
+     - Shifts in pixels
+   * - integer
+     - Multiples of 4 within ±44 horizontally and ±20 vertically
+   * - subpixel
+     - Half-pixel steps within the same range, never both multiples of 4
+   * - gate
+     - One component beyond the range, 50 to 60 horizontally or 26 to 30
+       vertically
+
+A pair is clear when the first valid double-precision peak lies at least
+256 (of a perfect 32,768) from every other of the five highest maxima in
+height, and neither it nor a maximum ranked above it lies within one half
+pel of the range limits. On every clear pair the model's first valid peak
+must sit at the same integer position and within one half pel of the
+double-precision peak in both components. Every valid entry must lie within
+the range, every height within 128 of the double-precision height, and the
+height rule and the zero test must decide as in double precision wherever
+the double-precision ratio lies more than 2/256 from the threshold. The
+error against the true motion is reported and not checked, because the
+parabolic fit on a phase plane is biased towards whole samples. Nineteen
+hand-built phase planes check the gate at ±96 and ±97 and at ±48 and ±49
+half pels, the rounding of the fit at a half and just below it, the fit
+limit of four eighths, the order of equal maxima, the plateau rule, the
+height floor and clamp, and the zero test at its threshold and without a
+valid peak.
+
+FFT unit testbench
+~~~~~~~~~~~~~~~~~~
+
+``tsh_fft_tb`` (``dv/unit/fft``) drives one ``tsh_fft`` through
+``tsh_fft_if`` with ``tsh_fft_chk`` bound. Its DPI part makes each window's
+stimulus and runs the model on it. Samples are offered in raster order and
+products in the order of the spectrum, either once the spectrum point has
+left the engine or as soon as the window starts, so that the engine's own
+hold-off of early products is exercised. Products are the model's
+cross-power of the window against the window before it (pairs of one
+textured scene with a shift in range), random values in
+[−2\ :sup:`17`, 2\ :sup:`17`), the two extremes, or zero. Every output point
+is compared with the model in its pass, index, real and imaginary part,
+exponent and last flag. The expected index follows the order that the FFT
+engine document gives, and the phase plane is expected conjugated, as that
+document states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Windows
+     - Stimulus and timing
+   * - ``random``
+     - 48
+     - Random windows, 10% gaps on both inputs and 10% of clocks with
+       ``out_ready`` low
+   * - ``impulse``
+     - 48
+     - Impulses, the first six at the corners and two inner positions
+   * - ``constant``
+     - 12
+     - Zero, full-scale and random levels
+   * - ``full_scale``
+     - 32
+     - Checkerboard, random binary, a band at the left edge and a block
+       pattern, all of 0 and 65,520
+   * - ``low_level``
+     - 32
+     - Small random values on zero or on a random level
+   * - ``textured``
+     - 32
+     - Pairs of one value-noise scene moved by up to ±48 × ±24 pixels,
+       noise of sigma 0, 8 or 32 codes
+   * - ``products``
+     - 32
+     - All classes in turn with cross-power, random, extreme and zero
+       products
+   * - ``back_to_back``
+     - 32
+     - All classes, no gaps, ``out_ready`` high, products as early as
+       possible. Clocks per window are measured.
+   * - ``backpressure``
+     - 48
+     - 30% gaps on both inputs, ``out_ready`` low on half the clocks and for
+       100 to 1,000 clocks at a time, products early in half the windows
+   * - ``reset``
+     - 32
+     - 24 resets of one to four clocks, six each during the load, the
+       spectrum, the products and the phase plane, each followed by at
+       least one whole window
+
+A test fails on a mismatch, on a simulator error (an assertion of the
+checker included), after 20,000 clocks without a handshake, after 12,000
+clocks for each window and reset of the test, or on an output within 500
+clocks after the last window. ``back_to_back`` also fails above 5,060 clocks per window, which is
+one window row of 1080p480 input (75,900 clocks) shared by its 15 windows.
+The design is built with ``--x-assign unique --x-initial unique`` and run
+with ``+verilator+rand+reset+2``. A test passes only on its ``PASS`` line
+with exit code zero within 300 s.
+
+Running the checks
+~~~~~~~~~~~~~~~~~~
+
+``make test-numpy`` builds the library with ``cc -O2 -shared -fPIC`` into
+``build/numpy`` and runs both checks with ``/usr/bin/python3``, which must
+import the distribution's NumPy (Debian package python3-numpy). A missing
+NumPy fails the target. ``make test-fft`` builds the testbench into
+``build/fft_tb`` with Verilator (``--binary --timing --assert``) and runs the
+ten tests with seed 1 (``FFT_SEED``). A failure is reproduced with, for
+example::
+
+   build/fft_tb/tsh_fft_tb +TEST=reset +SEED=1 +verilator+seed+1 +verilator+rand+reset+2
+
+Results
+~~~~~~~
+
+The checks were run with gcc 12, NumPy 2.2 and Verilator 5.052 against the
+FFT engine RTL in the tree. ``make test-fft`` passed all ten tests, and
+seeds 2 to 5 were also run by hand and passed. Every output point was
+bit-exact, and ``back_to_back`` measured 4,320 clocks per window.
+``check_peaks`` passed. ``check_fft`` fails on the impulse class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Forward minimum (dB)
+     - Forward median (dB)
+     - Against the rounded window (dB)
+     - Inverse minimum (dB)
+   * - random
+     - 78.7
+     - 80.4
+     - 78.8
+     - 83.9
+   * - impulse
+     - 0.0
+     - 76.9
+     - 69.4
+     - 79.0
+   * - constant
+     - exact
+     - exact
+     - exact
+     - exact
+   * - full_scale
+     - 80.4
+     - 87.7
+     - 80.5
+     - 75.0
+   * - low_level
+     - 77.3
+     - 81.6
+     - 77.4
+     - 83.9
+   * - textured
+     - 74.3
+     - 77.8
+     - 74.3
+     - 83.9
+
+The largest normalized magnitude error was 1.3 × 10\ :sup:`−4`. In
+``check_peaks`` every clear first peak was within 0.50 half pel of double
+precision, and no height differed by more than 31.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Clear pairs
+     - Median per sigma and largest error against double (half pels)
+     - Model within a half pel of the true motion, per sigma
+     - Double within a half pel of the true motion, per sigma
+   * - integer
+     - 180 of 180
+     - 0.14 to 0.19, 0.49
+     - 100%
+     - 100%
+   * - subpixel
+     - 180 of 180
+     - 0.33 to 0.36, 0.50
+     - 75% to 88%, all within one pel
+     - 40% to 48%
+   * - gate
+     - 81 of 180
+     - 0.36 to 0.41, 0.50
+     - not measured
+     - not measured
+
+The forward SQNR of an impulse window falls below 60 dB in 116 of the
+2,048 swept windows at a height of 1,000, down to 0 dB at the corners. A
+lone impulse below 1,024 leaves the integer mean at zero, so the windowed
+impulse is the whole signal. Within two samples of the window edge the
+16-bit window product c(*x*, *y*) is at most 228, and its rounding by up to
+half a unit is an error of 0.2% or more (c(0, 0) is 0 against
+W(0)\ :sup:`2` / 2\ :sup:`16` = 0.38). At a height of 2,047 eight
+edge windows reach only 59.4 dB. Against the rounded window the same
+windows reach at least 69.4 dB, so the transform itself meets the target
+and the loss is in the specified window. The check stays in the suite and
+fails until the window arithmetic or the stated SQNR reference changes.
+
+Not covered by these checks:
+
+* The correlation unit (``tsh_corr``) has no testbench of its own. Its
+  arithmetic is checked only in the model, and its RTL only through the
+  top-level tests once the frame model calls ``tsh_corr_window``.
+* The FFT testbench runs one seed in ``make test-fft``, and it does not
+  measure coverage.
+* The NumPy checks compare the model with double precision, not the RTL.
+  The RTL is tied to the model by the FFT testbench only.

@@ -4,6 +4,7 @@
 
 #include "tsh_model.h"
 #include "tsh_model_internal.h"
+#include "tsh_model_motion.h"
 
 tsh_model_t tsh_model;
 
@@ -131,6 +132,11 @@ void tsh_model_mem_get(int index, long long *addr, svBitVecVal *data, unsigned *
                  (uint32_t)bytes[4 * word + 2] << 16 | (uint32_t)bytes[4 * word + 3] << 24;
   }
   *strb = beat_strb;
+}
+
+int tsh_model_undefined_reads(void)
+{
+  return (int)(tsh_motion.undefined < 0x7FFFFFFFul ? tsh_motion.undefined : 0x7FFFFFFFul);
 }
 
 unsigned tsh_model_reg_read(int addr)

@@ -16,6 +16,7 @@ int tsh_model_output_pop(svBitVecVal *tdata, int *tuser, int *tlast);
 int tsh_model_mem_count(void);
 void tsh_model_mem_get(int index, long long *addr, svBitVecVal *data, unsigned *strb);
 unsigned tsh_model_reg_read(int addr);
+int tsh_model_undefined_reads(void);
 
 #ifdef __cplusplus
 }

@@ -2,7 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "tsh_model_internal.h"
+#include "tsh_model_motion.h"
 
 static void *allocate(size_t count, size_t size)
 {
@@ -20,17 +20,19 @@ void tsh_frame_reset(void)
   size_t width = (size_t)model->max_line_width;
 
   free(model->line);
-  free(model->block_row);
+  free(model->held_lines);
   free(model->filtered_row);
   free(model->dec_sum);
   free(model->records);
   model->line = (uint32_t(*)[TSH_BEAT_WORDS])allocate(width / TSH_BEAT_PIXELS,
                                                        sizeof(*model->line));
-  model->block_row = (tsh_pixel_t *)allocate(TSH_BLOCK_HEIGHT * width, sizeof(tsh_pixel_t));
+  model->held_lines = (tsh_pixel_t *)allocate(TSH_HELD_LINES * width, sizeof(tsh_pixel_t));
   model->filtered_row = (tsh_pixel_t *)allocate(TSH_BLOCK_HEIGHT * width, sizeof(tsh_pixel_t));
   model->dec_sum = (uint32_t *)allocate(width / TSH_DECIMATION, sizeof(uint32_t));
   model->records =
       (tsh_vec_record_t *)allocate(width / TSH_BLOCK_WIDTH, sizeof(tsh_vec_record_t));
+
+  tsh_motion_reset();
 
   memset(&model->frame, 0, sizeof(model->frame));
   model->input_state = TSH_INPUT_DROP;
@@ -125,32 +127,10 @@ static void decimate_line(const tsh_frame_t *frame, int y, const tsh_pixel_t *ro
   }
 }
 
-/* candidate matcher */
-static void match_block_row(const tsh_frame_t *frame, tsh_vec_record_t *records)
-{
-  int blocks = frame->ctx.width / TSH_BLOCK_WIDTH;
-  int bx;
-
-  /* a restarted frame has no reference, so every block gets the zero record */
-  for (bx = 0; bx < blocks; bx++)
-    records[bx] = 0;
-}
-
-/* recursive filter */
-static void filter_block_row(const tsh_frame_t *frame, const tsh_pixel_t *cur, tsh_pixel_t *out)
-{
-  size_t stride = (size_t)tsh_model.max_line_width;
-  int r;
-
-  /* a restarted frame passes through */
-  for (r = 0; r < TSH_BLOCK_HEIGHT; r++)
-    memcpy(&out[r * stride], &cur[r * stride], (size_t)frame->ctx.width * sizeof(tsh_pixel_t));
-}
-
 /* noise and scene statistics */
 static int scene_cut(const tsh_frame_t *frame)
 {
-  /* a cut is declared only against a reference, and no frame reads one yet */
+  /* a cut needs a window with a valid peak, and the correlation path gives none yet */
   (void)frame;
   return 0;
 }
@@ -216,6 +196,46 @@ static void write_block_row(const tsh_frame_t *frame, int by, const tsh_pixel_t 
                 (size_t)blocks * TSH_VEC_RECORD_BYTES);
 }
 
+/* block rows */
+static tsh_pixel_t *held_line(int y)
+{
+  return &tsh_model.held_lines[(size_t)(y % TSH_HELD_LINES) * (size_t)tsh_model.max_line_width];
+}
+
+/* a restarted frame has no reference, so it passes through with zero records */
+static void restart_block_row(const tsh_frame_t *frame, int by)
+{
+  size_t stride = (size_t)tsh_model.max_line_width;
+  int blocks = frame->ctx.width / TSH_BLOCK_WIDTH;
+  int j;
+
+  for (j = 0; j < TSH_BLOCK_HEIGHT; j++) {
+    memcpy(&tsh_model.filtered_row[(size_t)j * stride], held_line(by * TSH_BLOCK_HEIGHT + j),
+           (size_t)frame->ctx.width * sizeof(tsh_pixel_t));
+  }
+  memset(tsh_model.records, 0, (size_t)blocks * sizeof(tsh_vec_record_t));
+  write_block_row(frame, by, tsh_model.filtered_row, tsh_model.records);
+}
+
+/* a searched block row leaves once the line below it has arrived or the frame has ended */
+static void search_block_row(const tsh_frame_t *frame, int by, int has_next)
+{
+  size_t stride = (size_t)tsh_model.max_line_width;
+  int blocks = frame->ctx.width / TSH_BLOCK_WIDTH;
+  int bx;
+  int j;
+
+  match_block_row(&frame->ctx, by, tsh_model.held_lines, stride);
+  filter_block_row(&frame->ctx, by, has_next, tsh_model.held_lines, stride,
+                   tsh_model.filtered_row);
+  for (bx = 0; bx < blocks; bx++)
+    tsh_model.records[bx] = tsh_motion.current[bx].record;
+  for (j = 0; j < TSH_BLOCK_HEIGHT; j++)
+    write_line(frame, by * TSH_BLOCK_HEIGHT + j, &tsh_model.filtered_row[(size_t)j * stride]);
+  write_block_row(frame, by, tsh_model.filtered_row, tsh_model.records);
+  tsh_motion_end_row();
+}
+
 /* frame assembly */
 static void input_error(uint32_t bit)
 {
@@ -223,11 +243,25 @@ static void input_error(uint32_t bit)
   tsh_regs_error(bit);
 }
 
+/* the lines of a partial last block row are not searched and leave unchanged */
+static void flush_search(const tsh_frame_t *frame)
+{
+  int complete = frame->lines / TSH_BLOCK_HEIGHT;
+  int y;
+
+  if (complete > 0 && frame->lines % TSH_BLOCK_HEIGHT == 0)
+    search_block_row(frame, complete - 1, 0);
+  for (y = complete * TSH_BLOCK_HEIGHT; y < frame->lines; y++)
+    write_line(frame, y, held_line(y));
+}
+
 static void end_frame(void)
 {
   tsh_frame_t *frame = &tsh_model.frame;
 
   frame->ended = 1;
+  if (frame->ctx.process == TSH_PROCESS_SEARCH)
+    flush_search(frame);
   frame->scene_cut = scene_cut(frame);
   tsh_regs_frame_done();
 }
@@ -236,10 +270,9 @@ static void complete_line(void)
 {
   tsh_model_t *model = &tsh_model;
   tsh_frame_t *frame = &model->frame;
-  size_t stride = (size_t)model->max_line_width;
   int beats = frame->ctx.width / TSH_BEAT_PIXELS;
   int y = frame->lines;
-  tsh_pixel_t *row = &model->block_row[(size_t)(y % TSH_BLOCK_HEIGHT) * stride];
+  tsh_pixel_t *row = held_line(y);
   int beat;
 
   /* short line padding */
@@ -253,15 +286,16 @@ static void complete_line(void)
   /* padded pixels count as received, so a padded line is decimated like any other */
   if (frame->ctx.en)
     decimate_line(frame, y, row);
-  write_line(frame, y, row);
   frame->lines++;
 
   /* a complete block row is tiled even when it holds the last line of a short frame */
-  if (frame->ctx.process == TSH_PROCESS_RESTART &&
-      y % TSH_BLOCK_HEIGHT == TSH_BLOCK_HEIGHT - 1) {
-    match_block_row(frame, model->records);
-    filter_block_row(frame, model->block_row, model->filtered_row);
-    write_block_row(frame, y / TSH_BLOCK_HEIGHT, model->filtered_row, model->records);
+  if (frame->ctx.process == TSH_PROCESS_SEARCH) {
+    if (y > 0 && y % TSH_BLOCK_HEIGHT == 0)
+      search_block_row(frame, y / TSH_BLOCK_HEIGHT - 1, 1);
+  } else {
+    write_line(frame, y, row);
+    if (frame->ctx.process == TSH_PROCESS_RESTART && y % TSH_BLOCK_HEIGHT == TSH_BLOCK_HEIGHT - 1)
+      restart_block_row(frame, y / TSH_BLOCK_HEIGHT);
   }
 
   if (frame->lines == frame->ctx.height) {
@@ -298,6 +332,8 @@ static void start_frame(void)
   frame->scene_cut = 0;
   model->input_state = TSH_INPUT_LINE;
   model->line_beats = 0;
+  if (next.process == TSH_PROCESS_SEARCH)
+    tsh_motion_begin_frame(&frame->ctx);
 }
 
 void tsh_frame_beat(const uint32_t data[TSH_BEAT_WORDS], int user, int last)

@@ -34,6 +34,7 @@ typedef struct {
 /* blocks, tiles and windows */
 #define TSH_BLOCK_WIDTH 16
 #define TSH_BLOCK_HEIGHT 8
+#define TSH_HELD_LINES (2 * TSH_BLOCK_HEIGHT)
 #define TSH_DECIMATION 4
 #define TSH_WINDOW_SIZE 32
 #define TSH_WINDOW_PIXELS (TSH_DECIMATION * TSH_WINDOW_SIZE)
@@ -135,7 +136,8 @@ enum { TSH_STORE_DEC, TSH_STORE_SPEC, TSH_STORE_VEC, TSH_STORES };
 
 typedef enum {
   TSH_PROCESS_UNCHANGED,
-  TSH_PROCESS_RESTART
+  TSH_PROCESS_RESTART,
+  TSH_PROCESS_SEARCH
 } tsh_process_t;
 
 typedef struct {
@@ -229,7 +231,7 @@ typedef struct {
   tsh_frame_t frame;
 
   /* frame stages */
-  tsh_pixel_t *block_row;
+  tsh_pixel_t *held_lines;
   tsh_pixel_t *filtered_row;
   uint32_t *dec_sum;
   tsh_vec_record_t *records;
@@ -259,6 +261,7 @@ void tsh_output_push(const uint32_t data[TSH_BEAT_WORDS], int user, int last);
 /* memory image */
 void tsh_mem_clear(void);
 void tsh_mem_write(tsh_addr_t addr, const uint8_t *bytes, size_t length);
+size_t tsh_mem_read(tsh_addr_t addr, uint8_t *bytes, size_t length);
 size_t tsh_mem_count(void);
 void tsh_mem_get(size_t index, tsh_addr_t *addr, uint8_t data[TSH_BEAT_BYTES], uint32_t *strb);
 void tsh_mem_read_error(tsh_addr_t lo, tsh_addr_t hi, int resp);

@@ -177,6 +177,29 @@ void tsh_mem_write(tsh_addr_t addr, const uint8_t *bytes, size_t length)
     tsh_regs_error(TSH_ERROR_WRITE);
 }
 
+/* bytes never written read as zero and are counted, so a test that relies on them shows */
+size_t tsh_mem_read(tsh_addr_t addr, uint8_t *bytes, size_t length)
+{
+  size_t undefined = 0;
+  size_t done = 0;
+
+  while (done < length) {
+    tsh_addr_t byte_addr = (addr + done) & TSH_ADDR_MASK;
+    unsigned offset = (unsigned)(byte_addr % TSH_BEAT_BYTES);
+    const tsh_mem_beat_t *beat = beat_find(byte_addr - offset);
+
+    for (; offset < TSH_BEAT_BYTES && done < length; offset++, done++) {
+      if (beat != NULL && ((beat->strb >> offset) & 1u)) {
+        bytes[done] = beat->data[offset];
+      } else {
+        bytes[done] = 0;
+        undefined++;
+      }
+    }
+  }
+  return undefined;
+}
+
 size_t tsh_mem_count(void)
 {
   return beat_count;

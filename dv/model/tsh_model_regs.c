@@ -232,8 +232,12 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
                   next->height != previous->height || previous_errored || previous_scene_cut;
   regs->restart_pending = 0;
 
-  /* every frame with EN set runs as restarted until the matcher and the filter are built */
-  next->process = next->en ? TSH_PROCESS_RESTART : TSH_PROCESS_UNCHANGED;
+  if (!next->en)
+    next->process = TSH_PROCESS_UNCHANGED;
+  else if (next->restart)
+    next->process = TSH_PROCESS_RESTART;
+  else
+    next->process = TSH_PROCESS_SEARCH;
 
   /* buffer rotation and slot parity */
   if (next->en) {

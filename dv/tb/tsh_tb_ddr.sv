@@ -107,6 +107,9 @@ module tsh_tb_ddr (
   longint first_error_response_cycle = -1;
   int reads_in_flight_max = 0;
   longint reads_in_flight_sum = 0;
+  bit measuring = 1'b0;
+  longint measured_cycles = 0;
+  longint measured_in_flight_sum = 0;
   longint last_activity_cycle = 0;
 
   read_t reads[$];
@@ -364,6 +367,10 @@ module tsh_tb_ddr (
         last_activity_cycle = longint'(cycle);
       end
       reads_in_flight_sum += reads.size();
+      if (measuring) begin
+        measured_cycles++;
+        measured_in_flight_sum += reads.size();
+      end
 
       // responses taken
       if (rvalid && rready) begin

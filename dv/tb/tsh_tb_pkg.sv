@@ -40,6 +40,7 @@ package tsh_tb_pkg;
     output int unsigned strb
   );
   import "DPI-C" function int unsigned tsh_model_reg_read(input int addr);
+  import "DPI-C" function int tsh_model_undefined_reads();
 
   // simulator error count, so that assertion failures end the test
   import "DPI-C" function int tsh_tb_error_count();
@@ -160,6 +161,8 @@ package tsh_tb_pkg;
     int scene = 0;
     int offset_x = 0;
     int offset_y = 0;
+    bit half_x = 1'b0;
+    bit half_y = 1'b0;
     int noise = 0;
     int unsigned noise_seed = 0;
     int flat_luma = 2048;
@@ -223,6 +226,9 @@ package tsh_tb_pkg;
     function logic [PIXEL_BITS-1:0] pixel(input int x, input int y);
       int tx;
       int ty;
+      int span_x;
+      int span_y;
+      int texels;
       int luma;
       int chroma;
       int index;
@@ -242,16 +248,31 @@ package tsh_tb_pkg;
       endcase
       tx = x + offset_x + scene * 389;
       ty = y + offset_y + scene * 211;
+      span_x = half_x;
+      span_y = half_y;
       foreach (object_x[k]) begin
         if (x >= object_x[k] && x < object_x[k] + object_width[k] && y >= object_y[k] &&
             y < object_y[k] + object_height[k]) begin
           tx = x + object_offset_x[k] + 512;
           ty = y + object_offset_y[k] + 512;
+          span_x = 0;
+          span_y = 0;
         end
       end
-      index  = (ty & TEXTURE_MASK) * TEXTURE_SIZE + (tx & TEXTURE_MASK);
-      luma   = int'(texture_luma[index]);
-      chroma = (x & 1) ? int'(texture_cr[index]) : int'(texture_cb[index]);
+
+      // a half-pixel offset averages the neighbouring texels, rounded
+      luma   = 0;
+      chroma = 0;
+      for (int dy = 0; dy <= span_y; dy++) begin
+        for (int dx = 0; dx <= span_x; dx++) begin
+          index = ((ty + dy) & TEXTURE_MASK) * TEXTURE_SIZE + ((tx + dx) & TEXTURE_MASK);
+          luma += int'(texture_luma[index]);
+          chroma += (x & 1) ? int'(texture_cr[index]) : int'(texture_cb[index]);
+        end
+      end
+      texels = (span_x + 1) * (span_y + 1);
+      luma   = (luma + texels / 2) / texels;
+      chroma = (chroma + texels / 2) / texels;
       if (scene & 1) luma = CODE_MAX - luma;
       if (noise > 0) begin
         int unsigned h;

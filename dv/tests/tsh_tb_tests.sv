@@ -118,6 +118,27 @@ module tsh_tb_tests #(
     return frame;
   endfunction
 
+  // the texture moves by (vx2, vy2) half pixels per frame, so that is the true vector
+  function automatic tsh_frame panned(input int index, input int vx2, input int vy2,
+                                      input int noise = 32);
+    tsh_frame frame;
+    frame = new(frame_width, frame_height);
+    frame.offset_x = (index * vx2) >>> 1;
+    frame.offset_y = (index * vy2) >>> 1;
+    frame.half_x = 1'((index * vx2) & 1);
+    frame.half_y = 1'((index * vy2) & 1);
+    frame.noise = noise;
+    frame.noise_seed = hash32(seed, index, 17);
+    return frame;
+  endfunction
+
+  // an object whose content was (vx, vy) pixels away in the frame before
+  function automatic void add_moving(input tsh_frame frame, input int index, input int x,
+                                     input int y, input int width, input int height, input int vx,
+                                     input int vy);
+    frame.add_object(x - index * vx, y - index * vy, width, height, index * vx, index * vy);
+  endfunction
+
   task automatic send(input tsh_frame frame);
     frame_count++;
     tsh_tb_top.u_src.queue_frame(frame);
@@ -254,6 +275,7 @@ module tsh_tb_tests #(
     int last;
     string reason;
     drain();
+    tsh_tb_top.u_ddr.measuring = 1'b0;
     wait_memory_quiet();
     reason = tsh_tb_top.u_sb.drained();
     if (reason != "") tb_fail(reason);
@@ -267,6 +289,12 @@ module tsh_tb_tests #(
       tb_fail("no output beat was compared");
     end
     check_memory();
+    if (tsh_model_undefined_reads() != 0) begin
+      tb_fail($sformatf(
+              "the model read %0d bytes of reference or vector field that were never written",
+              tsh_model_undefined_reads()
+              ));
+    end
     check_registers();
     $display(
         "summary: %0d frames in, %0d out, %0d beats compared, %0d memory beats compared, %0d writes, %0d reads",
@@ -405,6 +433,88 @@ module tsh_tb_tests #(
     );
     if (reason != "") tb_fail(reason);
   endtask
+
+  // measurements on the newest frames
+
+  function automatic longint vec_slot(input int en_frames);
+    return vec_base + ((en_frames - 1) % 2) * VEC_SLOT_BYTES;
+  endfunction
+
+  function automatic logic [31:0] vec_record(input longint slot, input int bx, input int by);
+    longint addr;
+    addr = slot + by * VEC_ROW_BYTES + bx * VEC_RECORD_BYTES;
+    return {
+      tsh_tb_top.u_ddr.byte_at(addr + 3),
+      tsh_tb_top.u_ddr.byte_at(addr + 2),
+      tsh_tb_top.u_ddr.byte_at(addr + 1),
+      tsh_tb_top.u_ddr.byte_at(addr)
+    };
+  endfunction
+
+  // percentage of the blocks whose valid vector lies within half a pixel of (vx2, vy2)
+  function automatic real vector_share(input longint slot, input int vx2, input int vy2);
+    int good;
+    int total;
+    good  = 0;
+    total = 0;
+    for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+      for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+        logic [31:0] record;
+        int mv_x;
+        int mv_y;
+        record = vec_record(slot, bx, by);
+        mv_x   = int'(signed'(record[7:0]));
+        mv_y   = int'(signed'(record[15:8]));
+        total++;
+        if (record[16] && mv_x >= vx2 - 1 && mv_x <= vx2 + 1 && mv_y >= vy2 - 1 && mv_y <= vy2 + 1)
+          good++;
+      end
+    end
+    return 100.0 * real'(good) / real'(total);
+  endfunction
+
+  function automatic real psnr(input real squared_error, input int samples);
+    if (squared_error == 0.0) return 99.0;
+    return 10.0 * $log10(real'(CODE_MAX) * real'(CODE_MAX) * real'(samples) / squared_error);
+  endfunction
+
+  // luma PSNR of the newest output frame and of its input, both against the noiseless picture
+  task automatic measure_psnr(input tsh_frame noisy, input tsh_frame clean, output real input_db,
+                              output real output_db);
+    logic [BEAT_BITS-1:0] frame_beats[$];
+    real input_error;
+    real output_error;
+    int beats_per_line;
+    last_output_frame(frame_beats);
+    beats_per_line = frame_width / BEAT_PIXELS;
+    if (frame_beats.size() != beats_per_line * frame_height) begin
+      tb_fail($sformatf("the last output frame has %0d beats", frame_beats.size()));
+    end
+    input_error  = 0.0;
+    output_error = 0.0;
+    for (int y = 0; y < frame_height; y++) begin
+      for (int x = 0; x < frame_width; x++) begin
+        int truth;
+        int seen;
+        int sent;
+        truth = int'(clean.pixel(x, y) & CODE_MAX);
+        sent = int'(noisy.pixel(x, y) & CODE_MAX);
+        seen = int'(frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:SAMPLE_BITS]);
+        input_error += real'((sent - truth) * (sent - truth));
+        output_error += real'((seen - truth) * (seen - truth));
+      end
+    end
+    input_db  = psnr(input_error, frame_width * frame_height);
+    output_db = psnr(output_error, frame_width * frame_height);
+  endtask
+
+  // reference bytes read per searched frame, in frame sizes of three bytes per pixel
+  function automatic real reference_traffic(input int searched_frames);
+    real frame_bytes;
+    frame_bytes = real'(frame_width) * real'(frame_height) * 3.0;
+    if (searched_frames <= 0) return 0.0;
+    return real'(tsh_tb_top.u_ddr.region_bytes("ref", 1'b1)) / (frame_bytes * searched_frames);
+  endfunction
 
   // tests
 

@@ -39,12 +39,110 @@ task automatic test_bypass();
   for (int k = 0; k < 4; k++) send(textured(k));
 endtask
 
+// velocity in half pixels per frame, frame count and noise of the pan tests
+int pan_vx;
+int pan_vy;
+int pan_frames;
+int pan_noise;
+
+task automatic pan_arguments(input int vx, input int vy, input int frames, input int noise);
+  int width;
+  int height;
+  if (!$value$plusargs("VX=%d", pan_vx)) pan_vx = vx;
+  if (!$value$plusargs("VY=%d", pan_vy)) pan_vy = vy;
+  if (!$value$plusargs("FRAMES=%d", pan_frames)) pan_frames = frames;
+  if (!$value$plusargs("NOISE=%d", pan_noise)) pan_noise = noise;
+  if (!$value$plusargs("WIDTH=%d", width)) width = 256;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 128;
+  configure(width, height, 1'b1);
+endtask
+
+// the first frame is restarted, so eight frames are filtered
 task automatic test_filter_pan();
+  pan_arguments(6, 2, 9, 32);
+  scaled_raster(frame_width);
+  busy_memory();
+  for (int k = 0; k < pan_frames; k++) send(panned(k, pan_vx, pan_vy, pan_noise));
+endtask
+
+task automatic check_filter_pan();
+  real input_db;
+  real output_db;
+  real share;
+  measure_psnr(panned(pan_frames - 1, pan_vx, pan_vy, pan_noise), panned(
+               pan_frames - 1, pan_vx, pan_vy, 0), input_db, output_db);
+  share = vector_share(vec_slot(pan_frames), pan_vx, pan_vy);
+  $display(
+      "measure psnr: pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      pan_vx, pan_vy, pan_frames - 1, input_db, output_db, output_db - input_db);
+  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
+           share, pan_vx, pan_vy);
+  if (output_db - input_db < 6.0) tb_fail($sformatf("PSNR gain %0.2f dB", output_db - input_db));
+  if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
+endtask
+
+// textured pan, towards or away from the frame edges and up to the vector range
+task automatic test_pan();
+  pan_arguments(6, 2, 6, 32);
+  scaled_raster(frame_width);
+  busy_memory();
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_RANDOM;
+  tsh_tb_top.u_sink.ready_percent = 90;
+  for (int k = 0; k < pan_frames; k++) send(panned(k, pan_vx, pan_vy, pan_noise));
+endtask
+
+task automatic check_pan();
+  $display("measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (%0d, %0d)",
+           vector_share(vec_slot(pan_frames), pan_vx, pan_vy), pan_frames - 1, pan_vx, pan_vy);
+endtask
+
+// objects on a still background make fallback blocks and seams between different vectors
+task automatic test_fallback();
   configure(256, 128, 1'b1);
   scaled_raster(256);
   busy_memory();
-  for (int k = 0; k < 5; k++) send(textured(k, 3, 1, 32));
+  for (int k = 0; k < 6; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 0, 0, 8);
+    add_moving(frame, k, 56, 40, 72, 40, -3, -1);
+    add_moving(frame, k, 160, 72, 48, 32, 2, 1);
+    send(frame);
+  end
 endtask
+
+// count the blocks that the last two vector fields show as FALLBACK and the blended seams
+task automatic check_fallback();
+  int fallback;
+  int seams;
+  fallback = 0;
+  seams = 0;
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+      for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+        logic [31:0] record;
+        logic [31:0] above;
+        logic [31:0] left;
+        record = vec_record(vec_base + slot * VEC_SLOT_BYTES, bx, by);
+        above  = (by > 0) ? vec_record(vec_base + slot * VEC_SLOT_BYTES, bx, by - 1) : '0;
+        left   = (bx > 0) ? vec_record(vec_base + slot * VEC_SLOT_BYTES, bx - 1, by) : '0;
+        if (!filtered(record)) continue;
+        if (record[31:24] < 8'd128) fallback++;
+        if (filtered(above) && above[15:0] != record[15:0]) seams++;
+        if (filtered(left) && left[15:0] != record[15:0]) seams++;
+      end
+    end
+  end
+  $display("measure fallback: %0d FALLBACK blocks and %0d seams between different vectors",
+           fallback, seams);
+  if (fallback == 0) tb_fail("no FALLBACK block in the last two frames");
+  if (seams == 0) tb_fail("no seam between different vectors in the last two frames");
+endtask
+
+// a record of a FILTER or FALLBACK block, while every window admits the fallback
+function automatic bit filtered(input logic [31:0] record);
+  if (!record[16]) return 1'b0;
+  return record[31:24] >= 8'd128 || record[15:0] != 16'h0000;
+endfunction
 
 task automatic test_short_lines();
   tsh_frame frame;
@@ -228,6 +326,7 @@ task automatic test_throughput();
   tsh_tb_top.u_sink.record = 1'b0;
   tsh_tb_top.u_ddr.read_latency = 128;
   drain_cycles = 1_000_000;
+  tsh_tb_top.u_ddr.measuring = 1'b1;
   for (int k = 0; k < frames; k++) send(textured(k, 4, 2, 32));
 endtask
 
@@ -235,11 +334,9 @@ task automatic check_throughput();
   int frames;
   longint in_length;
   longint out_length;
-  longint frame_bytes;
   real line_period;
   frames = tsh_tb_top.u_src.frame_start_cycle.size();
   line_period = real'(tsh_tb_top.u_src.line_period_num) / real'(tsh_tb_top.u_src.line_period_den);
-  frame_bytes = 1920 * 1080 * 3;
   for (int k = 0; k < frames; k++) begin
     in_length  = tsh_tb_top.u_src.frame_end_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k];
     out_length = tsh_tb_top.u_sink.frame_last_cycle[k] - tsh_tb_top.u_sink.frame_first_cycle[k];
@@ -270,28 +367,107 @@ task automatic check_throughput();
               ));
     end
   end
-  $display("measure line buffer: at most %0d of %0d slots held, minimum slack %0d lines (%0.0f clocks)",
-           tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES, tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max,
-           real'(tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max) * line_period);
-  $display("measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average",
-           tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
-           real'(tsh_tb_top.u_ddr.reads_in_flight_sum) / real'(cycle));
-  $display("measure reference reads: %0d bytes, %0.3f frame sizes per frame",
-           tsh_tb_top.u_ddr.region_bytes("ref", 1'b1), real'(tsh_tb_top.u_ddr.region_bytes(
-           "ref", 1'b1)) / real'(frame_bytes * frames));
+  $display(
+      "measure line buffer: at most %0d of %0d slots held, minimum slack %0d lines (%0.0f clocks)",
+      tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES, tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max,
+      real'(tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max) * line_period);
+  $display(
+      "measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average while the frames ran",
+      tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
+      real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  $display("measure reference reads: %0d bytes, %0.3f frame sizes per searched frame",
+           tsh_tb_top.u_ddr.region_bytes("ref", 1'b1), reference_traffic(frames - 1));
   $display("measure writes: ref %0d, dec %0d, spec %0d, vec %0d bytes",
            tsh_tb_top.u_ddr.region_bytes("ref", 1'b0), tsh_tb_top.u_ddr.region_bytes("dec", 1'b0),
            tsh_tb_top.u_ddr.region_bytes("spec", 1'b0), tsh_tb_top.u_ddr.region_bytes("vec", 1'b0));
 endtask
 
+// reference reads on a 1080p pan or the multi-object sequence, the first frame restarted
+int traffic_frames;
+bit traffic_objects;
+int traffic_x;
+int traffic_y;
+
+task automatic test_traffic();
+  if (!$value$plusargs("FRAMES=%d", traffic_frames)) traffic_frames = 3;
+  if (!$value$plusargs("PAN_X=%d", traffic_x)) traffic_x = 8;
+  if (!$value$plusargs("PAN_Y=%d", traffic_y)) traffic_y = 4;
+  traffic_objects = $test$plusargs("OBJECTS");
+  if (traffic_objects) begin
+    traffic_x = 4;
+    traffic_y = 2;
+  end
+  configure(1920, 1080, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  tsh_tb_top.u_ddr.measuring = 1'b1;
+  drain_cycles = 1_000_000;
+  for (int k = 0; k < traffic_frames; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 2 * traffic_x, 2 * traffic_y, 32);
+    if (traffic_objects) begin
+      add_moving(frame, k, 300, 200, 256, 160, -16, 6);
+      add_moving(frame, k, 1200, 500, 128, 128, 24, -10);
+      add_moving(frame, k, 700, 780, 400, 96, -40, 0);
+      add_moving(frame, k, 1600, 150, 96, 64, 12, 20);
+      add_moving(frame, k, 100, 640, 200, 300, 0, -20);
+      add_moving(frame, k, 1500, 860, 240, 120, -8, -12);
+    end
+    send(frame);
+  end
+endtask
+
+task automatic check_traffic();
+  real   traffic;
+  real   target;
+  string name;
+  traffic = reference_traffic(traffic_frames - 1);
+  target = traffic_objects ? 2.5 : 1.35;
+  name = traffic_objects ? "multi-object sequence" :
+      $sformatf("pan (%s%0d, %s%0d)", traffic_x < 0 ? "" : "+", traffic_x, traffic_y < 0 ? "" : "+",
+                traffic_y);
+  $display(
+      "measure traffic %s: %0.3f frame sizes per searched frame against %0.2f, %0d reads, at most %0d and on average %0.2f in flight",
+      name, traffic, target, tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
+      real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  if (traffic == 0.0) tb_fail("no reference read was measured");
+  if (traffic > target) tb_fail($sformatf("reference traffic %0.3f above %0.2f", traffic, target));
+endtask
+
+// tiles (5, 6) and (6, 6) of reference buffer 0 are read by frames 1 and 4
 task automatic test_read_error();
+  int resp;
+  longint tiles;
+  if (!$value$plusargs("RESP=%d", resp)) resp = int'(AXI_RESP_SLVERR);
   configure(256, 128, 1'b1);
   random_traffic();
   busy_memory();
-  tsh_tb_top.u_ddr.add_read_error(ref_base[0] + 64'h1000, ref_base[0] + 64'h3000, AXI_RESP_SLVERR);
+  tiles = ref_base[0] + 6 * 8192 + 5 * TILE_BYTES;
+  tsh_tb_top.u_ddr.add_read_error(tiles, tiles + 2 * TILE_BYTES, 2'(resp));
+  tsh_tb_top.u_ddr.add_read_error(vec_base + 10 * VEC_ROW_BYTES, vec_base + 12 * VEC_ROW_BYTES,
+                                  AXI_RESP_SLVERR);
   tsh_tb_top.u_ddr.add_read_error(dec_base + DEC_SLOT_BYTES, dec_base + DEC_SLOT_BYTES + 64'h800,
                                   AXI_RESP_DECERR);
   for (int k = 0; k < 5; k++) send(textured(k));
+endtask
+
+task automatic check_read_error();
+  logic [31:0] seen;
+  int degraded;
+  degraded = 0;
+  for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+    for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+      if (vec_record(vec_base, bx, by) == 32'h0002_0000) degraded++;
+    end
+  end
+  read(REG_ERROR, seen);
+  $display("measure read errors: %0d blocks of frame 4 degraded, ERROR 0x%03h, %0d error beats",
+           degraded, seen, tsh_tb_top.u_ddr.error_beats);
+  if (degraded == 0) tb_fail("no block of frame 4 has a record with ERROR set");
+  if (!seen[4] || !seen[5])
+    tb_fail($sformatf("ERROR reads 0x%08h without REF_READ and AUX_READ", seen));
 endtask
 
 task automatic test_scene_cut();
@@ -535,6 +711,7 @@ task automatic test_write_error();
 
   // frames 0 to 2, then a check and a clear at a quiet point
   for (int k = 0; k < 3; k++) send(textured(k));
+  restart_each(0, 3);
   drain();
   wait_memory_quiet();
   if (tsh_tb_top.u_ddr.error_responses == 0) tb_fail("no write response other than OKAY");
@@ -554,6 +731,15 @@ task automatic test_write_error();
 
   // frames 3 to 5 hit all three ranges again
   for (int k = 3; k < 6; k++) send(textured(k));
+  restart_each(3, 6);
+endtask
+
+// the frame after each one is restarted, so that no frame reads refused bytes
+task automatic restart_each(input int first, input int last);
+  for (int k = first; k < last; k++) begin
+    wait_line(k, 10);
+    write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b1));
+  end
 endtask
 
 task automatic check_write_error();
@@ -610,6 +796,9 @@ task automatic run_test(input string name);
     "registers": test_registers();
     "random": test_random();
     "write_error": test_write_error();
+    "pan": test_pan();
+    "fallback": test_fallback();
+    "traffic": test_traffic();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -623,6 +812,11 @@ task automatic check_test(input string name);
     "throughput": check_throughput();
     "registers": check_registers_after();
     "write_error": check_write_error();
+    "filter_pan": check_filter_pan();
+    "pan": check_pan();
+    "fallback": check_fallback();
+    "read_error": check_read_error();
+    "traffic": check_traffic();
     default: ;
   endcase
 endtask

@@ -47,4 +47,22 @@ int image_beats_in(uint64_t lo, uint64_t hi);
 int image_defined_in(uint64_t lo, uint64_t hi);
 uint32_t image_strb(uint64_t beat_addr);
 
+/* motion estimation and filter cases */
+void case_prediction(void);
+void case_edge_clamp(void);
+void case_search_order(void);
+void case_merge(void);
+void case_predictor(void);
+void case_candidates(void);
+void case_confidence(void);
+void case_seams(void);
+void case_error_edges(void);
+void case_filter_arithmetic(void);
+void case_fallback(void);
+void case_rounding(void);
+void case_convex(void);
+void case_read_error_blocks(void);
+void case_error_table_full(void);
+void case_integer_pan(void);
+
 #endif

@@ -1,0 +1,853 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "selftest_support.h"
+#include "tsh_model_motion.h"
+
+#define REF_WIDTH 32
+#define REF_HEIGHT 16
+#define BIG_WIDTH 64
+#define BIG_HEIGHT 32
+
+static tsh_sample_t ref_luma[BIG_WIDTH * BIG_HEIGHT];
+static tsh_sample_t ref_chroma[BIG_WIDTH * BIG_HEIGHT];
+
+/* luma 10x + 100y, chroma with Cb and Cr far apart so that mixing them shows */
+static tsh_reference_t linear_reference(void)
+{
+  tsh_reference_t ref;
+  int x;
+  int y;
+
+  for (y = 0; y < REF_HEIGHT; y++) {
+    for (x = 0; x < REF_WIDTH; x++) {
+      ref_luma[y * REF_WIDTH + x] = (tsh_sample_t)(10 * x + 100 * y);
+      ref_chroma[y * REF_WIDTH + x] = (tsh_sample_t)((x & 1 ? 3000 : 1000) + 10 * x + 100 * y);
+    }
+  }
+  ref.width = REF_WIDTH;
+  ref.height = REF_HEIGHT;
+  ref.luma = ref_luma;
+  ref.chroma = ref_chroma;
+  return ref;
+}
+
+static void set_luma(int width, int x, int y, int value)
+{
+  ref_luma[y * width + x] = (tsh_sample_t)value;
+}
+
+static void set_chroma(int width, int x, int y, int value)
+{
+  ref_chroma[y * width + x] = (tsh_sample_t)value;
+}
+
+/* prediction */
+
+void case_prediction(void)
+{
+  tsh_reference_t ref = linear_reference();
+
+  /* luma at every fraction, R(10, 5) = 600 */
+  EXPECT("luma (0, 0)", tsh_predict_luma(&ref, 10, 5, 0, 0), 600);
+  EXPECT("luma (1, 0)", tsh_predict_luma(&ref, 10, 5, 1, 0), 605);
+  EXPECT("luma (0, 1)", tsh_predict_luma(&ref, 10, 5, 0, 1), 650);
+  EXPECT("luma (1, 1)", tsh_predict_luma(&ref, 10, 5, 1, 1), 655);
+  EXPECT("luma (-1, -1)", tsh_predict_luma(&ref, 10, 5, -1, -1), 545);
+  EXPECT("luma (3, -2)", tsh_predict_luma(&ref, 10, 5, 3, -2), 515);
+  EXPECT("luma (-3, 3)", tsh_predict_luma(&ref, 10, 5, -3, 3), 735);
+
+  /* rounding on the patch 101 102 / 104 107 at (20, 10) */
+  set_luma(REF_WIDTH, 20, 10, 101);
+  set_luma(REF_WIDTH, 21, 10, 102);
+  set_luma(REF_WIDTH, 20, 11, 104);
+  set_luma(REF_WIDTH, 21, 11, 107);
+  EXPECT("luma rounding (1, 0)", tsh_predict_luma(&ref, 20, 10, 1, 0), 102);
+  EXPECT("luma rounding (0, 1)", tsh_predict_luma(&ref, 20, 10, 0, 1), 103);
+  EXPECT("luma rounding (1, 1)", tsh_predict_luma(&ref, 20, 10, 1, 1), 104);
+  EXPECT("luma rounding (-1, 0)", tsh_predict_luma(&ref, 21, 10, -1, 0), 102);
+  EXPECT("luma rounding (0, -1)", tsh_predict_luma(&ref, 20, 11, 0, -1), 103);
+
+  /* chroma in quarter samples, Q(10, 5) = 1600 is Cb */
+  EXPECT("chroma g 0", tsh_predict_chroma(&ref, 10, 5, 0, 0), 1600);
+  EXPECT("chroma g 1", tsh_predict_chroma(&ref, 10, 5, 1, 0), 1605);
+  EXPECT("chroma g 2", tsh_predict_chroma(&ref, 10, 5, 2, 0), 1610);
+  EXPECT("chroma g 3", tsh_predict_chroma(&ref, 10, 5, 3, 0), 1615);
+  EXPECT("chroma one sample", tsh_predict_chroma(&ref, 10, 5, 4, 0), 1620);
+  EXPECT("chroma -1", tsh_predict_chroma(&ref, 10, 5, -1, 0), 1595);
+  EXPECT("chroma -2", tsh_predict_chroma(&ref, 10, 5, -2, 0), 1590);
+  EXPECT("chroma -6", tsh_predict_chroma(&ref, 10, 5, -6, 0), 1570);
+  EXPECT("chroma (1, 1)", tsh_predict_chroma(&ref, 10, 5, 1, 1), 1655);
+  EXPECT("chroma Cr g 2", tsh_predict_chroma(&ref, 11, 5, 2, 0), 3620);
+
+  /* chroma rounding on Cb 1001 and 1004 at (20, 10) and (22, 10) */
+  set_chroma(REF_WIDTH, 20, 10, 1001);
+  set_chroma(REF_WIDTH, 22, 10, 1004);
+  EXPECT("chroma rounding g 1", tsh_predict_chroma(&ref, 20, 10, 1, 0), 1002);
+  EXPECT("chroma rounding g 2", tsh_predict_chroma(&ref, 20, 10, 2, 0), 1003);
+  EXPECT("chroma rounding g 3", tsh_predict_chroma(&ref, 20, 10, 3, 0), 1003);
+}
+
+void case_edge_clamp(void)
+{
+  tsh_reference_t ref = linear_reference();
+
+  /* luma takes the nearest edge sample */
+  EXPECT("luma left of the frame", tsh_predict_luma(&ref, -3, 5, 0, 0), 500);
+  EXPECT("luma right of the frame", tsh_predict_luma(&ref, 40, 5, 0, 0), 810);
+  EXPECT("luma above the frame", tsh_predict_luma(&ref, 10, -2, 0, 0), 100);
+  EXPECT("luma below the frame", tsh_predict_luma(&ref, 10, 20, 0, 0), 1600);
+  EXPECT("luma half step off the left", tsh_predict_luma(&ref, 0, 3, -1, 0), 300);
+  EXPECT("luma corner", tsh_predict_luma(&ref, 31, 15, 1, 1), 1810);
+
+  /* chroma keeps its parity at both edges */
+  EXPECT("column -1", tsh_clamp_chroma_column(-1, REF_WIDTH), 1);
+  EXPECT("column -2", tsh_clamp_chroma_column(-2, REF_WIDTH), 0);
+  EXPECT("column -3", tsh_clamp_chroma_column(-3, REF_WIDTH), 1);
+  EXPECT("column -4", tsh_clamp_chroma_column(-4, REF_WIDTH), 0);
+  EXPECT("column 31", tsh_clamp_chroma_column(31, REF_WIDTH), 31);
+  EXPECT("column 32", tsh_clamp_chroma_column(32, REF_WIDTH), 30);
+  EXPECT("column 33", tsh_clamp_chroma_column(33, REF_WIDTH), 31);
+  EXPECT("column 34", tsh_clamp_chroma_column(34, REF_WIDTH), 30);
+  EXPECT("column 35", tsh_clamp_chroma_column(35, REF_WIDTH), 31);
+  EXPECT("Cb off the left", tsh_predict_chroma(&ref, 0, 5, -4, 0), 1500);
+  EXPECT("Cr off the left", tsh_predict_chroma(&ref, 1, 5, -4, 0), 3510);
+  EXPECT("Cb quarter off the left", tsh_predict_chroma(&ref, 0, 5, -1, 0), 1500);
+  EXPECT("Cb off the right", tsh_predict_chroma(&ref, 30, 5, 4, 0), 1800);
+  EXPECT("Cr off the right", tsh_predict_chroma(&ref, 31, 5, 6, 0), 3810);
+  EXPECT("chroma above the frame", tsh_predict_chroma(&ref, 10, -3, 0, 0), 1100);
+}
+
+/* search */
+
+typedef struct {
+  int x;
+  int y;
+  int weight_x;
+  int weight_y;
+  int floor;
+} bowl_t;
+
+static unsigned bowl_sad(void *context, int vx, int vy)
+{
+  const bowl_t *bowl = (const bowl_t *)context;
+  int dx = vx > bowl->x ? vx - bowl->x : bowl->x - vx;
+  int dy = vy > bowl->y ? vy - bowl->y : bowl->y - vy;
+
+  return (unsigned)(bowl->weight_x * dx + bowl->weight_y * dy + bowl->floor);
+}
+
+static void expect_order(const char *what, const tsh_search_result_t *result, const int *order,
+                         int count)
+{
+  int n;
+
+  EXPECT(what, result->evaluations, count);
+  for (n = 0; n < count && n < result->evaluations; n++) {
+    if (result->evaluated_vx[n] != order[2 * n] || result->evaluated_vy[n] != order[2 * n + 1]) {
+      printf("  %s: evaluation %d\n", what, n);
+      EXPECT("evaluated x", result->evaluated_vx[n], order[2 * n]);
+      EXPECT("evaluated y", result->evaluated_vy[n], order[2 * n + 1]);
+    }
+  }
+}
+
+static void two_candidates(tsh_candidates_t *list, int vx, int vy)
+{
+  list->count = 2;
+  list->vx[0] = 0;
+  list->vy[0] = 0;
+  list->vx[1] = vx;
+  list->vy[1] = vy;
+}
+
+void case_search_order(void)
+{
+  static const int order_plus[] = {0, 0, 10, 4, 8, 4, 12, 4, 10, 2, 10, 6, 13, 4, 13, 5};
+  static const int order_minus[] = {0, 0, 10, 4, 8, 4, 12, 4, 10, 2, 10, 6, 13, 4, 13, 3};
+  static const int order_corner[] = {0, 0, 96, -48, 94, -48, 96, -46, 95, -48, 96, -47};
+  static const int order_limit[] = {0, 0, 94, 0, 92, 0, 96, 0, 94, -2, 94, 2, 96, 1};
+  static const int order_low[] = {0, 0, -95, 0, -93, 0, -95, -2, -95, 2, -94, 0, -95, 1};
+  tsh_candidates_t list;
+  tsh_search_result_t result;
+  bowl_t bowl = {13, 5, 1, 1, 100};
+
+  /* integer steps around the best candidate, half steps from the best so far */
+  two_candidates(&list, 10, 4);
+  tsh_search(&list, 0, 0, 0, bowl_sad, &bowl, &result);
+  expect_order("towards +1", &result, order_plus, 8);
+  EXPECT("final x", result.vx, 13);
+  EXPECT("final y", result.vy, 5);
+  EXPECT("final SAD", result.sad, 100);
+  EXPECT("final cost", result.cost, 100);
+  EXPECT("ZERO_SAD", result.zero_sad, 118);
+
+  /* an equal cost keeps the earlier vector, and the vertical step goes to -1 */
+  bowl.y = 1;
+  tsh_search(&list, 0, 0, 0, bowl_sad, &bowl, &result);
+  expect_order("towards -1", &result, order_minus, 8);
+  EXPECT("final x", result.vx, 13);
+  EXPECT("final y", result.vy, 3);
+
+  /* skipped steps at a corner of the range lose their comparison */
+  bowl.x = 96;
+  bowl.y = -48;
+  bowl.floor = 10;
+  two_candidates(&list, 96, -48);
+  tsh_search(&list, 0, 0, 0, bowl_sad, &bowl, &result);
+  expect_order("corner", &result, order_corner, 6);
+  EXPECT("corner x", result.vx, 96);
+  EXPECT("corner y", result.vy, -48);
+
+  /* a half step that would leave the range is skipped */
+  bowl.x = 97;
+  bowl.y = 0;
+  bowl.weight_x = 3;
+  bowl.weight_y = 2;
+  bowl.floor = 0;
+  two_candidates(&list, 94, 0);
+  tsh_search(&list, 0, 0, 0, bowl_sad, &bowl, &result);
+  expect_order("half step at +96", &result, order_limit, 7);
+  EXPECT("limit x", result.vx, 96);
+  EXPECT("limit y", result.vy, 0);
+
+  /* a skipped -2 sends the half step to +1 even though -1 would be better */
+  bowl.x = -96;
+  bowl.y = 0;
+  bowl.weight_x = 2;
+  bowl.weight_y = 1;
+  two_candidates(&list, -95, 0);
+  tsh_search(&list, 0, 0, 0, bowl_sad, &bowl, &result);
+  expect_order("half step at -96", &result, order_low, 7);
+  EXPECT("low x", result.vx, -95);
+
+  /* the smoothness penalty */
+  bowl.x = 0;
+  bowl.weight_x = 0;
+  bowl.weight_y = 0;
+  bowl.floor = 50;
+  two_candidates(&list, 4, 0);
+  tsh_search(&list, 4, 0, 2, bowl_sad, &bowl, &result);
+  EXPECT("penalised zero x", result.vx, 4);
+  EXPECT("penalised zero cost", result.cost, 50);
+  EXPECT("penalised zero ZERO_SAD", result.zero_sad, 50);
+  tsh_search(&list, 0, 0, 2, bowl_sad, &bowl, &result);
+  EXPECT("penalised candidate x", result.vx, 0);
+  EXPECT("penalised candidate evaluations", result.evaluations, 8);
+}
+
+void case_merge(void)
+{
+  tsh_candidates_t list;
+
+  list.count = 0;
+  tsh_add_candidate(&list, 0, 0);
+  tsh_add_candidate(&list, 2, 2);
+  tsh_add_candidate(&list, 3, 0);
+  tsh_add_candidate(&list, 1, -2);
+  tsh_add_candidate(&list, 5, 2);
+  tsh_add_candidate(&list, 6, 0);
+  tsh_add_candidate(&list, -100, 60);
+  tsh_add_candidate(&list, -95, 47);
+  tsh_add_candidate(&list, 3, 0);
+  EXPECT("kept", list.count, 4);
+  EXPECT("second x", list.vx[1], 3);
+  EXPECT("third x", list.vx[2], 6);
+  EXPECT("clamped x", list.vx[3], -96);
+  EXPECT("clamped y", list.vy[3], 48);
+}
+
+static tsh_vec_record_t record(int vx, int vy, int valid)
+{
+  return (tsh_vec_record_t)(uint8_t)(int8_t)vx | (tsh_vec_record_t)(uint8_t)(int8_t)vy << 8 |
+         (valid ? 0x10000u : 0u);
+}
+
+void case_predictor(void)
+{
+  tsh_vec_record_t row[4];
+  int px;
+  int py;
+
+  tsh_predictor(NULL, 4, 2, &px, &py);
+  EXPECT("row 0 x", px, 0);
+  EXPECT("row 0 y", py, 0);
+
+  row[0] = record(6, 2, 1);
+  row[1] = record(4, 2, 1);
+  row[2] = record(8, -2, 1);
+  row[3] = record(-10, 4, 1);
+  tsh_predictor(row, 4, 0, &px, &py);
+  EXPECT("first column x", px, 6);
+  EXPECT("first column y", py, 2);
+  tsh_predictor(row, 4, 1, &px, &py);
+  EXPECT("median x", px, 6);
+  EXPECT("median y", py, 2);
+  tsh_predictor(row, 4, 3, &px, &py);
+  EXPECT("last column x", px, -10);
+  EXPECT("last column y", py, 4);
+
+  /* an invalid block above is replaced by zero, like every invalid neighbour then */
+  row[0] = record(6, 2, 1);
+  row[1] = record(4, 2, 0);
+  row[2] = record(-4, 4, 1);
+  tsh_predictor(row, 4, 1, &px, &py);
+  EXPECT("invalid above x", px, 0);
+  EXPECT("invalid above y", py, 2);
+  row[1] = 0x20000u;
+  tsh_predictor(row, 4, 1, &px, &py);
+  EXPECT("errored above x", px, 0);
+  EXPECT("errored above y", py, 2);
+
+  /* an invalid neighbour is replaced by the valid block above */
+  row[0] = record(1, 5, 1);
+  row[1] = record(3, -1, 1);
+  row[2] = record(9, 9, 0);
+  tsh_predictor(row, 4, 1, &px, &py);
+  EXPECT("invalid above-right x", px, 3);
+  EXPECT("invalid above-right y", py, -1);
+}
+
+void case_candidates(void)
+{
+  tsh_context_t ctx;
+  tsh_candidates_t list;
+  int admits;
+
+  tsh_model_init(640, 64, 24);
+  memset(&ctx, 0, sizeof(ctx));
+  ctx.width = 256;
+  ctx.height = 128;
+  ctx.peak_frac = 0x40;
+
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits);
+  EXPECT("temporal kept", list.count, 2);
+  EXPECT("temporal x", list.vx[1], 10);
+  EXPECT("temporal y", list.vy[1], -4);
+  EXPECT("no peaks admit the fallback", admits, 1);
+
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits);
+  EXPECT("invalid temporal", list.count, 1);
+  tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits);
+  EXPECT("temporal merged with zero", list.count, 1);
+  tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits);
+  EXPECT("temporal clamped x", list.vx[1], 96);
+  EXPECT("temporal clamped y", list.vy[1], 48);
+  EXPECT("ERROR before a read error", reg_read(TSH_REG_ERROR), 0);
+
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits);
+  EXPECT("errored temporal", list.count, 1);
+  EXPECT("AUX_READ", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
+  EXPECT("MEMORY_ERROR", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR);
+}
+
+/* confidence and mode */
+
+void case_confidence(void)
+{
+  EXPECT("SAD at E", tsh_confidence(4608, 512, 32), 255);
+  EXPECT("SAD below E", tsh_confidence(0, 512, 32), 255);
+  EXPECT("one step above E", tsh_confidence(4640, 512, 32), 254);
+  EXPECT("last high", tsh_confidence(8703, 512, 32), 128);
+  EXPECT("first low", tsh_confidence(8704, 512, 32), 127);
+  EXPECT("saturated", tsh_confidence(12768, 512, 32), 0);
+  EXPECT("far above", tsh_confidence(100000, 512, 32), 0);
+  EXPECT("no gain", tsh_confidence(100000, 512, 0), 255);
+  EXPECT("zero sigma", tsh_confidence(32, 0, 32), 254);
+
+  EXPECT("high", tsh_search_mode(200, 2, 0, 1), TSH_MODE_FILTER);
+  EXPECT("128 is high", tsh_search_mode(128, 0, 0, 1), TSH_MODE_FILTER);
+  EXPECT("low with a vector", tsh_search_mode(127, 2, 0, 1), TSH_MODE_FALLBACK);
+  EXPECT("low with a vertical vector", tsh_search_mode(127, 0, -1, 1), TSH_MODE_FALLBACK);
+  EXPECT("low at zero", tsh_search_mode(127, 0, 0, 1), TSH_MODE_PASS);
+  EXPECT("low without the fallback", tsh_search_mode(127, 2, 0, 0), TSH_MODE_PASS);
+}
+
+/* seams */
+
+void case_seams(void)
+{
+  tsh_reference_t ref;
+  tsh_prediction_t prediction;
+  tsh_block_result_t above;
+  tsh_block_result_t left;
+  int x;
+  int y;
+
+  EXPECT("both", tsh_seam_blend(100, 200, 40, 1, 1), 110);
+  EXPECT("above", tsh_seam_blend(100, 200, 40, 1, 0), 125);
+  EXPECT("left", tsh_seam_blend(100, 200, 40, 0, 1), 85);
+  EXPECT("none", tsh_seam_blend(100, 200, 40, 0, 0), 100);
+  EXPECT("rounding down", tsh_seam_blend(1, 2, 0, 1, 0), 1);
+  EXPECT("rounding up", tsh_seam_blend(1, 3, 0, 1, 0), 2);
+
+  for (y = 0; y < BIG_HEIGHT; y++) {
+    for (x = 0; x < BIG_WIDTH; x++) {
+      set_luma(BIG_WIDTH, x, y, 10 * x + 100 * y);
+      set_chroma(BIG_WIDTH, x, y, (x & 1 ? 2000 : 1000) + 10 * x + 20 * y);
+    }
+  }
+  ref.width = BIG_WIDTH;
+  ref.height = BIG_HEIGHT;
+  ref.luma = ref_luma;
+  ref.chroma = ref_chroma;
+  memset(&above, 0, sizeof(above));
+  memset(&left, 0, sizeof(left));
+  above.vx = 2;
+  left.vy = 2;
+
+  /* block (1, 1) at zero, the block above at (2, 0) and the block on the left at (0, 2) */
+  tsh_predict_block(&ref, 16, 8, 0, 0, &above, &left, &prediction);
+  EXPECT("luma corner (0, 0)", prediction.luma[0][0], 988);
+  EXPECT("luma corner (1, 1)", prediction.luma[1][1], 1098);
+  EXPECT("luma top seam", prediction.luma[0][5], 1013);
+  EXPECT("luma top seam row 1", prediction.luma[1][5], 1113);
+  EXPECT("luma below the seam", prediction.luma[2][5], 1210);
+  EXPECT("luma left seam", prediction.luma[4][0], 1385);
+  EXPECT("luma left seam column 1", prediction.luma[7][1], 1695);
+  EXPECT("luma right of the seam", prediction.luma[4][2], 1380);
+  EXPECT("luma top seam column 15", prediction.luma[1][15], 1213);
+  EXPECT("luma column 16", prediction.luma[0][16], 1120);
+  EXPECT("luma row 8", prediction.luma[8][0], 1760);
+  EXPECT("luma (16, 8)", prediction.luma[8][16], 1920);
+  EXPECT("chroma corner Cb", prediction.chroma[0][0], 1328);
+  EXPECT("chroma corner Cr", prediction.chroma[0][1], 2338);
+  EXPECT("chroma top seam", prediction.chroma[0][5], 2373);
+  EXPECT("chroma left seam", prediction.chroma[5][0], 1425);
+  EXPECT("chroma inside", prediction.chroma[4][4], 1440);
+
+  tsh_predict_block(&ref, 16, 8, 0, 0, NULL, NULL, &prediction);
+  EXPECT("no seam", prediction.luma[0][0], 960);
+  EXPECT("no seam chroma", prediction.chroma[0][0], 1320);
+}
+
+/* errors around a block */
+
+static uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+static uint16_t left_errors[TSH_OWN_HEIGHT];
+static uint16_t above_errors[TSH_GRID_WIDTH];
+static uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+
+static void fill_errors(void)
+{
+  int i;
+  int j;
+
+  for (j = 0; j < TSH_OWN_HEIGHT; j++) {
+    for (i = 0; i < TSH_OWN_WIDTH; i++)
+      own[j][i] = (uint16_t)(100 * j + i);
+    left_errors[j] = (uint16_t)(1000 + j);
+  }
+  for (i = 0; i < TSH_GRID_WIDTH; i++)
+    above_errors[i] = (uint16_t)(2000 + i);
+}
+
+static unsigned grid_at(int i, int j)
+{
+  return grid[j + 1][i + 1];
+}
+
+static void gather(int first_column, int last_column, int first_row, int last_row)
+{
+  tsh_block_edges_t edges;
+
+  edges.first_column = first_column;
+  edges.last_column = last_column;
+  edges.first_row = first_row;
+  edges.last_row = last_row;
+  tsh_gather_errors(own, left_errors, above_errors, &edges, grid);
+}
+
+static void gather_zero(int first_column, int last_column, int first_row, int last_row)
+{
+  tsh_block_edges_t edges;
+
+  edges.first_column = first_column;
+  edges.last_column = last_column;
+  edges.first_row = first_row;
+  edges.last_row = last_row;
+  tsh_gather_zero_errors(own, &edges, grid);
+}
+
+void case_error_edges(void)
+{
+  fill_errors();
+
+  gather(0, 0, 0, 0);
+  EXPECT("inside", grid_at(5, 3), 305);
+  EXPECT("above-left", grid_at(-1, -1), 2000);
+  EXPECT("above", grid_at(5, -1), 2006);
+  EXPECT("above-right", grid_at(16, -1), 2017);
+  EXPECT("left", grid_at(-1, 3), 1003);
+  EXPECT("below-left", grid_at(-1, 8), 1008);
+  EXPECT("column 16", grid_at(16, 3), 316);
+  EXPECT("row 8", grid_at(5, 8), 805);
+  EXPECT("below-right", grid_at(16, 8), 816);
+
+  gather(1, 0, 0, 0);
+  EXPECT("left edge", grid_at(-1, 3), 300);
+  EXPECT("left edge above", grid_at(-1, -1), 2001);
+  EXPECT("left edge below", grid_at(-1, 8), 800);
+
+  gather(0, 1, 0, 0);
+  EXPECT("right edge", grid_at(16, 3), 315);
+  EXPECT("right edge above", grid_at(16, -1), 2016);
+  EXPECT("right edge below", grid_at(16, 8), 815);
+
+  gather(0, 0, 1, 0);
+  EXPECT("top edge", grid_at(5, -1), 5);
+  EXPECT("top edge left", grid_at(-1, -1), 1000);
+  EXPECT("top edge right", grid_at(16, -1), 16);
+
+  gather(0, 0, 0, 1);
+  EXPECT("bottom edge", grid_at(5, 8), 705);
+  EXPECT("bottom edge left", grid_at(-1, 8), 1007);
+  EXPECT("bottom edge right", grid_at(16, 8), 716);
+
+  gather(1, 0, 1, 0);
+  EXPECT("top-left corner", grid_at(-1, -1), 0);
+  gather(0, 1, 1, 0);
+  EXPECT("top-right corner", grid_at(16, -1), 15);
+  gather(1, 0, 0, 1);
+  EXPECT("bottom-left corner", grid_at(-1, 8), 700);
+  gather(0, 1, 0, 1);
+  EXPECT("bottom-right corner", grid_at(16, 8), 715);
+
+  /* zero-vector errors take the nearest position inside columns 0 to 16 and rows 0 to 8 */
+  gather_zero(0, 0, 0, 0);
+  EXPECT("zero above-left", grid_at(-1, -1), 0);
+  EXPECT("zero left", grid_at(-1, 5), 500);
+  EXPECT("zero above-right", grid_at(16, -1), 16);
+  EXPECT("zero below-right", grid_at(16, 8), 816);
+  gather_zero(0, 1, 0, 1);
+  EXPECT("zero right edge", grid_at(16, 3), 315);
+  EXPECT("zero bottom edge", grid_at(3, 8), 703);
+}
+
+/* filter arithmetic */
+
+void case_filter_arithmetic(void)
+{
+  int i;
+  int j;
+
+  /* smoothing weights and rounding */
+  for (j = 0; j < TSH_GRID_HEIGHT; j++) {
+    for (i = 0; i < TSH_GRID_WIDTH; i++)
+      grid[j][i] = 10;
+  }
+  grid[4][6] = 26;
+  EXPECT("centre weight", tsh_smooth(grid, 5, 3), 14);
+  memset(grid, 0, sizeof(grid));
+  grid[3][4] = 9;
+  EXPECT("corner weight", tsh_smooth(grid, 4, 3), 1);
+  grid[3][4] = 0;
+  grid[4][6] = 2;
+  EXPECT("rounding up", tsh_smooth(grid, 5, 3), 1);
+  grid[4][6] = 1;
+  EXPECT("rounding down", tsh_smooth(grid, 5, 3), 0);
+
+  /* rho and t */
+  EXPECT("rho at 32 codes", tsh_noise_scale(512), 2048);
+  EXPECT("rho at zero sigma", tsh_noise_scale(0), 65535);
+  EXPECT("rho at 16", tsh_noise_scale(16), 65535);
+  EXPECT("rho at 17", tsh_noise_scale(17), 61680);
+  EXPECT("rho at 4095", tsh_noise_scale(4095), 256);
+  EXPECT("t of one sigma", tsh_normalized_error(32, 2048), 256);
+  EXPECT("t of half a sigma", tsh_normalized_error(16, 2048), 128);
+  EXPECT("t saturated", tsh_normalized_error(4095, 65535), 4095);
+  EXPECT("t floor", tsh_normalized_error(3, 100), 1);
+
+  /* k(t) between K_MIN and K_MAX */
+  EXPECT("k at 0", tsh_gain_of_error(0, 16, 128), 16);
+  EXPECT("k at 256", tsh_gain_of_error(256, 16, 128), 16);
+  EXPECT("k at 257", tsh_gain_of_error(257, 16, 128), 16);
+  EXPECT("k at 512", tsh_gain_of_error(512, 16, 128), 72);
+  EXPECT("k at 768", tsh_gain_of_error(768, 16, 128), 128);
+  EXPECT("k at 4095", tsh_gain_of_error(4095, 16, 128), 128);
+  EXPECT("K_MIN above 128", tsh_gain_of_error(0, 200, 255), 128);
+  EXPECT("K_MAX below K_MIN", tsh_gain_of_error(4095, 100, 50), 100);
+  EXPECT("K_MAX above 128", tsh_gain_of_error(768, 0, 255), 128);
+
+  /* gating by confidence and the chroma gain */
+  EXPECT("full confidence", tsh_filter_gain(16, 255), 16);
+  EXPECT("confidence 127", tsh_filter_gain(16, 127), 72);
+  EXPECT("confidence 0", tsh_filter_gain(16, 0), 127);
+  EXPECT("k of one stays", tsh_filter_gain(128, 0), 128);
+  EXPECT("chroma unity", tsh_chroma_gain(100, 64), 100);
+  EXPECT("chroma doubled", tsh_chroma_gain(100, 128), 128);
+  EXPECT("chroma halved", tsh_chroma_gain(100, 32), 50);
+  EXPECT("chroma off", tsh_chroma_gain(100, 0), 0);
+}
+
+void case_fallback(void)
+{
+  int use_zero;
+
+  EXPECT("zero smaller", tsh_fallback_gain(20, 10, 2048, 16, 128, &use_zero), 16);
+  EXPECT("zero smaller takes Z", use_zero, 1);
+  EXPECT("zero larger", tsh_fallback_gain(10, 20, 2048, 16, 128, &use_zero), 16);
+  EXPECT("zero larger takes M", use_zero, 0);
+  tsh_fallback_gain(10, 10, 2048, 16, 128, &use_zero);
+  EXPECT("equal takes M", use_zero, 0);
+  EXPECT("zero gain from t0", tsh_fallback_gain(400, 50, 2048, 16, 128, &use_zero), 47);
+  EXPECT("own gain from t", tsh_fallback_gain(50, 400, 2048, 16, 128, &use_zero), 47);
+  EXPECT("both above the bound", tsh_fallback_gain(400, 300, 2048, 16, 128, &use_zero), 128);
+  EXPECT("both above the bound takes Z", use_zero, 1);
+  EXPECT("both at the bound", tsh_fallback_gain(96, 96, 2048, 0, 0, &use_zero), 128);
+  EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, &use_zero), 0);
+}
+
+void case_rounding(void)
+{
+  EXPECT("k 0 above", tsh_blend(1000, 1100, 0), 1000);
+  EXPECT("k 0 below", tsh_blend(1000, 900, 0), 1000);
+  EXPECT("k 64 one above", tsh_blend(1000, 1001, 64), 1001);
+  EXPECT("k 64 one below", tsh_blend(1000, 999, 64), 1000);
+  EXPECT("k 64 three above", tsh_blend(1000, 1003, 64), 1002);
+  EXPECT("k 64 three below", tsh_blend(1000, 997, 64), 999);
+  EXPECT("k 64 even", tsh_blend(1000, 1100, 64), 1050);
+  EXPECT("k 128 above", tsh_blend(1000, 1100, 128), 1100);
+  EXPECT("k 128 below", tsh_blend(1000, 900, 128), 900);
+  EXPECT("k 128 at the codes' ends", tsh_blend(4095, 0, 128), 0);
+  EXPECT("k 1 one below", tsh_blend(1000, 999, 1), 1000);
+  EXPECT("k 127 far below", tsh_blend(4095, 0, 127), 32);
+}
+
+static uint32_t lcg_state = 12345u;
+
+static unsigned random_below(unsigned limit)
+{
+  lcg_state = lcg_state * 1664525u + 1013904223u;
+  return (lcg_state >> 8) % limit;
+}
+
+void case_convex(void)
+{
+  int failures = 0;
+  int n;
+
+  for (n = 0; n < 200000 && failures < 5; n++) {
+    int p = (int)random_below(4096);
+    int cur = (int)random_below(4096);
+    int k_of_t = tsh_gain_of_error(random_below(4096), (int)random_below(256),
+                                   (int)random_below(256));
+    int k = tsh_filter_gain(k_of_t, (int)random_below(256));
+    int use_zero;
+    int k_zero = tsh_fallback_gain(random_below(4096), random_below(4096),
+                                   tsh_noise_scale(random_below(4096)), (int)random_below(256),
+                                   (int)random_below(256), &use_zero);
+    int k_chroma = tsh_chroma_gain(k, (int)random_below(256));
+    int low = p < cur ? p : cur;
+    int high = p < cur ? cur : p;
+    int out = tsh_blend(p, cur, k);
+    int out_zero = tsh_blend(p, cur, k_zero);
+    int out_chroma = tsh_blend(p, cur, k_chroma);
+
+    if (k_of_t < 0 || k_of_t > 128 || k < k_of_t || k > 128 || k_zero < 0 || k_zero > 128 ||
+        k_chroma < 0 || k_chroma > 128 || out < low || out > high || out_zero < low ||
+        out_zero > high || out_chroma < low || out_chroma > high) {
+      failures++;
+      case_errors++;
+      printf("  p %d cur %d k %d %d %d: out %d %d %d\n", p, cur, k, k_zero, k_chroma, out,
+             out_zero, out_chroma);
+    }
+  }
+}
+
+/* frames through the whole model */
+
+static void start_motion(int width, int height)
+{
+  tsh_model_init(640, 64, 24);
+  set_format(width, height);
+  reg_write(TSH_REG_CTRL, TSH_CTRL_EN);
+}
+
+static unsigned picture_flat(int x, int y, int seed)
+{
+  (void)x;
+  (void)y;
+  return seed ? (2056u << 12 | 2016u) : (2048u << 12 | 2000u);
+}
+
+/* random luma and chroma planes linear along the row, so a one-pixel shift is exact in both */
+static unsigned picture_pan(int x, int y, int seed)
+{
+  unsigned luma = picture_hash(x + seed, y, 77) & 0xFFFu;
+  unsigned chroma = (unsigned)((x & 1 ? 2000 : 500) + 4 * (x + seed) + 4 * y);
+
+  return chroma << 12 | luma;
+}
+
+static unsigned frame_pixels[128 * 128];
+
+static int collect_frame(int width, int height)
+{
+  svBitVecVal data[3];
+  int user;
+  int last;
+  int count = 0;
+
+  while (count < width * height && tsh_model_output_pop(data, &user, &last)) {
+    int p;
+    for (p = 0; p < 4; p++) {
+      int lsb = 24 * p;
+      unsigned pixel = 0;
+      int bit;
+      for (bit = 0; bit < 24; bit++) {
+        if ((data[(lsb + bit) / 32] >> ((lsb + bit) % 32)) & 1u)
+          pixel |= 1u << bit;
+      }
+      frame_pixels[count++] = pixel;
+    }
+  }
+  return count;
+}
+
+static uint32_t record_at(uint64_t slot, int bx, int by)
+{
+  uint32_t value = 0;
+  int k;
+
+  for (k = 0; k < 4; k++) {
+    unsigned byte;
+    image_byte(slot + (uint64_t)by * 1024 + (uint64_t)bx * 4 + (uint64_t)k, &byte);
+    value |= (uint32_t)byte << (8 * k);
+  }
+  return value;
+}
+
+static void expect_pixel(const char *what, int x, int y, unsigned luma, unsigned chroma)
+{
+  unsigned pixel = frame_pixels[y * 128 + x];
+
+  if ((pixel & 0xFFFu) != luma || pixel >> 12 != chroma)
+    printf("  %s at (%d, %d)\n", what, x, y);
+  EXPECT("luma", pixel & 0xFFFu, luma);
+  EXPECT("chroma", pixel >> 12, chroma);
+}
+
+static int tile_affected(int bx, int by)
+{
+  return (bx >= 2 && bx <= 4 && by >= 4 && by <= 5) || ((bx == 2 || bx == 3) && by == 6);
+}
+
+/* error ranges stay programmed, so the frame cases use addresses of their own */
+void case_read_error_blocks(void)
+{
+  const uint64_t ref = 0x7800000000ull;
+  const uint64_t vec = 0x7810000000ull;
+  int bx;
+  int by;
+
+  tsh_model_read_error(ref + 5 * 4096 + 3 * 512, ref + 5 * 4096 + 4 * 512, 2);
+  start_motion(128, 128);
+  set_base(TSH_REG_BASE + 0x00, ref);
+  set_base(TSH_REG_BASE + 0x08, ref + 0x100000);
+  set_base(TSH_REG_BASE + 0x28, vec);
+  picture = picture_flat;
+  send_frame(0, 128, 128);
+  expect_lines(0, 0, 128, 128);
+  check_output("restarted frame");
+  send_frame(1, 128, 128);
+  EXPECT("output pixels", collect_frame(128, 128), 128 * 128);
+  image_load();
+
+  /* blocks whose search reads touch tile (3, 5) */
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 8; bx++) {
+      uint32_t want = tile_affected(bx, by) ? 0x00020000u : 0xFF010000u;
+      if (record_at(vec + 0x80000, bx, by) != want)
+        printf("  record of block (%d, %d)\n", bx, by);
+      EXPECT("record", record_at(vec + 0x80000, bx, by), want);
+    }
+  }
+  EXPECT("ERROR", reg_read(TSH_REG_ERROR), TSH_ERROR_REF_READ);
+  EXPECT("IRQ_STATUS", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR | TSH_IRQ_FRAME_DONE);
+
+  /* saturated errors next to PASS blocks give k = 1 there */
+  expect_pixel("PASS block", 40, 36, 2016, 2056);
+  expect_pixel("below-right of the PASS blocks, corner", 64, 48, 2016, 2056);
+  expect_pixel("below-right of the PASS blocks, inside", 69, 51, 2002, 2049);
+  expect_pixel("below a PASS block", 69, 48, 2016, 2056);
+  expect_pixel("second row below a PASS block", 69, 49, 2002, 2049);
+  expect_pixel("right of a PASS block", 64, 51, 2016, 2056);
+  expect_pixel("second column right of a PASS block", 65, 51, 2002, 2049);
+  expect_pixel("right of a PASS block above", 80, 43, 2016, 2056);
+  expect_pixel("left of a PASS block", 31, 35, 2002, 2049);
+  expect_pixel("above a PASS block", 37, 31, 2002, 2049);
+  expect_pixel("below a PASS block in the next row", 37, 56, 2016, 2056);
+  expect_pixel("diagonal to a PASS block", 80, 48, 2016, 2056);
+  expect_pixel("next to the diagonal", 81, 48, 2002, 2049);
+  expect_pixel("frame corner", 0, 0, 2002, 2049);
+  expect_pixel("last frame corner", 127, 127, 2002, 2049);
+}
+
+void case_error_table_full(void)
+{
+  const uint64_t ref = 0x7900000000ull;
+  const uint64_t vec = 0x7910000000ull;
+  int bx;
+  int by;
+
+  /* tile rows 2 to 4 hold 96 errored lines */
+  tsh_model_read_error(ref + 2 * 4096, ref + 5 * 4096, 3);
+  start_motion(128, 128);
+  set_base(TSH_REG_BASE + 0x00, ref);
+  set_base(TSH_REG_BASE + 0x08, ref + 0x100000);
+  set_base(TSH_REG_BASE + 0x28, vec);
+  picture = picture_flat;
+  send_frame(0, 128, 128);
+  expect_lines(0, 0, 128, 128);
+  check_output("restarted frame");
+  send_frame(1, 128, 128);
+  EXPECT("first block row", collect_frame(128, 8), 128 * 8);
+  expect_pixel("first block row", 5, 3, 2002, 2049);
+  expect_lines(1, 8, 120, 128);
+  check_output("passed-through rows");
+  image_load();
+
+  for (bx = 0; bx < 8; bx++)
+    EXPECT("row 0 record", record_at(vec + 0x80000, bx, 0), 0xFF010000u);
+  for (by = 1; by < 16; by++) {
+    for (bx = 0; bx < 8; bx++)
+      EXPECT("record after the table filled", record_at(vec + 0x80000, bx, by), 0x00020000u);
+  }
+  EXPECT("ERROR", reg_read(TSH_REG_ERROR), TSH_ERROR_REF_READ | TSH_ERROR_TABLE_FULL);
+}
+
+void case_integer_pan(void)
+{
+  const uint64_t vec = 0x7A10000000ull;
+  int errors;
+  int bx;
+  int by;
+  int x;
+  int y;
+
+  start_motion(128, 128);
+  set_base(TSH_REG_BASE + 0x00, 0x7A00000000ull);
+  set_base(TSH_REG_BASE + 0x08, 0x7A00100000ull);
+  set_base(TSH_REG_BASE + 0x28, vec);
+  picture = picture_pan;
+  send_frame(0, 128, 128);
+  expect_lines(0, 0, 128, 128);
+  check_output("restarted frame");
+  send_frame(1, 128, 128);
+  EXPECT("output pixels", collect_frame(128, 128), 128 * 128);
+  image_load();
+
+  /* content one pixel to the right in the reference gives (2, 0) with SAD 0 */
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 7; bx++)
+      EXPECT("record", record_at(vec + 0x80000, bx, by), 0xFF010002u);
+  }
+  errors = case_errors;
+  for (y = 0; y < 128 && errors == case_errors; y++) {
+    for (x = 0; x < 112 && errors == case_errors; x++)
+      EXPECT("pixel", frame_pixels[y * 128 + x], picture_pan(x, y, 1));
+  }
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+}

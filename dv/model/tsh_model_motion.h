@@ -1,0 +1,188 @@
+#ifndef TSH_MODEL_MOTION_H
+#define TSH_MODEL_MOTION_H
+
+#include "tsh_model_internal.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* vectors and search */
+#define TSH_MV_X_LIMIT 96
+#define TSH_MV_Y_LIMIT 48
+#define TSH_MAX_CANDIDATES 8
+#define TSH_MAX_EVALUATIONS 14
+#define TSH_MERGE_DISTANCE 2
+#define TSH_PEAKS_PER_WINDOW 4
+#define TSH_CONFIDENCE_LOW 128
+#define TSH_TABLE_LINES 16
+
+/* reads of 20 x 5 samples */
+#define TSH_READ_WIDTH 20
+#define TSH_READ_HEIGHT 5
+
+/* filter */
+#define TSH_K_ONE 128
+#define TSH_ERROR_PASS 4095
+#define TSH_T_ONE_SIGMA 256
+#define TSH_T_BOUND 768
+#define TSH_T_MAX 4095
+#define TSH_RHO_MAX 65535u
+
+/* errors around a block: columns -1 to 16 and rows -1 to 8 */
+#define TSH_OWN_WIDTH (TSH_BLOCK_WIDTH + 1)
+#define TSH_OWN_HEIGHT (TSH_BLOCK_HEIGHT + 1)
+#define TSH_GRID_WIDTH (TSH_BLOCK_WIDTH + 2)
+#define TSH_GRID_HEIGHT (TSH_BLOCK_HEIGHT + 2)
+
+/* peak input, filled by the correlation model */
+typedef struct {
+  int valid;
+  int x;
+  int y;
+  unsigned height;
+} tsh_peak_t;
+
+typedef struct {
+  int zero_pass;
+  tsh_peak_t peak[TSH_PEAKS_PER_WINDOW];
+} tsh_window_peaks_t;
+
+/* the peaks that the frame with context ctx may take from window (wx, wy), in table order */
+void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *peaks);
+
+/* reference planes */
+typedef struct {
+  int width;
+  int height;
+  const tsh_sample_t *luma;
+  const tsh_sample_t *chroma;
+} tsh_reference_t;
+
+int tsh_ref_luma(const tsh_reference_t *ref, int x, int y);
+int tsh_ref_chroma(const tsh_reference_t *ref, int x, int y);
+int tsh_clamp_chroma_column(int x, int width);
+int tsh_predict_luma(const tsh_reference_t *ref, int x, int y, int vx, int vy);
+int tsh_predict_chroma(const tsh_reference_t *ref, int x, int y, int vx, int vy);
+
+/* candidates and search */
+typedef struct {
+  int count;
+  int vx[TSH_MAX_CANDIDATES];
+  int vy[TSH_MAX_CANDIDATES];
+} tsh_candidates_t;
+
+typedef unsigned (*tsh_sad_fn)(void *context, int vx, int vy);
+
+typedef struct {
+  int vx;
+  int vy;
+  unsigned sad;
+  unsigned cost;
+  unsigned zero_sad;
+  int evaluations;
+  int evaluated_vx[TSH_MAX_EVALUATIONS];
+  int evaluated_vy[TSH_MAX_EVALUATIONS];
+} tsh_search_result_t;
+
+int tsh_floor_shift(int value, int shift);
+int tsh_clamp(int value, int low, int high);
+int tsh_median3(int a, int b, int c);
+void tsh_add_candidate(tsh_candidates_t *list, int vx, int vy);
+void tsh_predictor(const tsh_vec_record_t *above_row, int blocks, int bx, int *px, int *py);
+void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, tsh_sad_fn sad,
+                void *context, tsh_search_result_t *result);
+
+/* confidence and mode */
+typedef enum { TSH_MODE_PASS, TSH_MODE_FILTER, TSH_MODE_FALLBACK } tsh_mode_t;
+
+int tsh_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
+tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback);
+
+/* prediction and filter arithmetic */
+typedef struct {
+  int first_column;
+  int last_column;
+  int first_row;
+  int last_row;
+} tsh_block_edges_t;
+
+int tsh_seam_blend(int own, int above, int left, int above_blended, int left_blended);
+void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                       const uint16_t left[TSH_OWN_HEIGHT], const uint16_t above[TSH_GRID_WIDTH],
+                       const tsh_block_edges_t *edges,
+                       uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+void tsh_gather_zero_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                            const tsh_block_edges_t *edges,
+                            uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+unsigned tsh_smooth(const uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
+unsigned tsh_noise_scale(unsigned sigma);
+unsigned tsh_normalized_error(unsigned s, unsigned rho);
+int tsh_gain_of_error(unsigned t, int k_min, int k_max);
+int tsh_filter_gain(int k_of_t, int confidence);
+int tsh_chroma_gain(int k, int chroma_gain);
+int tsh_blend(int prediction, int cur, int k);
+int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
+
+/* per-block results of the block row being processed */
+typedef struct {
+  tsh_mode_t mode;
+  int vx;
+  int vy;
+  int confidence;
+  int admits_fallback;
+  tsh_vec_record_t record;
+  tsh_search_result_t search;
+} tsh_block_result_t;
+
+/* luma at columns 0 to 16 and rows 0 to 8, chroma inside the block */
+typedef struct {
+  int luma[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+  int chroma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH];
+} tsh_prediction_t;
+
+void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int vy,
+                       const tsh_block_result_t *above, const tsh_block_result_t *left,
+                       tsh_prediction_t *out);
+void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
+                           int previous_error, tsh_candidates_t *list, int *admits_fallback);
+
+/* motion state of the searched frame at the input */
+typedef struct {
+  int width;
+  int height;
+  int blocks_x;
+  int tiles_x;
+  int tiles_y;
+  tsh_sample_t *ref_luma;
+  tsh_sample_t *ref_chroma;
+  size_t ref_capacity;
+  uint8_t *plane_error;
+  uint8_t *line_counted;
+  size_t tile_capacity;
+  tsh_vec_record_t *previous;
+  uint8_t *previous_state;
+  tsh_block_result_t *above;
+  tsh_block_result_t *current;
+  uint16_t *error_row;
+  uint16_t *next_error_row;
+  int errored_lines;
+  int table_full;
+  unsigned long undefined;
+} tsh_motion_t;
+
+extern tsh_motion_t tsh_motion;
+
+/* frame flow */
+void tsh_motion_reset(void);
+void tsh_motion_begin_frame(const tsh_context_t *ctx);
+void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, size_t stride);
+void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_pixel_t *rows,
+                      size_t stride, tsh_pixel_t *out);
+void tsh_motion_end_row(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
