@@ -519,16 +519,21 @@ is applied and the result is scaled to the full input range::
 
    m      = (sum of s(x, y) over the window) >> 10
    d      = s(x, y) - m
-   c(x,y) = (W(x) * W(y) + 2^15) >> 16
-   a0     = (d * c(x, y) * 2^L0 + 2^15) >> 16
+   P(x,y) = W(x) * W(y)
+   a0     = (d * P(x, y) * 2^L0 + 2^31) >> 32
 
-The scale L\ :sub:`0` comes from a bound on \|\ *d* · *c*\|. The points with
-*c* ≥ 1 fall into 16 bands by *j* = floor(log2 *c*). For each band that holds
-a point, *D*\ :sub:`j` is the largest \|\ *s* − *m*\| over its points, that is
-max(max *s* − *m*, *m* − min *s*) over the band, and::
+P keeps all 32 bits and is not rounded before it multiplies *d*. The scale
+L\ :sub:`0` comes from a bound on \|\ *d* · P\|. Every point falls into one
+of 16 bands by *j* = max(0, floor(log2 P) − 16). For example, P(0, 0) =
+24,964 lies in band 0 and P(15, 15) = 4,274,282,884 in band 15. For each band
+that holds a point, *D*\ :sub:`j` is the largest \|\ *s* − *m*\| over its
+points, that is max(max *s* − *m*, *m* − min *s*) over the band, and::
 
    A  = max over the bands of D_j * 2^(j+1)
    L0 = 33 - floor(log2 A), or 0 when A = 0          (2 <= L0 <= 32 otherwise)
+
+Every point of band *j* has P < 2^(*j* + 17), so \|\ *d* · P\| ≤ *A* · 2^16 at
+every point.
 
 *a*\ :sub:`0` is the real part of the first pass's input and its imaginary
 part is zero. The window is separable, with 16-bit coefficients
@@ -628,8 +633,9 @@ gives F\ :sub:`1`\ (*u*, *y*) = Z[*u*]. The column pass transforms
 F\ :sub:`1`\ (*u*, *y*) over *y* for every *u*, after the block shift
 L\ :sub:`1` taken from F\ :sub:`1`, and gives F(*u*, *v*) = Z[*v*].
 F(*u*, *v*) · 2^(10 − L\ :sub:`0` − L\ :sub:`1`) approximates the
-two-dimensional DFT of *d*\ (*x*, *y*) · W(*x*) · W(*y*) / 2^32, and it is this
-value that is checked against double precision (at least 60 dB SQNR).
+two-dimensional DFT of *d*\ (*x*, *y*) · P(*x*, *y*) / 2^32, and its SQNR
+against that DFT computed in double precision is at least 60 dB in every
+window.
 
 Each point F(*u*, *v*) = (*a*, *b*) is then scaled to unit magnitude by a
 table-seeded reciprocal square root of *a*\ ² + *b*\ ² with one Newton step.

@@ -846,19 +846,26 @@ stimulus classes are these.
 
 ``check_fft`` takes every window through the model and measures two SQNR
 figures. The forward figure compares the spectrum scaled by
-2\ :sup:`10 − L0 − L1` with the DFT of *d*\ (*x*, *y*) · W(*x*) · W(*y*) /
-2\ :sup:`32`, where *d* is the sample less the window's integer mean. The
-inverse figure compares the phase plane scaled by 2\ :sup:`−17 − L3` with
-the conjugate inverse DFT of G / 2\ :sup:`17`, where G is the model's
-cross-power of the window against another window of its class. Both must
-reach 60 dB in every window, and a window whose reference and result are
-both zero counts as exact. The check also reports the forward figure
-against the window as the design rounds it, c(*x*, *y*) / 2\ :sup:`16`,
-which isolates the transform from the window coefficients. It compares the
-window, twiddle and seed tables with their formulas, checks every
-intermediate plane against its specified range and every value inside a
-transform against 24 bits, and requires every stored spectrum point to lie
-within 2\ :sup:`−12` of unit magnitude.
+2\ :sup:`10 − L0 − L1` with the DFT of *d*\ (*x*, *y*) · P(*x*, *y*) /
+2\ :sup:`32` in double precision, where *d* is the sample less the window's
+integer mean and P(*x*, *y*) = W(*x*) · W(*y*) is the exact 32-bit window
+product. The inverse figure compares the phase plane scaled by
+2\ :sup:`−17 − L3` with the conjugate inverse DFT of G / 2\ :sup:`17`,
+where G is the model's cross-power of the window against another window of
+its class. Both must reach 60 dB in every window of every class, and a
+window whose reference and result are both zero counts as exact. The
+minimum of each figure is reported per class.
+
+The window input is also recomputed in integer arithmetic from its rule,
+with the bands, L0 and every *a*\ :sub:`0`, and the model must match it
+exactly. A third figure, reported and not checked, compares the forward
+spectrum with the DFT of the model's own input *a*\ :sub:`0` ·
+2\ :sup:`−L0`, which leaves out the rounding of the window input and shows
+the share of the transform. The check further compares the window, twiddle
+and seed tables with their formulas, checks every intermediate plane against
+its specified range and every value inside a transform against 24 bits, and
+requires every stored spectrum point to lie within 2\ :sup:`−12` of unit
+magnitude.
 
 ``check_peaks`` builds pairs of textured windows of one scene, the current
 window moved by a known shift, and runs them through the model at PEAK_FRAC
@@ -990,7 +997,8 @@ The checks were run with gcc 12, NumPy 2.2 and Verilator 5.052 against the
 FFT engine RTL in the tree. ``make test-fft`` passed all ten tests, and
 seeds 2 to 5 were also run by hand and passed. Every output point was
 bit-exact, and ``back_to_back`` measured 4,320 clocks per window.
-``check_peaks`` passed. ``check_fft`` fails on the impulse class.
+``check_fft`` and ``check_peaks`` passed, and the window input matched its
+integer recomputation in every window.
 
 .. list-table::
    :header-rows: 1
@@ -998,38 +1006,38 @@ bit-exact, and ``back_to_back`` measured 4,320 clocks per window.
    * - Class
      - Forward minimum (dB)
      - Forward median (dB)
-     - Against the rounded window (dB)
+     - Against the model input (dB)
      - Inverse minimum (dB)
    * - random
-     - 78.7
-     - 80.4
      - 78.8
-     - 83.9
+     - 80.5
+     - 78.9
+     - 83.8
    * - impulse
-     - 0.0
-     - 76.9
      - 69.4
-     - 79.0
+     - 79.2
+     - 68.8
+     - 78.9
    * - constant
      - exact
      - exact
      - exact
      - exact
    * - full_scale
-     - 80.4
-     - 87.7
-     - 80.5
-     - 75.0
+     - 80.9
+     - 88.4
+     - 80.9
+     - 74.9
    * - low_level
      - 77.3
-     - 81.6
-     - 77.4
+     - 81.7
+     - 77.3
      - 83.9
    * - textured
+     - 74.2
+     - 77.9
      - 74.3
-     - 77.8
-     - 74.3
-     - 83.9
+     - 83.8
 
 The largest normalized magnitude error was 1.3 × 10\ :sup:`−4`. In
 ``check_peaks`` every clear first peak was within 0.50 half pel of double
@@ -1058,18 +1066,6 @@ precision, and no height differed by more than 31.1.
      - 0.36 to 0.41, 0.50
      - not measured
      - not measured
-
-The forward SQNR of an impulse window falls below 60 dB in 116 of the
-2,048 swept windows at a height of 1,000, down to 0 dB at the corners. A
-lone impulse below 1,024 leaves the integer mean at zero, so the windowed
-impulse is the whole signal. Within two samples of the window edge the
-16-bit window product c(*x*, *y*) is at most 228, and its rounding by up to
-half a unit is an error of 0.2% or more (c(0, 0) is 0 against
-W(0)\ :sup:`2` / 2\ :sup:`16` = 0.38). At a height of 2,047 eight
-edge windows reach only 59.4 dB. Against the rounded window the same
-windows reach at least 69.4 dB, so the transform itself meets the target
-and the loss is in the specified window. The check stays in the suite and
-fails until the window arithmetic or the stated SQNR reference changes.
 
 Not covered by these checks:
 

@@ -2,6 +2,9 @@
 
 #define WINDOW_HALF 16
 #define WINDOW_BANDS 16
+#define WINDOW_BAND_OFFSET 16
+#define WINDOW_SHIFT 32
+#define WINDOW_ROUND ((int64_t)1 << (WINDOW_SHIFT - 1))
 #define GUARD_BITS 4
 #define TWIDDLE_BITS 14
 #define BLOCK_TOP_BIT 17
@@ -108,21 +111,20 @@ int tsh_fft_window_input(const uint16_t samples[TSH_FFT_PLANE], tsh_fft_point_t 
   }
   mean = sum >> 10;
 
-  /* scale from the largest deviation per coefficient band */
+  /* scale from the largest deviation per band */
   for (int j = 0; j < WINDOW_BANDS; j++) {
     band_top[j] = -1;
   }
   for (int y = 0; y < TSH_FFT_SIZE; y++) {
     for (int x = 0; x < TSH_FFT_SIZE; x++) {
-      int64_t c = ((int64_t)coefficient(x) * coefficient(y) + (1 << 15)) >> 16;
+      int64_t product = (int64_t)coefficient(x) * coefficient(y);
       int64_t d = (int64_t)samples[TSH_FFT_SIZE * y + x] - mean;
       int64_t magnitude = d < 0 ? -d : d;
-      int band;
+      int band = floor_log2((uint64_t)product) - WINDOW_BAND_OFFSET;
 
-      if (c < 1) {
-        continue;
+      if (band < 0) {
+        band = 0;
       }
-      band = floor_log2((uint64_t)c);
       if (magnitude > band_top[band]) {
         band_top[band] = magnitude;
       }
@@ -135,14 +137,14 @@ int tsh_fft_window_input(const uint16_t samples[TSH_FFT_PLANE], tsh_fft_point_t 
   }
   l0 = bound == 0 ? 0 : 33 - floor_log2((uint64_t)bound);
 
-  /* mean removal and window */
+  /* mean removal and exact window */
   for (int y = 0; y < TSH_FFT_SIZE; y++) {
     for (int x = 0; x < TSH_FFT_SIZE; x++) {
-      int64_t c = ((int64_t)coefficient(x) * coefficient(y) + (1 << 15)) >> 16;
+      int64_t product = (int64_t)coefficient(x) * coefficient(y);
       int64_t d = (int64_t)samples[TSH_FFT_SIZE * y + x] - mean;
-      int64_t scaled = d * c * ((int64_t)1 << l0);
+      int64_t scaled = d * product * ((int64_t)1 << l0);
 
-      out[TSH_FFT_SIZE * y + x].re = (int32_t)floor_shift(scaled + (1 << 15), 16);
+      out[TSH_FFT_SIZE * y + x].re = (int32_t)floor_shift(scaled + WINDOW_ROUND, WINDOW_SHIFT);
       out[TSH_FFT_SIZE * y + x].im = 0;
     }
   }

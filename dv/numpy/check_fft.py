@@ -40,7 +40,9 @@ class Checker:
         self.model = model
         half = model.table("tsh_fft_window_coefficients", 16)
         self.window = reference.window_of_table(half)
-        self.rounded = reference.rounded_window_of_table(half)
+        self.product = reference.product_of_table(half)
+        top_bit = np.vectorize(lambda p: int(p).bit_length() - 1)(self.product)
+        self.bands = np.maximum(0, top_bit - 16)
         self.failures = []
 
     def fail(self, text):
@@ -65,6 +67,10 @@ class Checker:
                           f"expected {int(values[wrong[0]])}")
         print(f"tables: {len(expected)} checked against their formulas")
 
+    @staticmethod
+    def input_plane(trace):
+        return cmodel.complex_plane(trace.input) * 2.0**-trace.l0
+
     def ranges(self, label, trace):
         planes = {"input": (trace.input, 2**18, 2**18), "rows": (trace.rows, 2**19, 2**19 - 1),
                   "spectrum": (trace.spectrum, 2**19, 2**19 - 1),
@@ -77,6 +83,20 @@ class Checker:
         largest = self.model.largest_internal()
         if largest >= 2**23:
             self.fail(f"{label}: a transform value of magnitude {largest} leaves 24 bits")
+
+    # exact window input
+    def window_input(self, label, samples, trace):
+        deviation = samples.astype(np.int64) - (int(samples.sum()) >> 10)
+        bound = max((int(np.abs(deviation[self.bands == j]).max()) << int(j + 1)
+                     for j in np.unique(self.bands)), default=0)
+        l0 = 33 - (bound.bit_length() - 1) if bound else 0
+        expected = (deviation * self.product * 2**l0 + 2**31) >> 32
+        measured = np.ctypeslib.as_array(trace.input).view(np.int32).reshape(32, 32, 2)
+        if trace.l0 != l0:
+            self.fail(f"{label}: L0 is {trace.l0}, expected {l0}")
+        elif np.any(measured[..., 0] != expected) or np.any(measured[..., 1] != 0):
+            y, x = np.argwhere((measured[..., 0] != expected) | (measured[..., 1] != 0))[0]
+            self.fail(f"{label}: a0({x}, {y}) is {measured[y, x, 0]}, expected {expected[y, x]}")
 
     def normalization(self, label, trace, words):
         spectrum = cmodel.complex_plane(trace.spectrum)
@@ -92,11 +112,11 @@ class Checker:
     def run(self, seed):
         self.tables()
         print(f"{'class':<11} {'windows':>7} {'forward min':>12} {'median':>8} "
-              f"{'rounded min':>12} {'inverse min':>12} {'median':>8}  worst forward window")
+              f"{'transform min':>14} {'inverse min':>12} {'median':>8}  worst forward window")
         worst_normalization = 0.0
         for number, kind in enumerate(stimulus.CLASSES):
             forward = []
-            rounded = []
+            transform = []
             inverse = []
             labelled = class_windows(kind, seed + number)
             rng = np.random.default_rng(seed + 100 + number)
@@ -106,7 +126,8 @@ class Checker:
                 measured = cmodel.complex_plane(trace.spectrum) * 2.0**(10 - trace.l0 - trace.l1)
                 deviation = samples.astype(np.float64) - (int(samples.sum()) >> 10)
                 forward.append((sqnr(np.fft.fft2(deviation * self.window), measured), label))
-                rounded.append(sqnr(np.fft.fft2(deviation * self.rounded), measured))
+                transform.append(sqnr(np.fft.fft2(self.input_plane(trace)), measured))
+                self.window_input(label, samples, trace)
                 worst_normalization = max(worst_normalization,
                                           self.normalization(label, trace, words))
 
@@ -124,7 +145,7 @@ class Checker:
             inverse_values = np.array([value for value, _ in inverse])
             worst = min(forward, key=lambda item: item[0])
             print(f"{kind:<11} {len(forward):>7} {forward_values.min():>12.1f} "
-                  f"{np.median(forward_values):>8.1f} {min(rounded):>12.1f} "
+                  f"{np.median(forward_values):>8.1f} {min(transform):>14.1f} "
                   f"{inverse_values.min():>12.1f} "
                   f"{np.median(inverse_values):>8.1f}  {worst[1]}")
             for direction, values in (("forward", forward), ("inverse", inverse)):

@@ -20,11 +20,11 @@ def window_of_table(half):
     return np.outer(taper, taper) / 2.0**32
 
 
-# the same window with the product rounded to 16 bits, as the design applies it
-def rounded_window_of_table(half):
+# the exact 32-bit products P(x, y) = W(x) * W(y), indexed [y, x]
+def product_of_table(half):
     half = np.asarray(half, dtype=np.int64)
     taper = np.concatenate([half, half[::-1]])
-    return ((np.outer(taper, taper) + 2**15) >> 16).astype(np.float64) / 2.0**16
+    return np.outer(taper, taper)
 
 
 def forward(samples, window):

@@ -16,12 +16,8 @@ def window():
     return [round(65536 * math.sin(math.pi * (n + 0.5) / POINTS) ** 2) for n in range(HALF)]
 
 
-def coefficient(w, x, y):
-    return (w[x] * w[y] + 32768) >> 16
-
-
-def band(c):
-    return c.bit_length() - 1
+def band(w, x, y):
+    return max(0, (w[x] * w[y]).bit_length() - 17)
 
 
 def write(path, package, body):
@@ -44,13 +40,12 @@ def fft_tables():
         lines.append(f"  localparam logic signed [15:0] {name}[{TWIDDLES}] = '{{\n")
         lines.append(",\n".join(f"      {'-' if v < 0 else ''}16'sd{abs(v)}" for v in values))
         lines.append("\n  };\n\n")
-    # band of the window coefficient over one quadrant, bit 4 marks a zero coefficient
+    # band of the window product over one quadrant
     entries = []
     for y in range(HALF):
         for x in range(HALF):
-            c = coefficient(w, x, y)
-            entries.append(f"{{1'b{1 if c == 0 else 0}, 4'd{band(c) if c else 0}}}")
-    lines.append(f"  localparam logic [4:0] WINDOW_BAND[{HALF * HALF}] = '{{\n")
+            entries.append(f"4'd{band(w, x, y)}")
+    lines.append(f"  localparam logic [3:0] WINDOW_BAND[{HALF * HALF}] = '{{\n")
     lines.append(",\n".join(f"      {e}" for e in entries))
     lines.append("\n  };\n")
     write("rtl/fft/tsh_fft_tables_pkg.sv", "tsh_fft_tables_pkg", "".join(lines))

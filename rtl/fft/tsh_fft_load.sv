@@ -39,11 +39,9 @@ module tsh_fft_load
   logic                             held_valid;
   sample_t                          held_sample;
   logic        [     BAND_BITS-1:0] held_band;
-  logic                             held_zero;
   logic                             held_last;
   logic        [     HALF_BITS-1:0] fold_x;
   logic        [     HALF_BITS-1:0] fold_y;
-  logic        [               4:0] band_entry;
   logic        [      SUM_BITS-1:0] sum;
   sample_t                          band_min        [BANDS];
   sample_t                          band_max        [BANDS];
@@ -65,12 +63,10 @@ module tsh_fft_load
   assign fold_x = push_index[HALF_BITS] ? ~push_index[HALF_BITS-1:0] : push_index[HALF_BITS-1:0];
   assign fold_y = push_index[INDEX_BITS/2+HALF_BITS] ? ~push_index[INDEX_BITS/2+:HALF_BITS] :
       push_index[INDEX_BITS/2+:HALF_BITS];
-  assign band_entry = WINDOW_BAND[{fold_y, fold_x}];
 
   always_ff @(posedge clk) begin
     held_sample <= push_sample;
-    held_band   <= band_entry[BAND_BITS-1:0];
-    held_zero   <= band_entry[BAND_BITS];
+    held_band   <= WINDOW_BAND[{fold_y, fold_x}];
     held_last   <= push_last;
   end
 
@@ -87,15 +83,13 @@ module tsh_fft_load
         band_seen <= '0;
       end else if (held_valid) begin
         sum <= sum + SUM_BITS'(held_sample);
-        if (!held_zero) begin
-          band_seen[held_band] <= 1'b1;
-        end
+        band_seen[held_band] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (held_valid && !held_zero) begin
+    if (held_valid) begin
       if (!band_seen[held_band] || held_sample < band_min[held_band]) begin
         band_min[held_band] <= held_sample;
       end
@@ -107,7 +101,7 @@ module tsh_fft_load
 
   assign mean = sum[SUM_BITS-1:INDEX_BITS];
 
-  // bound on |d * c| over the bands
+  // band bound and shift
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= LOAD_COLLECT;

@@ -20,27 +20,29 @@ module tsh_fft_window
   localparam int unsigned HALF_BITS = 4;
   localparam int unsigned STAGES = 5;
   localparam int unsigned DIFF_BITS = DEC_SAMPLE_BITS + 1;
-  localparam int unsigned PRODUCT_BITS = DIFF_BITS + COEF_BITS + 1;
-  localparam int unsigned ROUND_BITS = PRODUCT_BITS + 1;
-  localparam int unsigned UNITY_SHIFT = 16;
+  localparam int unsigned WEIGHT_BITS = 2 * COEF_BITS;
+  localparam int unsigned PARTIAL_BITS = DIFF_BITS + COEF_BITS;
+  localparam int unsigned PRODUCT_BITS = DIFF_BITS + WEIGHT_BITS;
+  localparam int unsigned GUARDED_BITS = FFT_SAMPLE_BITS + 1;
+  localparam int unsigned FULL_SHIFT = 32;
 
   typedef logic signed [DIFF_BITS-1:0] diff_t;
+  typedef logic signed [PARTIAL_BITS-1:0] partial_t;
   typedef logic signed [PRODUCT_BITS-1:0] product_t;
-  typedef logic signed [ROUND_BITS-1:0] round_t;
+  typedef logic signed [PRODUCT_BITS:0] doubled_t;
+  typedef logic signed [GUARDED_BITS-1:0] guarded_t;
 
   logic     [     STAGES-1:0] valid;
   logic     [  HALF_BITS-1:0] fold_x;
   logic     [  HALF_BITS-1:0] fold_y;
-  diff_t                      diff1;
-  diff_t                      diff2;
-  logic     [2*COEF_BITS-1:0] square;
-  logic     [  COEF_BITS-1:0] coef;
+  diff_t                      diff;
+  logic     [WEIGHT_BITS-1:0] weight;
+  partial_t                   partial_low;
+  partial_t                   partial_high;
   product_t                   product;
-  round_t                     rounded;
-  logic                       left;
-  logic     [ SHIFT_BITS-1:0] left_shift;
   logic     [ SHIFT_BITS-1:0] right_shift;
-  round_t                     rounding;
+  doubled_t                   doubled;
+  guarded_t                   guarded;
 
   assign fold_x = in_index[HALF_BITS] ? ~in_index[HALF_BITS-1:0] : in_index[HALF_BITS-1:0];
   assign fold_y = in_index[INDEX_BITS/2+HALF_BITS] ? ~in_index[INDEX_BITS/2+:HALF_BITS] :
@@ -48,33 +50,33 @@ module tsh_fft_window
 
   // mean removal and window product
   always_ff @(posedge clk) begin
-    diff1  <= diff_t'({1'b0, in_sample}) - diff_t'({1'b0, mean});
-    square <= WINDOW[fold_x] * WINDOW[fold_y];
+    diff   <= diff_t'({1'b0, in_sample}) - diff_t'({1'b0, mean});
+    weight <= WINDOW[fold_x] * WINDOW[fold_y];
   end
 
-  // coefficient
+  // The 17 x 32 product is split at bit 16 of the window product, so each
+  // half is a 17 x 16 multiply and the sum gets a stage of its own.
   always_ff @(posedge clk) begin
-    diff2 <= diff1;
-    coef  <= COEF_BITS'((square + (2 * COEF_BITS)'(1 << (COEF_BITS - 1))) >> COEF_BITS);
-  end
-
-  // sample times coefficient
-  always_ff @(posedge clk) begin
-    product <= product_t'(diff2) * product_t'({1'b0, coef});
-  end
-
-  // scale and round
-  assign left = shift >= SHIFT_BITS'(UNITY_SHIFT);
-  assign left_shift = shift - SHIFT_BITS'(UNITY_SHIFT);
-  assign right_shift = SHIFT_BITS'(UNITY_SHIFT) - shift;
-  assign rounding = left ? '0 : round_t'(1) <<< (right_shift - 1'b1);
-
-  always_ff @(posedge clk) begin
-    rounded <= round_t'(product) + rounding;
+    partial_low  <= partial_t'(diff) * partial_t'({1'b0, weight[COEF_BITS-1:0]});
+    partial_high <= partial_t'(diff) * partial_t'({1'b0, weight[WEIGHT_BITS-1:COEF_BITS]});
   end
 
   always_ff @(posedge clk) begin
-    out_re <= left ? FFT_SAMPLE_BITS'(rounded <<< left_shift) : FFT_SAMPLE_BITS'(rounded >>> right_shift);
+    product <= (product_t'(partial_high) <<< COEF_BITS) + product_t'(partial_low);
+  end
+
+  // Scale by 2^(shift - 32) with one guard bit kept and round on the narrow
+  // result. This equals adding 2^31 before the shift because the bits below
+  // the guard bit cannot carry into it.
+  assign right_shift = SHIFT_BITS'(FULL_SHIFT) - shift;
+  assign doubled = {product, 1'b0};
+
+  always_ff @(posedge clk) begin
+    guarded <= GUARDED_BITS'(doubled >>> right_shift);
+  end
+
+  always_ff @(posedge clk) begin
+    out_re <= FFT_SAMPLE_BITS'((guarded + guarded_t'(1)) >>> 1);
   end
 
   always_ff @(posedge clk) begin
