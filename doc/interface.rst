@@ -328,8 +328,8 @@ The candidate list holds up to eight vectors in this order:
 
 #. the zero vector;
 #. the temporal candidate, which is the previous frame's vector record of the
-   same block when the previous frame had EN set, the record was read
-   without error and its VALID bit is set;
+   same block when the previous frame had EN set, the 32-byte beat that
+   holds the record was read without error and its VALID bit is set;
 #. the window's peaks (see Correlation peaks) in the table's order;
 #. the first peak of the horizontally nearest window;
 #. the first peak of the vertically nearest window.
