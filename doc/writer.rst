@@ -74,6 +74,9 @@ Ports
    * - ``output_active``
      - out
      - A frame is being emitted
+   * - ``ref_done``, ``ref_done_tag``
+     - out, 1 and 2 bits
+     - Every reference tile write of a frame with EN set has its response
 
 ``MAX_LINE_WIDTH`` sizes the column counters. The FIFO depths and the job
 ring do not depend on it.
@@ -248,6 +251,16 @@ whether each writer has passed the frame end.
      - Frames started at the output (beats with ``tuser``) differ from
        frames done
 
+``ref_done`` pulses for one clock, with the frame's tag on ``ref_done_tag``,
+once the tile writer has passed the frame end of a frame with EN set and the
+tile response count has reached that frame's target. The candidate matcher
+waits for it before the cache rotates to the new reference. The tracker
+keeps its own pointer over the frame order for this, so frames are reported
+in the order they opened, and a frame with EN clear moves the pointer
+without a pulse. A frame is reported no later than its retire, because
+retire needs the same tile condition, and the report does not wait for the
+output or the vector field.
+
 Writes use one ID, so responses on a client return in burst order, and the
 writer only counts them. A frame with EN clear issues no bursts, so its
 targets are met as soon as the frames before it have retired. A response
@@ -295,7 +308,7 @@ State
      - 16 each
      - 0
      - Responses received by each client
-   * - ``open_ptr``, ``done_ptr``, ``retire_ptr``
+   * - ``open_ptr``, ``done_ptr``, ``retire_ptr``, ``ref_ptr``
      - 3 each
      - 0
      - Frame order pointers of the retire tracker

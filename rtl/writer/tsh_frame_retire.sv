@@ -24,10 +24,14 @@ module tsh_frame_retire
     input burst_count_t vec_end_target,
     input burst_count_t vec_responses,
 
+    input logic [CTX_DEPTH-1:0] frame_en,
+
     output logic     frame_done,
     output logic     retire,
     output ctx_tag_t retire_tag,
-    output logic     output_active
+    output logic     output_active,
+    output logic     ref_done,
+    output ctx_tag_t ref_done_tag
 );
 
   localparam int unsigned ORDER_BITS = CTX_TAG_BITS + 1;
@@ -126,6 +130,33 @@ module tsh_frame_retire
     end
     if (vec_end) begin
       vec_target[vec_end_tag] <= vec_end_target;
+    end
+  end
+
+  // reference written
+  //
+  // Frames are reported in the order they opened. The pointer never falls
+  // behind retire_ptr, because retire waits for the same tile condition.
+  order_ptr_t ref_ptr;
+  ctx_tag_t ref_tag;
+  burst_count_t ref_gap;
+  logic ref_now;
+
+  assign ref_tag = order[ref_ptr[CTX_TAG_BITS-1:0]];
+  assign ref_gap = tile_responses - tile_target[ref_tag];
+  assign ref_now = ref_ptr != open_ptr && tile_seen[ref_tag] && !ref_gap[BURST_COUNT_BITS-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_ptr      <= '0;
+      ref_done     <= 1'b0;
+      ref_done_tag <= '0;
+    end else begin
+      ref_done <= ref_now && frame_en[ref_tag];
+      if (ref_now) begin
+        ref_ptr      <= ref_ptr + 1'b1;
+        ref_done_tag <= ref_tag;
+      end
     end
   end
 

@@ -21,8 +21,10 @@ module tsh_writer
     tsh_axi_wr_if.client    tile_wr,
     tsh_axi_wr_if.client    vec_wr,
 
-    output events_t events,
-    output logic    output_active
+    output events_t  events,
+    output logic     output_active,
+    output logic     ref_done,
+    output ctx_tag_t ref_done_tag
 );
 
   // raster output
@@ -132,6 +134,11 @@ module tsh_writer
 
   // frame done and retire
   logic frame_done;
+  logic [CTX_DEPTH-1:0] frame_en;
+
+  for (genvar tag = 0; tag < CTX_DEPTH; tag++) begin : g_frame_en
+    assign frame_en[tag] = ctx.ctx[tag].en;
+  end
 
   tsh_frame_retire u_retire (
       .clk             (clk),
@@ -152,10 +159,13 @@ module tsh_writer
       .vec_end_tag     (vec_end_tag),
       .vec_end_target  (vec_end_target),
       .vec_responses   (vec_responses),
+      .frame_en        (frame_en),
       .frame_done      (frame_done),
       .retire          (ctx.retire),
       .retire_tag      (ctx.retire_tag),
-      .output_active   (output_active)
+      .output_active   (output_active),
+      .ref_done        (ref_done),
+      .ref_done_tag    (ref_done_tag)
   );
 
   // line release

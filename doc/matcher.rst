@@ -1,0 +1,439 @@
+Candidate matcher
+=================
+
+The candidate matcher (``tsh_matcher``) turns every block of every frame into
+one job for the MC fetch. For a block that is searched it gathers and merges
+the candidate vectors, computes the predictor from the row above, pins the
+luma footprint in the cache, hands the block to the search engine
+(``tsh_search``, which is a separate unit), rates the result and decides the
+mode, and pins the chroma that the MC fetch will read. Blocks that are not
+searched become PASS jobs without memory traffic. The arithmetic follows the
+section "Motion estimation and filtering" of the interface specification, and
+the interfaces to the other units are those of "Block pipeline" in the
+microarchitecture document.
+
+The unit is a chain of stages joined by valid/ready handshakes and small
+queues. Every stage handles one block at a time in block order and needs
+well under the 39.5 clocks that a block gets at the 1080p480 raster. The
+stages overlap, and the unit sustains one block per 39.5 clocks whenever the
+search engine does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stage
+     - Clocks per searched block
+   * - ``tsh_matcher_rows``
+     - Block rows and frame ends from the line meta
+     - one line per clock
+   * - ``tsh_matcher_gather``
+     - Block sequence, peak requests, previous vectors, candidate list
+     - about 9
+   * - ``tsh_matcher_vec``
+     - Previous-frame vector records through ``vec_rd``
+     - one row per block row
+   * - ``tsh_matcher_above``
+     - Final records of the row above, predictor
+     - 5 to 8
+   * - ``tsh_matcher_prefetch``
+     - Rotation, luma footprint lookups, prefetch queue
+     - 2 plus one per lookup
+   * - ``tsh_matcher_issue``
+     - Current luma, statistics, noise sigma, search request
+     - about 18
+   * - ``tsh_matcher_decide``
+     - Confidence, mode, record, chroma lookups, job queue
+     - 8 plus one per lookup
+
+The shared types and queue depths are in ``tsh_matcher_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction or interface
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset, active low
+   * - ``ctx``
+     - ``tsh_ctx_if.unit``
+     - Committed frame contexts
+   * - ``lb_status``
+     - ``tsh_lb_status_if.monitor``
+     - Line count and line meta
+   * - ``lb``
+     - ``tsh_lb_port_if.client``
+     - Reads of the current luma
+   * - ``lut``
+     - ``tsh_lut_if.reader``
+     - Noise sigma of the block's mean luma
+   * - ``peaks``
+     - ``tsh_peak_if.matcher``
+     - Peak table requests
+   * - ``vec_rd``
+     - ``tsh_axi_rd_if.client``
+     - Previous-frame vector records, pixel class
+   * - ``pin_luma``, ``pin_chroma``
+     - ``tsh_cache_pin_if.matcher``
+     - Region lookups of the luma and the chroma group
+   * - ``rotate``
+     - ``tsh_rotate_if.requester``
+     - Cache rotation, and ``error_table_full`` from the cache
+   * - ``search``
+     - ``tsh_search_if.control``
+     - Search requests and results
+   * - ``jobs``
+     - ``tsh_job_if.source``
+     - One job per block towards the MC fetch
+   * - ``final_jobs``
+     - ``tsh_job_if.monitor``
+     - Jobs leaving the MC fetch, with the final mode and record
+   * - ``ref_done``, ``ref_done_tag``
+     - in
+     - From the writer, the reference of a frame with EN set is written
+   * - ``aux_read_error``
+     - out
+     - Pulse for every vector record beat that returned SLVERR or DECERR
+   * - ``peak_late``
+     - out
+     - Pulse for every window whose peaks were not ready at its first block
+
+``MAX_LINE_WIDTH`` sizes the two row stores. ``ref_done_tag`` is not used by
+the logic, because the writer reports frames in order and a count is enough.
+
+Block rows
+----------
+
+The row scanner follows the line count with its own wrapping slot counter and
+reads the meta of each written line once. A line with *y* mod 8 = 0 opens a
+block row. The row is closed and passed on as soon as its line with
+*y* mod 8 = 7 is written, so the matcher starts block row *m* at line
+8\ *m* + 7. A row whose newest line carries ``eof``, or that is still open
+when the next written line has *y* = 0, is closed as a partial row with
+(*y* mod 8) + 1 lines. The meta of the newest line is watched while no new
+line arrives. A late ``mark_eof`` therefore closes the row without waiting
+for the next frame.
+
+Whether a frame ends with a complete row is known only later, from the next
+line or an ``eof`` mark. The answer goes through its own queue (the close
+queue), and the decision stage takes it when it reaches the last block of the
+row. Only that one job can wait for it.
+
+The settings of a frame are read from ``ctx.ctx[tag]`` by each stage with the
+tag of its block. A frame is searched when EN is set and it is not restarted.
+A block is searched when its frame is searched and its row is complete.
+
+Candidates
+----------
+
+For every searched block the gather stage asks the peak table for three
+windows, in this order: the block's own window, the horizontally nearest and
+the vertically nearest (the own window again where a neighbour does not
+exist). The answers come back in request order with any latency. Credits
+limit the requests to the six answers the answer queue holds.
+
+A window whose peaks are not ready when its first block (column 8\ *wx*,
+row 16\ *wy*) asks for them is marked late. The mark is kept for the current
+and the previous window row, which covers every later use of it: the window's
+own blocks, its horizontal neighbours in the same window row and the blocks
+of the window row below. A late window gives no candidates for the rest of
+the frame and admits the fallback. ``peak_late`` pulses once per late window.
+A neighbour that answers not ready before its own first block gives no
+candidate to that block only.
+
+The list holds eight entries in specification order: the zero vector, the
+temporal candidate, the four own peaks, the first peak of the horizontal and
+of the vertical neighbour. An own peak is present when the window is usable,
+the peak is valid and its height is at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8.
+Every entry is clamped to ±96 × ±48, and an entry is dropped when an earlier
+kept entry lies within 2 in both components. The search request carries the
+clamped list with ``req_keep``, and entries that are not kept are zero. The
+window admits the fallback when it is late or not ready, has no valid peak,
+or answers ``rsp_zero_admit``.
+
+Previous vectors
+----------------
+
+The records of the previous frame are read one block row ahead into a store
+of two row slots, selected by row parity. The first block of a searched frame
+loads rows 0 and 1, and the first block of every later row loads the next
+row, up to the frame's last row. A row of *n* blocks is ceil(*n* / 8) beats
+at ``vec_rd_base`` + *by* × 1024, read as one burst of up to 16 beats and a
+second burst for the rest. The read tag names the slot and the burst, and the
+two bursts may return in any order and interleaved. The first block of a row
+waits until every beat of its slot has arrived.
+
+A slot is reloaded only after every earlier block has read its entry from
+it. A beat with SLVERR or DECERR marks its eight records unusable and pulses
+``aux_read_error``. A record is used when it is VALID and was read without
+error. Frames that are not searched read nothing.
+
+The records are read without waiting for the previous frame's vector writes
+to be answered. They were written when that frame's block row was filtered,
+about a frame earlier than they are read.
+
+Row above
+---------
+
+``final_jobs`` is watched for every handshake. Its final vector, VALID bit
+and usability (mode FILTER or FALLBACK) are written into a store of two rows
+by row parity, at the position that ``row_end`` and ``frame_end`` of the
+passing jobs give. A count of final records is kept on 16-bit block numbers,
+because the 8-bit sequence can wrap within one block row at 4,096 pixels.
+
+For rows after the first of a searched frame, the above stage reads the
+entries above-left, above and above-right through a sliding window, one read
+per block and two at the start of a row. An entry is read only once its final
+record has arrived, so no block leaves this stage, and none is searched,
+before the record of its above-right neighbour (above for the last column) is
+known. At 1920 pixels, with 120 blocks per row, the record arrives long before
+it is needed. At 128 pixels, with eight blocks per row, the stage can wait.
+
+The predictor is the component-wise median of the three, each missing or
+invalid one replaced by the block above when that is valid, and by zero
+otherwise. Row 0 and frames that are not searched use zero, and their
+``mv_above`` and ``above_usable`` are zero.
+
+Luma footprint and prefetch
+---------------------------
+
+A searched block looks up, in this order, one region for each kept
+candidate and the top seam. For a candidate *c* the region is the union of
+the MC regions (20 × 10 at (*X0* + (*vx* >> 1), *Y0* + (*vy* >> 1))) of every
+vector within REFINE_REACH (3) of *c* in each axis that lies in the vector
+range, because the search skips steps that leave it. With
+*lo* = max(*cx* − 3, −96), *hi* = min(*cx* + 3, 96) and the same in *y* with
+the limit 48:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - *x*
+     - *X0* + (*lo*\ :sub:`x` >> 1)
+   * - *y*
+     - *Y0* + (*lo*\ :sub:`y` >> 1)
+   * - width
+     - (*hi*\ :sub:`x` >> 1) − (*lo*\ :sub:`x` >> 1) + 20, at most 23
+   * - height
+     - (*hi*\ :sub:`y` >> 1) − (*lo*\ :sub:`y` >> 1) + 10, at most 13
+
+The seam region is 20 × 5 at (*X0* + (*ax* >> 1), *Y0* + (*ay* >> 1)) for the
+final vector *a* of the block above, looked up when that block is usable,
+which is the only case in which the MC fetch blends and reads it. The
+zero-vector region is not looked up on its own, because it lies inside the
+region of the zero candidate, which is always kept. The cache clamps the
+regions to the frame.
+
+Lookups go out back to back, each held until ``ready``. A block enters the
+stage only while fewer than PREFETCH_BLOCKS (5) blocks have completed their
+lookups and wait in the prefetch queue for their search request. The lookups
+thus run at most PREFETCH_BLOCKS blocks ahead of the search. The queue is
+PREFETCH_BLOCKS deep and cannot overflow. A block reaches the search only
+after all of its lookups have completed.
+
+Frame sequencing and rotation
+-----------------------------
+
+The prefetch stage counts the frames with EN set whose first block it has
+passed, and ``ref_done`` pulses. When the first block of a searched frame
+arrives, the stage waits until the pulses have caught up with the frames,
+which means that the reference written by the previous frame with EN set has
+all its tile responses. It then raises ``rotate.request`` with the frame's tag
+and ``first_seq``, the sequence number of the frame's first block, and holds
+them until ``rotate.done``. No luma lookup is made while the request is
+raised. Older blocks continue through the later stages meanwhile, which the
+cache needs, because it rotates only when ``oldest`` has reached
+``first_seq``. Frames that are not searched neither wait nor rotate.
+
+Current luma and the search request
+-----------------------------------
+
+The issue stage reads the block's eight line words at column *bx* of the
+row's slots, from registered requests, and places luma (*i*, *j*) in bits
+12 × (16\ *j* + *i*) of ``req_luma``. A four-stage pipeline beside the reads
+forms the luma sum and the activity of the block. The mean luma is
+sum >> 7, and the sigma at NOISE_LUT[mean >> 6] of the frame's tag is
+registered one clock after the index is presented. The request then carries
+the sequence number, (*X0*, *Y0*), LAMBDA, the candidates, the predictor and
+the luma, and is held until ``req_ready``. Reading the next block starts
+after the request is taken.
+
+The activity is the sum of \|\ *C*\ (*i*, *j*) − *C*\ (*i* + 1, *j*)\| over the
+15 × 8 horizontal pairs and \|\ *C*\ (*i*, *j*) − *C*\ (*i*, *j* + 1)\| over
+the 16 × 7 vertical pairs inside the block, saturated to 65,535.
+
+While ``rotate.error_table_full`` is high, a searched block that has not been
+requested yet is passed on without a search, as a PASS job with ERROR set.
+
+Decision and jobs
+-----------------
+
+Results are taken into a two-entry queue as soon as they arrive, so that a
+finished engine slot does not wait for the chroma lookups of an earlier block.
+They come in request order. The decision stage computes
+*E* = 9σ, the excess max(0, SAD − *E*), the penalty
+(excess × CONF_GAIN) >> 10 and the confidence 255 − min(255, penalty), one
+step per clock, which gives the multiply a stage of its own. The mode follows
+the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Mode
+     - Record
+   * - Not searched
+     - PASS
+     - zero
+   * - Result with ``rsp_error``, or passed on while the error table is full
+     - PASS
+     - zero with ERROR set
+   * - Confidence below 128, final vector not zero, window admits the
+       fallback
+     - FALLBACK
+     - full, FALLBACK set
+   * - Confidence below 128
+     - PASS
+     - full
+   * - Otherwise
+     - FILTER
+     - full
+
+A zero record still carries the block's tag, row and column. A full record
+has the final vector, VALID, the confidence, cost, SAD, zero SAD, mean luma
+and activity.
+
+For a FILTER or FALLBACK block the stage then makes its chroma lookups, in
+this order and each held until ``ready``: the MC region, 20 × 10 at
+(*X0* + 2 · (*vx* >> 2), *Y0* + (*vy* >> 1)) for the final vector, the seam
+region, 20 × 5 at the same position for the vector of the block above when
+that block is usable, and for FALLBACK the zero region, 20 × 10 at
+(*X0*, *Y0*). A block's chroma lookups complete before the next block's
+begin.
+
+The job carries the sequence number, mode and record, the row's lines,
+``last_row`` (8\ *by* + 8 ≥ HEIGHT), ``row_end``, ``frame_end``, ``reads`` for
+FILTER and FALLBACK, ``mv_above`` and ``above_usable`` from the row above, and
+``left_usable`` when the block on the left exists and this stage decided
+FILTER or FALLBACK for it. Jobs leave through a two-entry queue.
+
+Queues and stores
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Between
+     - Depth
+   * - Rows
+     - Scanner and gather
+     - 4 rows
+   * - Close
+     - Scanner and decision
+     - 4 rows
+   * - Blocks
+     - Block sequence and candidate assembly
+     - 2 blocks
+   * - Peak answers
+     - Peak table and candidate assembly
+     - 6 answers
+   * - Prefetch
+     - Prefetch and issue
+     - PREFETCH_BLOCKS (5) blocks
+   * - Decision
+     - Issue and decision
+     - 4 blocks
+   * - Results
+     - Search engine and decision
+     - 2 results
+   * - Jobs
+     - Decision and ``jobs``
+     - 2 jobs
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Shape
+     - Bits at 640, 1920 and 4096 pixels
+   * - Previous vectors
+     - 2 × ceil(MAX_LINE_WIDTH / 128) words of eight 17-bit entries
+     - 1,360, 4,080 and 8,704
+   * - Final records of the row above
+     - 2 × MAX_LINE_WIDTH / 16 entries of 18 bits
+     - 1,440, 4,320 and 9,216
+
+Both are ``tsh_ram_1r1w`` instances with one read and one write per clock.
+The late marks (2 × 32 bits) and the sliding window are registers.
+
+Limits
+------
+
+A frame that ends early on a complete block row has its last job held until
+the next frame's first line or its ``eof`` mark arrives. The last frame before
+the input stops is then not finished until a new frame starts.
+
+The block lines are read long after the row became eligible, and the line
+buffer must hold them until the filter has processed the row. That holds once
+the filter drives ``processed``. While ``processed`` follows ``written``, the
+writer may release lines that the matcher has not read.
+
+Checker
+-------
+
+``tsh_matcher_chk`` is bound to every ``tsh_matcher``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - Reset
+     - ``jobs.valid``, ``req_valid``, both lookup valids, ``ar_valid``,
+       ``rotate.request`` and the line request are low after reset
+   * - Held requests
+     - Jobs, search requests, both lookup groups and vector reads stay
+       unchanged while held off, and the rotation request with its tag and
+       ``first_seq`` is held until ``done`` and then dropped
+   * - Block order
+     - Jobs have consecutive sequence numbers, and search requests, luma
+       lookups and chroma lookups go in block order and before the block's job
+   * - Results
+     - Search results return in request order
+   * - Records
+     - One job per block, in raster order within a frame, with ``row_end`` on
+       the last column, ``frame_end`` only with ``row_end``, ``last_row``,
+       ``lines`` and ``reads`` consistent, and no left or above usability
+       at the frame edge
+   * - Vector range
+     - Kept candidates, the predictor, job vectors and ``mv_above`` inside
+       ±96 × ±48, the zero vector first and kept
+   * - Row above
+     - No block is searched before the final record of its above-right
+       neighbour (above for the last column) has passed ``final_jobs``, and
+       the request position matches the job
+   * - Rotation
+     - No luma lookup while ``rotate.request`` is high
+   * - Memory and lines
+     - Vector bursts of at most 16 beats that do not cross 4 KiB, line
+       requests that only read, inside the ring and the line
+
+At the end of simulation the checker prints ``measure matcher`` lines: the
+number of searches, the minimum, maximum and mean clocks from a search
+request to its result, the mean interval between requests and the number of
+jobs.
+
+Verification
+------------
+
+The repository has no unit testbench for the matcher, and the top-level tests
+do not include it yet. The checker and its measurement therefore run only
+once the matcher is part of the top.

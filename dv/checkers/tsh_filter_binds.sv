@@ -1,0 +1,33 @@
+bind tsh_filter tsh_filter_chk #(
+    .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+) u_filter_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctx(ctx),
+    .jobs(jobs),
+    .pred(pred),
+    .lb_status(lb_status),
+    .lb(lb),
+    .records(records),
+    .issue(u_out.issue),
+    .issue_fallback(u_out.block.fallback),
+    .lane_cur(u_out.lane_cur),
+    .lane_own(u_out.lane_own),
+    .lane_zero(u_out.lane_zero),
+    .out_valid(u_out.ctrl[10].valid),
+    .lane_out(u_out.lane_out),
+    .luma_gain_valid(u_out.ctrl[7].valid),
+    .luma_gain({
+      u_out.g_lane[3].u_lane.s7_gain,
+      u_out.g_lane[2].u_lane.s7_gain,
+      u_out.g_lane[1].u_lane.s7_gain,
+      u_out.g_lane[0].u_lane.s7_gain
+    }),
+    .chroma_gain_valid(u_out.ctrl[8].valid),
+    .chroma_gain({
+      u_out.g_lane[3].u_lane.chroma_k,
+      u_out.g_lane[2].u_lane.chroma_k,
+      u_out.g_lane[1].u_lane.chroma_k,
+      u_out.g_lane[0].u_lane.chroma_k
+    })
+);

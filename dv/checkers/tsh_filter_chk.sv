@@ -1,0 +1,283 @@
+module tsh_filter_chk
+  import tsh_pkg::*;
+#(
+    parameter  int unsigned MAX_LINE_WIDTH = 1920,
+    localparam int unsigned LANES          = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+          tsh_ctx_if.unit             ctx,
+          tsh_job_if.sink             jobs,
+          tsh_pred_if.sink            pred,
+          tsh_lb_status_if.processing lb_status,
+          tsh_lb_port_if.client       lb,
+          tsh_record_if.source        records,
+
+    // output stage: lane inputs at issue and lane outputs ten clocks later
+    input logic issue,
+    input logic issue_fallback,
+    input pixel_t lane_cur[LANES],
+    input pixel_t lane_own[LANES],
+    input pixel_t lane_zero[LANES],
+    input logic out_valid,
+    input pixel_t lane_out[LANES],
+
+    // luma gain after gating and chroma gain after the clamp
+    input logic               luma_gain_valid,
+    input logic [LANES*8-1:0] luma_gain,
+    input logic               chroma_gain_valid,
+    input logic [LANES*8-1:0] chroma_gain
+);
+
+  localparam int unsigned LANE_STAGES = 10;
+  localparam int unsigned JOB_RING = 16;
+  localparam int unsigned JOB_RING_BITS = $clog2(JOB_RING);
+  localparam logic [3:0] LAST_PRED_ROW = 4'(PRED_ROWS - 1);
+  localparam logic [7:0] GAIN_ONE = 8'd128;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic logic between(input sample_t value, input sample_t first,
+                                   input sample_t second);
+    return (first <= second) ? (value >= first && value <= second)
+        : (value >= second && value <= first);
+  endfunction
+
+  function automatic logic convex(input pixel_t out, input pixel_t cur, input pixel_t p);
+    return between(out.y, cur.y, p.y) && between(out.c, cur.c, p.c);
+  endfunction
+
+  logic job_take;
+  logic pred_take;
+  logic record_take;
+  logic write_grant;
+
+  assign job_take = jobs.valid && jobs.ready;
+  assign pred_take = pred.valid && pred.ready;
+  assign record_take = records.valid && records.ready;
+  assign write_grant = lb.req_valid && lb.req_ready && lb.req_write;
+
+  // reset state
+  records_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !records.valid)
+  else $error("records.valid after reset");
+
+  line_buffer_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !lb.req_valid)
+  else $error("line buffer request after reset");
+
+  processed_reset :
+  assert property (disable iff (1'b0) !rst_n |=> lb_status.processed == '0)
+  else $error("processed %0d after reset", lb_status.processed);
+
+  records_stable :
+  assert property (records.valid && !records.ready |=> records.valid && $stable(records.record))
+  else $error("record changed while held");
+
+  // every output sample lies between the current sample and its prediction
+  pixel_t cur_pipe[LANE_STAGES][LANES];
+  pixel_t own_pipe[LANE_STAGES][LANES];
+  pixel_t zero_pipe[LANE_STAGES][LANES];
+  logic fallback_pipe[LANE_STAGES];
+
+  always_ff @(posedge clk) begin
+    cur_pipe[0]      <= lane_cur;
+    own_pipe[0]      <= lane_own;
+    zero_pipe[0]     <= lane_zero;
+    fallback_pipe[0] <= issue_fallback;
+    for (int stage = 1; stage < LANE_STAGES; stage++) begin
+      cur_pipe[stage]      <= cur_pipe[stage-1];
+      own_pipe[stage]      <= own_pipe[stage-1];
+      zero_pipe[stage]     <= zero_pipe[stage-1];
+      fallback_pipe[stage] <= fallback_pipe[stage-1];
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    pixel_t cur;
+    pixel_t own;
+    pixel_t zero;
+    logic   fallback;
+
+    assign cur = cur_pipe[LANE_STAGES-1][lane];
+    assign own = own_pipe[LANE_STAGES-1][lane];
+    assign zero = zero_pipe[LANE_STAGES-1][lane];
+    assign fallback = fallback_pipe[LANE_STAGES-1];
+
+    output_convex :
+    assert property (out_valid |-> convex(
+        lane_out[lane], cur, own
+    ) || (fallback && convex(
+        lane_out[lane], cur, zero
+    )))
+    else
+      $error(
+          "lane %0d output y %0d c %0d outside cur (%0d, %0d) and p (%0d, %0d)",
+          lane,
+          lane_out[lane].y,
+          lane_out[lane].c,
+          cur.y,
+          cur.c,
+          own.y,
+          own.c
+      );
+
+    luma_gain_range :
+    assert property (luma_gain_valid |-> luma_gain[lane*8+:8] <= GAIN_ONE)
+    else $error("lane %0d luma k %0d", lane, luma_gain[lane*8+:8]);
+
+    chroma_gain_range :
+    assert property (chroma_gain_valid |-> chroma_gain[lane*8+:8] <= GAIN_ONE)
+    else $error("lane %0d chroma k %0d", lane, chroma_gain[lane*8+:8]);
+  end
+
+  issue_known :
+  assert property (issue |-> !$isunknown(issue_fallback))
+  else $error("issue with an unknown mode");
+
+  // processed counts whole block rows, never falls and never passes written
+  line_seq_t processed_past;
+  line_seq_t processed_step;
+  line_seq_t ahead;
+  lb_slot_t  row_slot;
+
+  assign processed_step = lb_status.processed - processed_past;
+  assign ahead = lb_status.written - lb_status.processed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      processed_past <= '0;
+      row_slot       <= '0;
+    end else begin
+      processed_past <= lb_status.processed;
+      row_slot       <= lb_slot_t'((32'(row_slot) + 32'(processed_step)) % LB_LINES);
+    end
+  end
+
+  processed_monotonic :
+  assert property (processed_step <= line_seq_t'(BLOCK_HEIGHT))
+  else $error("processed moved from %0d to %0d", processed_past, lb_status.processed);
+
+  processed_behind_written :
+  assert property (!ahead[LINE_SEQ_BITS-1])
+  else $error("processed %0d ahead of written %0d", lb_status.processed, lb_status.written);
+
+  // write-back lands in a block row whose jobs have arrived and whose lines
+  // are not yet processed
+  line_seq_t job_base;
+  logic row_open;
+  logic [3:0] open_lines;
+  lb_slot_t write_offset;
+  line_seq_t open_span;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_base   <= '0;
+      row_open   <= 1'b0;
+      open_lines <= '0;
+    end else if (job_take) begin
+      if (jobs.row_end) begin
+        job_base <= job_base + line_seq_t'(jobs.lines);
+        row_open <= 1'b0;
+      end else begin
+        row_open   <= 1'b1;
+        open_lines <= jobs.lines;
+      end
+    end
+  end
+
+  assign write_offset = lb_slot_t'((32'(lb.req_slot) + LB_LINES - 32'(row_slot)) % LB_LINES);
+  assign open_span = job_base - lb_status.processed + (row_open ? line_seq_t'(open_lines) : '0);
+
+  write_in_block_row :
+  assert property (write_grant |-> line_seq_t'(write_offset) < open_span
+      && line_seq_t'(write_offset) < ahead)
+  else $error("write-back to slot %0d outside the block rows being filtered", lb.req_slot);
+
+  write_in_line :
+  assert property (write_grant |-> 32'(lb.req_col) < MAX_LINE_WIDTH / BLOCK_WIDTH
+      && (dim_t'(lb.req_col) << 4) < ctx.ctx[lb_status.meta[lb.req_slot].tag].width)
+  else $error("write-back to word %0d beyond the line", lb.req_col);
+
+  // jobs in block order; records of frames with EN set leave in the same order
+  logic job_seen;
+  block_seq_t last_job;
+  block_record_t record_ring[JOB_RING];
+  logic [JOB_RING_BITS:0] record_write;
+  logic [JOB_RING_BITS:0] record_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_seen     <= 1'b0;
+      last_job     <= '0;
+      record_write <= '0;
+      record_read  <= '0;
+    end else begin
+      if (job_take) begin
+        job_seen <= 1'b1;
+        last_job <= jobs.seq;
+        if (ctx.ctx[jobs.record.tag].en) begin
+          record_ring[JOB_RING_BITS'(record_write)] <= jobs.record;
+          record_write <= record_write + 1'b1;
+        end
+      end
+      if (record_take) begin
+        record_read <= record_read + 1'b1;
+      end
+    end
+  end
+
+  jobs_in_order :
+  assert property (job_take && job_seen |-> jobs.seq == last_job + 1'b1)
+  else $error("job %0d after %0d", jobs.seq, last_job);
+
+  record_of_job :
+  assert property (record_take |-> record_read != record_write
+      && records.record == record_ring[JOB_RING_BITS'(record_read)])
+  else $error("record of block (%0d, %0d) out of order", records.record.col, records.record.row);
+
+  // prediction rows only for blocks that read, in block and row order
+  block_seq_t pred_ring[JOB_RING];
+  logic fallback_ring[JOB_RING];
+  logic [JOB_RING_BITS:0] pred_write;
+  logic [JOB_RING_BITS:0] pred_read;
+  logic [3:0] pred_row;
+  logic pred_zero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pred_write <= '0;
+      pred_read  <= '0;
+      pred_row   <= '0;
+      pred_zero  <= 1'b0;
+    end else begin
+      if (job_take && jobs.reads && jobs.mode != MODE_PASS) begin
+        pred_ring[JOB_RING_BITS'(pred_write)]     <= jobs.seq;
+        fallback_ring[JOB_RING_BITS'(pred_write)] <= jobs.mode == MODE_FALLBACK;
+        pred_write                                <= pred_write + 1'b1;
+      end
+      if (pred_take) begin
+        if (pred.last) begin
+          pred_read <= pred_read + 1'b1;
+          pred_row  <= '0;
+          pred_zero <= 1'b0;
+        end else begin
+          pred_row  <= (pred.row == LAST_PRED_ROW) ? '0 : pred.row + 1'b1;
+          pred_zero <= pred_zero || pred.row == LAST_PRED_ROW;
+        end
+      end
+    end
+  end
+
+  pred_for_its_block :
+  assert property (pred_take |-> pred_read != pred_write
+      && pred.seq == pred_ring[JOB_RING_BITS'(pred_read)] && pred.row == pred_row
+      && pred.zero == pred_zero
+      && pred.last == (pred.row == LAST_PRED_ROW && (pred_zero
+      || !fallback_ring[JOB_RING_BITS'(pred_read)])))
+  else $error("pred row %0d zero %0b of block %0d not expected", pred.row, pred.zero, pred.seq);
+
+endmodule

@@ -1,0 +1,458 @@
+module tsh_matcher_chk
+  import tsh_pkg::*;
+#(
+    parameter int unsigned MAX_LINE_WIDTH = 1920
+) (
+    input logic clk,
+    input logic rst_n,
+    tsh_ctx_if.unit ctx,
+    tsh_lb_port_if.client lb,
+    tsh_axi_rd_if.client vec_rd,
+    tsh_cache_pin_if.matcher pin_luma,
+    tsh_cache_pin_if.matcher pin_chroma,
+    tsh_rotate_if.requester rotate,
+    tsh_search_if.control search,
+    tsh_job_if.source jobs,
+    tsh_job_if.monitor final_jobs,
+    input logic ref_done,
+    input ctx_tag_t ref_done_tag
+);
+
+  localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
+  localparam int unsigned HALF_SEQ = SEQ_COUNT / 2;
+  localparam int unsigned MAX_BLOCK_COLS = MAX_LINE_WIDTH / BLOCK_WIDTH;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic logic mv_in_range(input mv_t mv);
+    int x;
+    int y;
+    x = int'($signed(mv.x));
+    y = int'($signed(mv.y));
+    return x <= MV_X_LIMIT && x >= -MV_X_LIMIT && y <= MV_Y_LIMIT && y >= -MV_Y_LIMIT;
+  endfunction
+
+  // seq is at or after the reference, in wrapping order
+  logic job_take;
+  logic final_take;
+  logic request_take;
+  logic result_take;
+  logic luma_take;
+  logic chroma_take;
+
+  assign job_take = jobs.valid && jobs.ready;
+  assign final_take = final_jobs.valid && final_jobs.ready;
+  assign request_take = search.req_valid && search.req_ready;
+  assign result_take = search.rsp_valid && search.rsp_ready;
+  assign luma_take = pin_luma.valid && pin_luma.ready;
+  assign chroma_take = pin_chroma.valid && pin_chroma.ready;
+
+  // reset
+  property p_quiet_after_reset(signal);
+    !rst_n |=> !signal;
+  endproperty
+
+  a_job_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(jobs.valid));
+  a_search_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(search.req_valid));
+  a_luma_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(pin_luma.valid));
+  a_chroma_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(pin_chroma.valid));
+  a_vec_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(vec_rd.ar_valid));
+  a_rotate_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(rotate.request));
+  a_line_reset :
+  assert property (disable iff (1'b0) p_quiet_after_reset(lb.req_valid));
+
+  // held requests
+  a_job_hold :
+  assert property (jobs.valid && !jobs.ready |=> jobs.valid && $stable(
+      jobs.seq
+  ) && $stable(
+      jobs.mode
+  ) && $stable(
+      jobs.record
+  ) && $stable(
+      jobs.lines
+  ) && $stable(
+      jobs.last_row
+  ) && $stable(
+      jobs.row_end
+  ) && $stable(
+      jobs.frame_end
+  ) && $stable(
+      jobs.reads
+  ) && $stable(
+      jobs.mv_above
+  ) && $stable(
+      jobs.above_usable
+  ) && $stable(
+      jobs.left_usable
+  ));
+
+  a_search_hold :
+  assert property (search.req_valid && !search.req_ready |=> search.req_valid && $stable(
+      search.req_seq
+  ) && $stable(
+      search.req_x
+  ) && $stable(
+      search.req_y
+  ) && $stable(
+      search.req_lambda
+  ) && $stable(
+      search.req_keep
+  ) && $stable(
+      search.req_candidates
+  ) && $stable(
+      search.req_predictor
+  ) && $stable(
+      search.req_luma
+  ));
+
+  a_luma_hold :
+  assert property (pin_luma.valid && !pin_luma.ready |=> pin_luma.valid && $stable(
+      pin_luma.seq
+  ) && $stable(
+      pin_luma.x
+  ) && $stable(
+      pin_luma.y
+  ) && $stable(
+      pin_luma.width
+  ) && $stable(
+      pin_luma.height
+  ));
+
+  a_chroma_hold :
+  assert property (pin_chroma.valid && !pin_chroma.ready |=> pin_chroma.valid && $stable(
+      pin_chroma.seq
+  ) && $stable(
+      pin_chroma.x
+  ) && $stable(
+      pin_chroma.y
+  ) && $stable(
+      pin_chroma.width
+  ) && $stable(
+      pin_chroma.height
+  ));
+
+  a_vec_hold :
+  assert property (vec_rd.ar_valid && !vec_rd.ar_ready |=> vec_rd.ar_valid && $stable(
+      vec_rd.ar_addr
+  ) && $stable(
+      vec_rd.ar_len
+  ) && $stable(
+      vec_rd.ar_tag
+  ));
+
+  a_rotate_hold :
+  assert property (rotate.request && !rotate.done |=> rotate.request && $stable(
+      rotate.tag
+  ) && $stable(
+      rotate.first_seq
+  ));
+
+  a_rotate_release :
+  assert property (rotate.request && rotate.done |=> !rotate.request);
+
+  // no lookup of any block while the cache is asked to rotate
+  a_rotate_quiet :
+  assert property (rotate.request |-> !pin_luma.valid);
+
+  // line reads only
+  a_line_read_only :
+  assert property (lb.req_valid |-> !lb.req_write && 32'(lb.req_slot) < LB_LINES &&
+                   32'(lb.req_col) < MAX_BLOCK_COLS);
+
+  // vector record bursts
+  a_vec_burst :
+  assert property (vec_rd.ar_valid |-> 32'(vec_rd.ar_len) < AXI_MAX_BURST &&
+                   vec_rd.ar_addr[4:0] == '0 &&
+                   32'(vec_rd.ar_addr[11:0]) + (32'(vec_rd.ar_len) + 1) * AXI_BEAT_BYTES <= 4096);
+
+  // vector range
+  logic candidates_in_range;
+
+  always_comb begin
+    candidates_in_range = mv_in_range(search.req_predictor);
+    for (int k = 0; k < MAX_CANDIDATES; k++) begin
+      if (search.req_keep[k] && !mv_in_range(search.req_candidates[k])) begin
+        candidates_in_range = 1'b0;
+      end
+    end
+  end
+
+  a_candidates_in_range :
+  assert property (search.req_valid |-> candidates_in_range && search.req_keep[0] &&
+                   search.req_candidates[0] == '0);
+  a_job_mv_in_range :
+  assert property (jobs.valid |-> mv_in_range(jobs.record.mv) && mv_in_range(jobs.mv_above));
+
+  // block order of jobs, searches and each lookup group
+  //
+  // Blocks without a search make no lookups, so a run of them can wrap the
+  // sequence between two lookups. Each number is therefore widened against
+  // the count of jobs taken, which is valid because every lookup and request
+  // comes before its job and fewer than 128 blocks are in flight.
+  int unsigned jobs_taken;
+  block_seq_t next_job_seq;
+  int unsigned last_search;
+  int unsigned last_luma;
+  int unsigned last_chroma;
+  logic search_seen;
+  logic luma_seen;
+  logic chroma_seen;
+
+  function automatic int unsigned widen(input block_seq_t seq, input int unsigned next_job);
+    return next_job + 32'(block_seq_t'(seq - block_seq_t'(next_job)));
+  endfunction
+
+  function automatic logic pending_block(input block_seq_t seq, input int unsigned next_job);
+    return widen(seq, next_job) - next_job < HALF_SEQ;
+  endfunction
+
+  assign next_job_seq = block_seq_t'(jobs_taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_search <= 0;
+      last_luma   <= 0;
+      last_chroma <= 0;
+      search_seen <= 1'b0;
+      luma_seen   <= 1'b0;
+      chroma_seen <= 1'b0;
+    end else begin
+      if (request_take) begin
+        last_search <= widen(search.req_seq, jobs_taken);
+        search_seen <= 1'b1;
+      end
+      if (luma_take) begin
+        last_luma <= widen(pin_luma.seq, jobs_taken);
+        luma_seen <= 1'b1;
+      end
+      if (chroma_take) begin
+        last_chroma <= widen(pin_chroma.seq, jobs_taken);
+        chroma_seen <= 1'b1;
+      end
+    end
+  end
+
+  a_job_order :
+  assert property (jobs.valid |-> jobs.seq == next_job_seq);
+  a_search_order :
+  assert property (request_take |-> pending_block(
+      search.req_seq, jobs_taken
+  ) && (!search_seen || widen(
+      search.req_seq, jobs_taken
+  ) > last_search));
+  a_luma_order :
+  assert property (luma_take |-> pending_block(
+      pin_luma.seq, jobs_taken
+  ) && (!luma_seen || widen(
+      pin_luma.seq, jobs_taken
+  ) >= last_luma));
+  a_chroma_order :
+  assert property (chroma_take |-> pending_block(
+      pin_chroma.seq, jobs_taken
+  ) && (!chroma_seen || widen(
+      pin_chroma.seq, jobs_taken
+  ) >= last_chroma));
+
+  // results return in request order
+  block_seq_t outstanding[SEQ_COUNT];
+  int unsigned requests_made;
+  int unsigned results_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requests_made <= 0;
+      results_taken <= 0;
+    end else begin
+      if (request_take) begin
+        outstanding[requests_made%SEQ_COUNT] <= search.req_seq;
+        requests_made <= requests_made + 1;
+      end
+      if (result_take) begin
+        results_taken <= results_taken + 1;
+      end
+    end
+  end
+
+  a_result_in_order :
+  assert property (result_take |-> results_taken != requests_made &&
+                   search.rsp_seq == outstanding[results_taken%SEQ_COUNT]);
+
+  // one record per block, in raster order within each frame
+  logic frame_open;
+  ctx_tag_t frame_tag;
+  block_row_t expect_row;
+  block_col_t expect_col;
+  int unsigned frame_cols;
+  int unsigned frame_rows;
+
+  assign frame_cols = 32'(ctx.ctx[jobs.record.tag].width) / BLOCK_WIDTH;
+  assign frame_rows = 32'(ctx.ctx[jobs.record.tag].height) / BLOCK_HEIGHT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+      frame_tag  <= '0;
+      expect_row <= '0;
+      expect_col <= '0;
+    end else if (job_take) begin
+      frame_open <= !jobs.frame_end;
+      frame_tag  <= jobs.record.tag;
+      if (jobs.row_end) begin
+        expect_row <= jobs.record.row + 1'b1;
+        expect_col <= '0;
+      end else begin
+        expect_row <= jobs.record.row;
+        expect_col <= jobs.record.col + 1'b1;
+      end
+      if (jobs.frame_end) begin
+        expect_row <= '0;
+        expect_col <= '0;
+      end
+    end
+  end
+
+  a_record_position :
+  assert property (jobs.valid |-> jobs.record.row == expect_row && jobs.record.col == expect_col &&
+                   (!frame_open || jobs.record.tag == frame_tag));
+  a_row_end :
+  assert property (jobs.valid |-> jobs.row_end == (32'(jobs.record.col) == frame_cols - 1));
+  a_frame_end :
+  assert property (jobs.valid && jobs.frame_end |-> jobs.row_end);
+  a_last_row :
+  assert property (jobs.valid |-> jobs.last_row == (32'(jobs.record.row) + 1 >= frame_rows));
+  a_lines :
+  assert property (jobs.valid |-> jobs.lines != '0 && 32'(jobs.lines) <= BLOCK_HEIGHT &&
+                   (jobs.lines == 4'(BLOCK_HEIGHT) || jobs.frame_end || !jobs.row_end));
+  a_reads_mode :
+  assert property (jobs.valid |-> jobs.reads == (jobs.mode != MODE_PASS));
+  a_left_usable :
+  assert property (jobs.valid && jobs.record.col == '0 |-> !jobs.left_usable);
+  a_above_usable :
+  assert property (jobs.valid && jobs.record.row == '0 |-> !jobs.above_usable);
+
+  // No block is searched before the final records of the blocks above it
+  // are known. The block position is known from its job, so the count of
+  // final records at the request is kept and compared when the job leaves.
+  int unsigned finals_taken;
+  int unsigned request_finals[SEQ_COUNT];
+  logic [SEQ_COUNT-1:0] request_pending;
+  coord_t request_x[SEQ_COUNT];
+  coord_t request_y[SEQ_COUNT];
+  int unsigned job_index;
+  int unsigned above_right;
+  logic job_searched;
+  logic above_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_taken <= 0;
+      finals_taken <= 0;
+      request_pending <= '0;
+    end else begin
+      if (job_take) begin
+        jobs_taken <= jobs_taken + 1;
+        request_pending[jobs.seq] <= 1'b0;
+      end
+      if (final_take) begin
+        finals_taken <= finals_taken + 1;
+      end
+      if (request_take) begin
+        request_pending[search.req_seq] <= 1'b1;
+        request_finals[search.req_seq] <= finals_taken;
+        request_x[search.req_seq] <= search.req_x;
+        request_y[search.req_seq] <= search.req_y;
+      end
+    end
+  end
+
+  assign job_index = jobs_taken;
+  assign job_searched = request_pending[jobs.seq];
+  assign above_right = job_index - frame_cols + ((32'(jobs.record.col) + 1 < frame_cols) ? 1 : 0);
+  assign above_known = jobs.record.row == '0 || request_finals[jobs.seq] > above_right;
+
+  a_search_after_above :
+  assert property (job_take && job_searched |-> above_known);
+  a_search_position :
+  assert property (job_take && job_searched |->
+                   request_x[jobs.seq] == coord_t'({jobs.record.col, 4'b0000}) &&
+                   request_y[jobs.seq] == coord_t'({jobs.record.row, 3'b000}));
+
+  // ref_done reports frames in order, so its tag only needs to be legal
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ref;
+  assign unused_ref = ref_done ^ (^ref_done_tag);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // search occupancy for the throughput report
+  longint unsigned clocks;
+  longint unsigned request_clock[SEQ_COUNT];
+  longint unsigned latency_sum;
+  longint unsigned latency_min;
+  longint unsigned latency_max;
+  longint unsigned latency_count;
+  longint unsigned last_request_clock;
+  longint unsigned interval_sum;
+  longint unsigned interval_count;
+  longint unsigned job_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clocks <= 0;
+      latency_sum <= 0;
+      latency_min <= '1;
+      latency_max <= 0;
+      latency_count <= 0;
+      interval_sum <= 0;
+      interval_count <= 0;
+      last_request_clock <= 0;
+      job_count <= 0;
+    end else begin
+      clocks <= clocks + 1;
+      if (job_take) begin
+        job_count <= job_count + 1;
+      end
+      if (request_take) begin
+        request_clock[search.req_seq] <= clocks;
+        last_request_clock <= clocks;
+        if (requests_made != 0) begin
+          interval_sum   <= interval_sum + (clocks - last_request_clock);
+          interval_count <= interval_count + 1;
+        end
+      end
+      if (result_take) begin
+        longint unsigned latency;
+        latency = clocks - request_clock[search.rsp_seq];
+        latency_sum   <= latency_sum + latency;
+        latency_count <= latency_count + 1;
+        if (latency < latency_min) latency_min <= latency;
+        if (latency > latency_max) latency_max <= latency;
+      end
+    end
+  end
+
+  final begin
+    if (latency_count != 0) begin
+      $display("measure matcher searches %0d", latency_count);
+      $display("measure matcher search_latency_min %0d", latency_min);
+      $display("measure matcher search_latency_max %0d", latency_max);
+      $display("measure matcher search_latency_mean %0.1f",
+               real'(latency_sum) / real'(latency_count));
+    end
+    if (interval_count != 0) begin
+      $display("measure matcher search_interval_mean %0.1f",
+               real'(interval_sum) / real'(interval_count));
+    end
+    $display("measure matcher jobs %0d", job_count);
+  end
+
+endmodule

@@ -1,0 +1,188 @@
+module tsh_filter_recip
+  import tsh_pkg::*;
+  import tsh_filter_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CTX_DEPTH-1:0] live,
+    tsh_lut_if.reader lut,
+
+    input logic     release_valid,
+    input ctx_tag_t release_tag,
+
+    output logic [CTX_DEPTH-1:0] ready,
+
+    input  logic                      lookup_table,
+    input  logic [RHO_INDEX_BITS-1:0] lookup_index[LANES],
+    output rho_t                      lookup_rho  [LANES]
+);
+
+  localparam int unsigned QUOTIENT_BITS = RHO_BITS;
+  localparam int unsigned STEPS_PER_CLOCK = 2;
+  localparam int unsigned STEP_CLOCKS = QUOTIENT_BITS / STEPS_PER_CLOCK;
+  localparam int unsigned REMAINDER_BITS = NOISE_SIGMA_BITS + 1;
+  localparam logic [NOISE_SIGMA_BITS-1:0] SATURATE_LIMIT = 12'd16;
+  localparam logic [RHO_INDEX_BITS-1:0] LAST_INDEX = '1;
+
+  typedef logic [NOISE_SIGMA_BITS-1:0] sigma_t;
+  typedef logic [REMAINDER_BITS-1:0] remainder_t;
+
+  // one restoring step of 2^20 / sigma
+  function automatic logic [REMAINDER_BITS:0] divide_step(input remainder_t remainder,
+                                                          input sigma_t divisor);
+    remainder_t doubled;
+    doubled = remainder << 1;
+    if (doubled >= remainder_t'(divisor)) begin
+      return {1'b1, doubled - remainder_t'(divisor)};
+    end
+    return {1'b0, doubled};
+  endfunction
+
+  // commits, seen as live bits that rise
+  logic [CTX_DEPTH-1:0] live_seen;
+  logic [CTX_DEPTH-1:0] rise;
+  logic [CTX_DEPTH-1:0] fresh;
+  logic [CTX_DEPTH-1:0] finished;
+
+  assign rise = live & ~live_seen;
+
+  // the divider works through the commits in tag order, and a table is
+  // reused only once the frame two commits earlier has left the filter
+  typedef enum logic [1:0] {
+    RECIP_IDLE,
+    RECIP_ADDRESS,
+    RECIP_LOAD,
+    RECIP_DIVIDE
+  } recip_state_e;
+
+  recip_state_e state;
+  ctx_tag_t compute_tag;
+  ctx_tag_t shared_tag;
+  logic [RHO_INDEX_BITS-1:0] index;
+  logic [$clog2(STEP_CLOCKS)-1:0] step;
+  remainder_t remainder;
+  logic [QUOTIENT_BITS-3:0] quotient;
+  sigma_t divisor;
+  logic saturate;
+  logic start;
+  logic abort;
+  logic entry_done;
+  sigma_t sigma_in;
+  logic [REMAINDER_BITS:0] first_step;
+  logic [REMAINDER_BITS:0] second_step;
+
+  assign shared_tag = compute_tag ^ ctx_tag_t'(2);
+  assign start = state == RECIP_IDLE && fresh[compute_tag] && finished[shared_tag];
+  assign abort = state != RECIP_IDLE && rise[compute_tag];
+  assign entry_done = state == RECIP_DIVIDE && step == '1;
+  assign sigma_in = (lut.sigma == '0) ? sigma_t'(1) : lut.sigma;
+  assign first_step = divide_step(remainder, divisor);
+  assign second_step = divide_step(first_step[REMAINDER_BITS-1:0], divisor);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_seen   <= '0;
+      fresh       <= '0;
+      ready       <= '0;
+      finished    <= '1;
+      state       <= RECIP_IDLE;
+      compute_tag <= '0;
+      index       <= '0;
+      step        <= '0;
+      lut.index   <= '0;
+    end else begin
+      live_seen <= live;
+
+      for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+        if (rise[tag]) begin
+          fresh[tag]    <= 1'b1;
+          ready[tag]    <= 1'b0;
+          finished[tag] <= 1'b0;
+        end else if (release_valid && release_tag == ctx_tag_t'(tag)) begin
+          finished[tag] <= 1'b1;
+        end
+      end
+
+      // sigma of an entry is read one clock after its index and held, so the
+      // next index is presented while the current entry divides
+      if (abort) begin
+        state     <= RECIP_ADDRESS;
+        index     <= '0;
+        lut.index <= '0;
+      end else begin
+        unique case (state)
+          RECIP_IDLE: begin
+            if (start) begin
+              state     <= RECIP_ADDRESS;
+              index     <= '0;
+              lut.index <= '0;
+            end
+          end
+          RECIP_ADDRESS: state <= RECIP_LOAD;
+          RECIP_LOAD: begin
+            state     <= RECIP_DIVIDE;
+            step      <= '0;
+            lut.index <= index + 1'b1;
+          end
+          default: begin
+            step <= step + 1'b1;
+            if (entry_done) begin
+              index <= index + 1'b1;
+              step  <= '0;
+              if (index == LAST_INDEX) begin
+                state              <= RECIP_IDLE;
+                fresh[compute_tag] <= 1'b0;
+                ready[compute_tag] <= 1'b1;
+                compute_tag        <= compute_tag + 1'b1;
+              end else begin
+                lut.index <= index + RHO_INDEX_BITS'(2);
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign lut.tag = compute_tag;
+
+  // the divisor of the next entry is taken when the current one finishes
+  logic load;
+
+  assign load = state == RECIP_LOAD || (entry_done && index != LAST_INDEX);
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      divisor   <= sigma_in;
+      saturate  <= sigma_in <= SATURATE_LIMIT;
+      remainder <= remainder_t'(SATURATE_LIMIT);
+      quotient  <= '0;
+    end else if (state == RECIP_DIVIDE) begin
+      remainder <= second_step[REMAINDER_BITS-1:0];
+      quotient <= {
+        quotient[QUOTIENT_BITS-5:0], first_step[REMAINDER_BITS], second_step[REMAINDER_BITS]
+      };
+    end
+  end
+
+  // tables, one for even and one for odd tags
+  rho_t [RHO_TABLES-1:0][RHO_ENTRIES-1:0] table_rho;
+  rho_t result;
+
+  assign result = saturate ? '1
+      : {quotient[QUOTIENT_BITS-3:0], first_step[REMAINDER_BITS], second_step[REMAINDER_BITS]};
+
+  always_ff @(posedge clk) begin
+    if (entry_done) begin
+      table_rho[compute_tag[0]][index] <= result;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lookup_rho[lane] = table_rho[lookup_table][lookup_index[lane]];
+    end
+  end
+
+endmodule

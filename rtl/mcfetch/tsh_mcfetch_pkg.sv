@@ -1,0 +1,106 @@
+package tsh_mcfetch_pkg;
+
+  import tsh_pkg::*;
+
+  localparam int unsigned JOB_SLOTS = 8;
+  localparam int unsigned JOB_PTR_BITS = $clog2(JOB_SLOTS);
+  localparam int unsigned RESPONSE_DEPTH = 3;
+  localparam int unsigned CREDIT_BITS = $clog2(RESPONSE_DEPTH + 1);
+  localparam int unsigned READ_COUNT_BITS = 5;
+
+  // prediction store: rows 0 to 8 of M, then rows 0 to 8 of Z, per slot
+  localparam int unsigned STORE_SLOTS = 2;
+  localparam int unsigned STORE_ROWS = 2 * PRED_ROWS;
+  localparam int unsigned STORE_DEPTH = STORE_SLOTS * STORE_ROWS;
+  localparam int unsigned STORE_ADDR_BITS = $clog2(STORE_DEPTH);
+  localparam int unsigned STORE_ROW_BITS = $clog2(STORE_ROWS);
+
+  // samples the interpolator works on: 18 columns of P, 20 of the region
+  localparam int unsigned REGION_ROW_BITS = REGION_WIDTH * SAMPLE_BITS;
+  localparam int unsigned INTERP_COLUMNS = PRED_WIDTH + 1;
+  localparam int unsigned SEAM_ROWS = 2;
+  localparam int unsigned SEAM_COLUMNS = 2;
+
+  localparam int unsigned LUMA_H_BITS = SAMPLE_BITS + 1;
+  localparam int unsigned CHROMA_H_BITS = SAMPLE_BITS + 2;
+
+  typedef logic [JOB_PTR_BITS:0] job_ptr_t;
+  typedef logic [CREDIT_BITS-1:0] credit_t;
+  typedef logic [READ_COUNT_BITS-1:0] read_count_t;
+  typedef logic [STORE_ADDR_BITS-1:0] store_addr_t;
+  typedef logic [$clog2(STORE_SLOTS)-1:0] store_slot_t;
+
+  // the reads of a block, in the order both ports issue them
+  typedef enum logic [2:0] {
+    READ_SEAM  = 3'd0,
+    READ_OWN0  = 3'd1,
+    READ_OWN1  = 3'd2,
+    READ_ZERO0 = 3'd3,
+    READ_ZERO1 = 3'd4
+  } read_kind_e;
+
+  typedef struct packed {
+    block_seq_t    seq;
+    block_mode_e   mode;
+    block_record_t record;
+    logic [3:0]    lines;
+    logic          last_row;
+    logic          row_end;
+    logic          frame_end;
+    logic          reads;
+    mv_t           mv_above;
+    logic          above_usable;
+    logic          left_usable;
+  } job_t;
+
+  // a block whose prediction rows are complete in the store
+  typedef struct packed {
+    store_slot_t slot;
+    block_seq_t  seq;
+    logic        fallback;
+  } emit_t;
+
+  // a block gets prediction rows when it reads and is not already PASS
+  function automatic logic has_pred(input logic reads, input block_mode_e mode);
+    return reads && mode != MODE_PASS;
+  endfunction
+
+  function automatic read_kind_e first_read(input logic above_usable);
+    return above_usable ? READ_SEAM : READ_OWN0;
+  endfunction
+
+  function automatic logic last_read(input block_mode_e mode, input read_kind_e kind);
+    return kind == READ_ZERO1 || (kind == READ_OWN1 && mode != MODE_FALLBACK);
+  endfunction
+
+  function automatic read_kind_e next_read(input read_kind_e kind);
+    unique case (kind)
+      READ_SEAM: return READ_OWN0;
+      READ_OWN0: return READ_OWN1;
+      READ_OWN1: return READ_ZERO0;
+      default:   return READ_ZERO1;
+    endcase
+  endfunction
+
+  // region rows the interpolator walks for each read
+  function automatic logic [2:0] read_rows(input read_kind_e kind);
+    unique case (kind)
+      READ_SEAM:  return 3'(SEAM_ROWS + 1);
+      READ_ZERO1: return 3'(PRED_ROWS - REGION_HEIGHT);
+      default:    return 3'(REGION_HEIGHT);
+    endcase
+  endfunction
+
+  function automatic read_count_t reads_per_port(input logic above_usable, input block_mode_e mode);
+    read_count_t count;
+    count = read_count_t'(2);
+    if (above_usable) begin
+      count = count + 1'b1;
+    end
+    if (mode == MODE_FALLBACK) begin
+      count = count + read_count_t'(2);
+    end
+    return count;
+  endfunction
+
+endpackage
