@@ -37,12 +37,13 @@ elab-%:
 include dv/model/model.mk
 include dv/unit/ram/ram.mk
 include dv/unit/fft/fft.mk
+include dv/unit/cache/cache.mk
 include dv/numpy/numpy.mk
 include dv/tb/tb.mk
 include dv/protocol/model.mk
 include syn/synth.mk
 
-test: test-model test-ram test-fft test-numpy test-top
+test: test-model test-ram test-cache test-fft test-numpy test-top
 
 formal:
 	mkdir -p $(BUILD)/formal

@@ -26,18 +26,27 @@ Field         Meaning
 ============  ==========================================================
 state         invalid, pending (fill in flight) or valid
 errored       a beat of the fill returned SLVERR or DECERR
-row, column   ``hr`` and ``tc``, less the bits implied by the set
-pin           sequence number of the newest block that needs the line
+row, column   ``hr`` and ``tc``, less the class bits implied by the set
+pin           block number of the newest block that needs the line
+pinned        the pin has not yet been seen to lapse
+rank          victim rank, refreshed by the sweep (see Victim choice)
 ============  ==========================================================
 
-Inside the cache, block numbers count from zero at the start of every frame.
-Because every line is invalidated at rotation, no pin outlives its frame and
-the pin never wraps, so it is 17 bits wide for the largest frame. The pin and
-read interfaces carry 8-bit block numbers, which do wrap. The cache extends
-each one against the newest number it has seen, which is unambiguous because
-fewer than 128 blocks are ever in flight. A band line stays resident for a
-whole block row, up to 256 blocks, so an 8-bit pin compared directly would
-alias and show a lapsed line as pinned.
+Block numbers
+-------------
+
+Inside the cache, block numbers count from zero at every rotation. Because
+every line is invalidated at rotation, no pin outlives its frame and the pin
+never wraps, so it is 17 bits wide for the largest frame. The pin and read
+interfaces carry 8-bit block numbers, which do wrap. The cache keeps an 18-bit
+count of the oldest block in flight, set to zero at rotation and advanced every
+clock by the 8-bit distance between the new and the previous value of
+``oldest``. A block number on a port is taken as this count plus its 8-bit
+distance ahead of the oldest block, which is unambiguous because fewer than 128
+blocks are ever in flight and every block named on a port is still in flight. A
+band line stays resident for a whole block row, up to 256 blocks, so an 8-bit
+pin compared directly would alias and show a lapsed line as pinned. Blocks that
+pass through without a lookup still advance ``oldest`` and are counted.
 
 Groups and set mapping
 ----------------------
@@ -66,25 +75,10 @@ CACHE_KB  Luma lines   Luma sets   Chroma lines  Chroma sets  Most lines of one
 The last column is the bound that deadlock freedom rests on (see Pins). For
 luma it counts every line that any vector in range can reach from one block,
 and for chroma the three chroma regions of a block placed anywhere in range.
-At CACHE_KB 16 the chroma bound (20) exceeds the 16 ways, so a block whose
-seam, final and zero-vector chroma regions are all disjoint and alias in one
-set can hang the cache. This size is not safe until a fallback for an
-unallocatable footprint exists. The bound holds at 32 KiB and above.
-
-The luma group is banked by row mod 8 and by eight-sample column group mod 4,
-so any 20 x 5 region is read in one clock. Rows 2k and 2k + 1 always belong to
-the same line, so each pair of row banks shares one address and is built as
-one 192-bit bank. In the default build a luma bank is 128 words of 192 bits, 16
-banks in all, each made of three ``fakeram7_128x64`` macros (48 macros, no
-unused bits). The chroma group is banked by row within the line and by column
-group, with the same row pairing, so a 22 x 10 chroma region takes three
-accesses and a 22 x 5 seam region two. A chroma bank is 64 words of 192 bits, 8
-banks of three ``fakeregfile_64x64`` each (24 macros, no unused bits). Data
-takes 491,520 bits of macros, 60 KiB. The tags (about 36 bits per line, 23,040
-bits in the default build) are banked like the data. A region is looked up in
-as many clocks as the most lines it places in one set. In the default build
-that is one clock for a 20 x 10 luma region and two for a 22 x 10 chroma
-region.
+At CACHE_KB 16 the chroma bound (20) exceeds the 16 ways. A block whose seam,
+final and zero-vector chroma regions are all disjoint and alias in one set then
+cannot place its footprint, and the cache falls back as described under
+Oversized footprints. The bound holds at 32 KiB and above.
 
 Footprints and lookups
 ----------------------
@@ -105,10 +99,20 @@ chroma     at decision  the top seam (22 x 5) at the vector of the block above, 
 Each group receives its lookups in block order. The prefetch is in order by
 construction. Decisions must reach the chroma group in block order, although
 the matcher interleaves two blocks. A lookup raises the line's pin to the
-requesting block's number and never lowers it. Overlapping regions look the
-same line up several times, which only repeats the pin update. The matcher
-and the MC fetch read a line only after its lookup has completed, and every
-read must hit a valid line pinned for its block.
+requesting block's number and never lowers it, so a lookup that arrives out of
+block order leaves the line pinned for the younger block. Deadlock freedom
+still needs each group's lookups in block order (see Pins). Overlapping
+regions look the same line up several times, which only repeats
+the pin update. The matcher and the MC fetch read a line only after its lookup
+has completed, and every read must hit a valid line pinned for its block.
+
+A lookup region is clamped to the frame before lines are chosen, so it covers
+the lines from (clamp(x) / 16, clamp(y) / 4) to (clamp(x + width - 1) / 16,
+clamp(y + height - 1) / 4), each coordinate clamped to the frame. A region of
+zero width or height completes without touching a line. ``ready`` is asserted
+in the clock in which the last line of the region has been decided, and the tag
+writes of that decision land at the end of the next clock, before any read that
+follows the lookup reaches the tags.
 
 Pins
 ----
@@ -117,10 +121,17 @@ A line is pinned while its pin is not older than the oldest block in flight.
 Retiring a block therefore costs nothing, because the oldest number moves on
 and the pins behind it lapse. A pending line is never a victim, whatever its pin.
 
+The tag entry keeps a pinned bit beside the pin. A lookup sets it, and a sweep
+that visits one set per clock clears it once the pin is older than the oldest
+block. A lapsed pin can therefore hold its line for as many clocks as the group
+has sets, which only delays an eviction. When a lookup stalls on a full set,
+the sweep visits that set every clock from the next clock on, so the stalled
+lookup sees pins lapse within three clocks of the blocks retiring.
+
 If no way of the set can be evicted, the lookup stalls until older blocks
 retire. A block waits only on older blocks, because its lookups in each group
-follow those of older blocks and its reads need only its own lines. The oldest block
-in flight can therefore always finish, and once every block older than a
+follow those of older blocks and its reads need only its own lines. The oldest
+block in flight can therefore always finish, and once every block older than a
 stalled lookup has retired, only the stalled block's own lines are pinned. That
 block can always allocate when its footprint places no more lines in a set than
 the set has ways, which is the bound in the table under Groups and set mapping.
@@ -133,15 +144,31 @@ order:
 
 #. An invalid way.
 #. A line that neither the rest of the current block row nor the next block
-   row can reach, oldest pin first.
-#. The line whose next use lies furthest ahead. This is first a line below the
-   next row's reach, then a line only the next row needs, then a line the rest
-   of the current row needs, each with the largest column first.
+   row can reach.
+#. A line below the reach of the next block row.
+#. A line only the next block row needs.
+#. A line the rest of the current block row needs.
 
-Reach is computed per plane from the candidate vectors that the matcher knows
-one block row ahead. It consists of the top and bottom pixel row of each block
-row's footprints and the leftmost column of the blocks still to come in the
-current row.
+Within each of the last three classes a line in the right half of the frame
+goes first, and for the current row a line in the right half of what is left of
+it. This approximates the largest column first. Between equal ranks the lowest
+way is taken.
+
+The cache learns the reach from the lookups themselves. Each group follows the
+position of the newest block it has looked up, stepping a block column and
+block row counter by the distance between block numbers, and it records the
+topmost and bottommost half-tile row of every lookup relative to the block row.
+The reach of the current block row spans the union of these extents over the
+current and the previous block row, and the next block row's reach is the same
+span two half-tile rows lower. The rest of the current row can reach only
+columns from the leftmost tile column that the newest block has looked up. The
+sweep writes each line's rank from its row and column and these bounds. A line
+is allocated with the most protected rank until the sweep reaches it.
+
+This differs from the trace model, which knows every footprint of the frame in
+advance, orders dead lines by age and orders live ones by exact column. The
+traffic figures under Replacement trace were measured on the model's rule and
+not on the RTL.
 
 Misses, MSHRs and fills
 -----------------------
@@ -149,17 +176,21 @@ Misses, MSHRs and fills
 A miss allocates the victim (state pending, pin set to the requester) and an
 MSHR. When both halves of a tile miss in the same block's footprint they are
 fetched as one six-beat read with one ID and two MSHRs, and both lines are
-pinned by that block. No line outside a footprint is fetched. The arbiter
-grants a read ID from its pool when one is free and frees it at RLAST. A
-lookup that finds its line pending only updates the pin. Nothing is attached
-to the MSHR, and the reader waits for the line to become valid.
+pinned by that block. No line outside a footprint is fetched. The cache keeps
+MAX_OUTSTANDING_READS MSHRs, one per line, shared by both groups, and it keeps
+no more than MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share
+that the arbiter gives the pixel class. A lookup that finds its line pending
+only updates the pin. Nothing is attached to the MSHR, and the reader waits for
+the line to become valid.
 
-Beats of different IDs can interleave and return in any order. Each MSHR
-assembles its own rows from its beats. Completed rows go through the fill
-buffer into the banks that the current read leaves idle. R is never held off,
-so a read is held off for one clock whenever the fill buffer is full. The line
-becomes valid, and its MSHR is freed, in the clock its last row is written to
-the banks, not at RLAST.
+The read's ``ar_tag`` is the index of the MSHR of the line that takes the last
+beat (the lower half for a tile), so the read's own MSHR cannot be freed and
+reused while beats of the read are still to come. Beats of different IDs can
+interleave and return in any order. Each MSHR assembles its own rows from its
+beats. Completed rows go through the fill buffer into the banks that the
+current read leaves idle. R is never held off, so a read is held off for one
+clock whenever the fill buffer is full. The line becomes valid, and its MSHR is
+freed, in the clock after its last row is written to the banks, not at RLAST.
 
 Errors
 ------
@@ -168,13 +199,24 @@ A fill with SLVERR or DECERR on any beat completes with the line marked
 errored, and its address enters the per-frame table of errored lines (16
 entries) in the same clock. Every lookup checks the table first, so an address
 that failed once in a frame is reported as errored for the rest of that frame
-even after the line is evicted and a clean refetch would succeed. A block
-reading an errored line, or an address in the table, receives the error mark
-for that line. A block that read the line before the failing fill completed
-keeps its clean data, which happens only when an address that once filled
-cleanly fails on a later refetch in the same frame. When the table is full, a
-further error sets pass-through and every later lookup of the frame returns
-the error mark without a fill.
+even after the line is evicted and a clean refetch would succeed. A listed line
+is neither pinned nor fetched. A block reading an errored line, or an address in
+the table, receives the error mark for that read. A block that read the line
+before the failing fill completed keeps its clean data, which happens only when
+an address that once filled cleanly fails on a later refetch in the same frame.
+When the table is full, a further error sets pass-through and every later
+lookup of the frame returns the error mark without a fill.
+``error_table_full`` is high from that clock to the next rotation.
+
+``ref_read_error`` pulses once for every line whose fill completes with an
+error. Two lines can complete in one clock, so pulses queue and are separated
+by at least one clock.
+
+A read returns the error mark, without waiting for pending lines, when any line
+it touches is in the table, when the frame is in pass-through, when its block
+fell back (see Oversized footprints), or when a line it touches is not
+resident. The last case is a protocol error of the client, which the bound
+checker reports.
 
 Rotation
 --------
@@ -187,6 +229,28 @@ block in flight must read, so the last retirement already implies that no fill
 is outstanding. The explicit wait is kept so that a block which passes through
 without reading all of its lines cannot leave a fill to land in the new frame.
 
+While ``request`` is high, no new lookup is accepted. The cache waits until
+``oldest`` equals ``first_seq`` and both lookup pipelines, both read ports and
+the fill path are idle. In that clock it invalidates, takes WIDTH, HEIGHT,
+``tile_pitch_log2`` and ``ref_rd_base`` from ``ctx.ctx[tag]``, sets the oldest
+count to zero and raises ``done`` for the next clock. ``request`` is ignored in
+the clock of ``done``. Lookups and reads before the first rotation after reset
+are not defined.
+
+Oversized footprints
+--------------------
+
+A lookup that finds no evictable way in a set, while its block is the oldest in
+flight and every way of that set is pinned, can only be waiting on its own
+block. After the lookup has stalled there for three clocks, so that the sweep
+has refreshed the set's pins, the lookup completes without placing its
+remaining lines and the block is marked as fallen back. Every later lookup of
+that block completes at once, and every read of the block returns the error
+mark, so the block passes through unfiltered like a block with a read error.
+The mark is cleared at rotation. Only the oldest block can fall back, so one
+mark is enough. This path exists for the chroma group at CACHE_KB 16. At the
+other sizes the associativity bound makes it unreachable in a correct system.
+
 Lookup pipeline
 ---------------
 
@@ -198,7 +262,8 @@ decide       t + 1  hit, merge or miss, victim choice, MSHR allocation
 tag write    t + 2  write the entry (allocation) or the pin fields (hit or merge)
 ===========  =====  ==============================================================
 
-The pipeline follows these rules, each applied per set.
+The pipeline follows these rules, each applied per set. How the RTL keeps them
+is described under Lookup windows.
 
 * The tag write of a clock is forwarded to the decide stage and into the
   snapshot taken by the tag read stage in the same clock. Without it, two
@@ -211,6 +276,166 @@ The pipeline follows these rules, each applied per set.
   it would wait on pins and pending states that have since cleared.
 * The read port checks the tag state in the clock it reads, waits while the
   line is pending and is held off while the fill buffer is full.
+
+Microarchitecture
+-----------------
+
+==========================  =====================================================
+Module                      Contents
+==========================  =====================================================
+``tsh_cache``               rotation, block count, fallback mark, error pulses
+``tsh_cache_walk``          region clamp and the windows of a lookup (per group)
+``tsh_cache_tags``          tag entries, lookup pipeline, victims, sweep, read probe
+``tsh_cache_reach``         block position and reach bounds for the ranks
+``tsh_cache_errtab``        table of errored lines and pass-through
+``tsh_cache_mshr``          MSHRs, read issue, beat assembly, completions
+``tsh_cache_fill_buffer``   row pairs waiting for idle banks (per group)
+``tsh_cache_banks``         data banks through the RAM wrappers (per group)
+``tsh_cache_luma_port``     luma read port for the search engine and the MC fetch
+``tsh_cache_chroma_port``   chroma read port for the MC fetch
+``tsh_cache_assemble``      20 x 5 region from the bank rows, with edge clamping
+``tsh_cache_pkg``           line, window and set mapping types and functions
+==========================  =====================================================
+
+Lookup windows
+~~~~~~~~~~~~~~
+
+Tags are held in flip-flops, one bank per set, so every set is compared in the
+same clock. A lookup region is walked in windows that place at most one line in
+each set. With 2^q sets per class, a window spans 2 x min(2^q, 4) tile columns
+and, for luma, 2 x max(2^q / 4, 1) half-tile rows, for chroma max(2^q / 4, 1)
+half-tile rows. Windows start at the region's first tile column and at its
+first half-tile row rounded down to even (for chroma only where a window spans
+two or more rows), so both halves of a tile always share a window. Every set
+computes from the window origin which line of the window it holds and whether
+that line lies in the region. A lookup takes one clock per window in the
+decide stage, plus one clock for every allocation after the first in a window.
+
+============  ===================  ====================
+CACHE_KB      Luma window          Chroma window
+              (columns x rows)     (columns x rows)
+============  ===================  ====================
+16            4 x 2                2 x 1
+32            8 x 2                4 x 1
+64            8 x 4                8 x 2
+128           8 x 8                8 x 4
+============  ===================  ====================
+
+A 20 x 10 luma region therefore takes one or two windows in the default build,
+and a lookup of up to 127 x 31 pixels at most six.
+
+The walker clamps the region and takes the first window in the clock in which
+``valid`` is seen, the tag read stage compares the window in the next clock and
+the decide stage decides it one clock later. ``ready`` comes from the decide
+stage, so a lookup of one window with no miss completes two clocks after
+``valid`` was first seen.
+
+In the decide stage every set classifies its line as listed (in the error
+table, or the frame in pass-through, or the block fallen back), hit, merge or
+miss, and every set computes its own victim from the live tag state with the
+tag write of the clock applied. The lowest set with a miss allocates, together
+with its tile partner when that also misses with a victim and a second MSHR is
+free. Only one group allocates in a clock. When both ask, the grant alternates.
+A window stays in the decide stage while misses remain. Its hit results can
+change only through the group's own allocations, which are forwarded into them
+every clock, and its pins, states and ranks are read live every clock, so a
+stalled window never waits on state that has since cleared. The tag write stage
+writes the pin of every hit and merge and the entries of the allocated lines.
+
+Data banks
+~~~~~~~~~~
+
+A bank word holds two rows of eight samples, the even row in the low half. Bank
+(p, c) of luma holds row pair p = (row / 2) mod 4 and column group
+c = (column / 8) mod 4, so its class is fixed and the word of a line is
+(set mod 2^q) x ways + way. Chroma banks are indexed by the row pair within the
+line and the column group in the same way. A 20 x 5 luma read touches at most
+three row pairs and four column groups and is read in one clock. A 20 x 5
+chroma read is read as one access per half-tile row it touches, because two
+row pairs of one bank belong to different lines. At CACHE_KB 16 a chroma set
+holds every line of its column parity, so an access is split again into two
+column ranges.
+
+Luma banks are built on ``tsh_ram_sp`` and chroma banks on ``tsh_ram_1r1w``.
+The table gives the shapes and the macros that the wrappers choose.
+
+========  ===============  ==============================  ===============  ===============================
+CACHE_KB  Luma bank        Luma macros (16 banks)          Chroma bank      Chroma macros (8 banks)
+========  ===============  ==============================  ===============  ===============================
+16        32 x 192         5 ``fakeram_32x46`` each        16 x 192         flip-flops
+32        64 x 192         7 ``fakeram7_64x28`` each       32 x 192         5 ``fakeregfile_32x46`` each
+64        128 x 192        3 ``fakeram7_128x64`` each      64 x 192         3 ``fakeregfile_64x64`` each
+128       256 x 192        3 ``fakeram_256x64`` each       128 x 192        3 ``fakeregfile_128x64`` each
+========  ===============  ==============================  ===============  ===============================
+
+The partial rows of the MSHRs (256 bits each) are a ``tsh_ram_1r1w`` of
+MAX_OUTSTANDING_READS words, which is 6 ``fakeregfile_32x46`` at 24 and 32
+reads and flip-flops at 8. The default build holds 500,352 bits of macros for
+the cache data and partial rows. The tags (40 bits per luma line and 41 per
+chroma line, 25,728 bits in the default build) are flip-flops.
+
+Fills
+~~~~~
+
+The arbiter's R beats enter a two-clock assembly path. In the clock of the beat
+the read's beat counter selects the line and its place, and the MSHR's partial
+row is read. In the next clock beat 0 of a line is stored as the partial row,
+beat 1 completes row pair 0 and leaves half a beat, and beat 2 completes row
+pair 1. A partial row written in one clock is forwarded to a beat of the same
+read in the next. Completed row pairs (384 bits) enter the fill buffer of their
+group, four entries for luma and two for chroma.
+
+A luma row pair is written to its two column banks in a clock in which the read
+port does not use them. The lowest such entry drains, one per clock. A push may
+take the entry that drains in the same clock, and the read port is held off in
+any clock that starts with the buffer full, so the buffer never overflows.
+Chroma banks have their own write port, and the chroma buffer drains every
+clock. A drained row is reported back to its MSHR a clock later, and the line
+completes when both row pairs are back.
+
+Read issue takes one clock after allocation to form the address. Requests wait
+in a queue of MAX_OUTSTANDING_READS entries. ``ar_valid`` is raised only while
+fewer than MAX_OUTSTANDING_READS - 2 reads are in flight and is held until
+``ar_ready``. The address is ``ref_rd_base`` plus the tile offset of the
+interface specification, plus 96 for a lower half read alone.
+
+Read ports
+~~~~~~~~~~
+
+===========  =====  ===============================================================
+Stage        Clock  Action
+===========  =====  ===============================================================
+request      c      taken on ``req_valid`` and ``req_ready``, MC fetch first
+tag          c + 1  clamp, find the lines and their ways, check the error table
+bank         c + 2  wait while a line is pending or the fill buffer is full, read
+data         c + 3  select rows and columns with edge clamping
+response     c + 4  ``rsp_valid`` for one clock
+===========  =====  ===============================================================
+
+The luma port takes one read per clock. ``read_mc`` wins when both clients
+request, and ``read_match.req_ready`` is low in that clock. A read that waits in
+the bank stage holds the stages behind it and deasserts ``req_ready``. The
+chroma port passes each access through the same stages, so a chroma read
+normally responds five clocks after it is taken and takes a new request every
+second clock. Both ports respond in request order.
+
+Checker
+~~~~~~~
+
+``tsh_cache_chk`` is bound to every ``tsh_cache`` by ``tsh_cache_binds``. It
+checks that no line or pin survives rotation, that rotation waits for fills,
+that every clean read touches only valid lines pinned for a block still in
+flight, that the sweep releases every lapsed pin of the set it visits, that an
+address has at most one line, that pending lines and busy MSHRs match, that
+every R beat belongs to an outstanding read and RLAST comes exactly on its last
+beat, that no tag is reused while outstanding, that reads in flight stay within
+MAX_OUTSTANDING_READS - 2, that the fill buffers never overflow, that no
+single-port bank is read and written in one clock, that only the oldest block
+falls back, that the clients hold their requests stable until they are taken,
+and that outputs are known. It
+covers a full set of pinned ways in either group, all MSHRs busy, a six-beat
+read, a merge into a pending line, the error table overflowing, a rotation
+requested with fills in flight, a fallback and a full luma fill buffer.
 
 Protocol models
 ---------------
@@ -429,3 +654,39 @@ The trace model does not model time beyond block order. Lookups of one block
 are instantaneous and fills land at once. The other half of a tile read for
 the next row is protected as pending for four blocks. It covers the
 1920 x 1080 frame only.
+
+Verification status
+-------------------
+
+The RTL is lint clean under ``verilator --lint-only -Wall`` and slang at
+CACHE_KB 16, 32, 64 and 128 with MAX_OUTSTANDING_READS 8, 24 and 32, and Yosys
+elaborates it at every CACHE_KB with no latch, loop, undriven or multiply
+driven net. These runs took ``tsh_cache`` as the top level, so interface
+signals that other units drive were waived for them.
+
+A smoke simulation, kept outside the repository, was run with the checker bound
+at the sizes in the table. It fills lines from a memory model with random
+latency and beats interleaved across IDs, reads 20 x 5 regions at and beyond
+every frame edge and compares every sample and error mark with an independent
+computation of the reference sample rules, rotates four times (once with fills
+in flight), injects SLVERR on chosen tiles until the table overflows into
+pass-through, and places one oversized chroma footprint.
+
+========  =====================  ==========  ==========  ===========  ==============
+CACHE_KB  MAX_OUTSTANDING_READS  Responses   Fills       Six-beat     Result
+========  =====================  ==========  ==========  ===========  ==============
+16        8                      7,191       7,947       48           pass, 1 fallback
+32        24                     7,191       5,942       424          pass, 1 fallback
+64        8                      7,191       4,829       151          pass
+64        24                     7,191       4,049       996          pass
+128       32                     7,191       3,751       1,000        pass
+========  =====================  ==========  ==========  ===========  ==============
+
+Fills count read requests and six-beat counts whole-tile reads. At 16 and 32
+KiB the oversized chroma footprint fell back as described, and at 64 and 128
+KiB it was placed. The smoke simulation does not drive the matcher's real
+traffic, so it measures neither reference traffic nor lookup throughput, and
+the directed tests listed under Counterexamples and directed tests are left
+to the unit testbench. The
+cover properties were not collected. No timing run of the cache has completed.
+

@@ -1,6 +1,14 @@
 rtl/pkg/tsh_pkg.sv
 rtl/ctrl/tsh_ctrl_pkg.sv
 rtl/writer/tsh_writer_pkg.sv
+rtl/cache/tsh_cache_pkg.sv
+rtl/matcher/tsh_search_pkg.sv
+rtl/matcher/tsh_matcher_pkg.sv
+rtl/mcfetch/tsh_mcfetch_pkg.sv
+rtl/filter/tsh_filter_pkg.sv
+rtl/fft/tsh_fft_tables_pkg.sv
+rtl/corr/tsh_corr_tables_pkg.sv
+rtl/corr/tsh_corr_pkg.sv
 rtl/if/tsh_axi_rd_if.sv
 rtl/if/tsh_axi_wr_if.sv
 rtl/if/tsh_cache_pin_if.sv
@@ -61,4 +69,51 @@ rtl/writer/tsh_row_scan.sv
 rtl/writer/tsh_tile_writer.sv
 rtl/writer/tsh_vec_writer.sv
 rtl/writer/tsh_writer.sv
+rtl/cache/tsh_cache.sv
+rtl/cache/tsh_cache_assemble.sv
+rtl/cache/tsh_cache_banks.sv
+rtl/cache/tsh_cache_chroma_port.sv
+rtl/cache/tsh_cache_errtab.sv
+rtl/cache/tsh_cache_fill_buffer.sv
+rtl/cache/tsh_cache_luma_port.sv
+rtl/cache/tsh_cache_mshr.sv
+rtl/cache/tsh_cache_reach.sv
+rtl/cache/tsh_cache_tags.sv
+rtl/cache/tsh_cache_walk.sv
+rtl/matcher/tsh_search_sad.sv
+rtl/matcher/tsh_search.sv
+rtl/matcher/tsh_matcher_rows.sv
+rtl/matcher/tsh_matcher_vec.sv
+rtl/matcher/tsh_matcher_gather.sv
+rtl/matcher/tsh_matcher_above.sv
+rtl/matcher/tsh_matcher_prefetch.sv
+rtl/matcher/tsh_matcher_issue.sv
+rtl/matcher/tsh_matcher_decide.sv
+rtl/matcher/tsh_matcher.sv
+rtl/mcfetch/tsh_mcfetch_interp.sv
+rtl/mcfetch/tsh_mcfetch_emit.sv
+rtl/mcfetch/tsh_mcfetch.sv
+rtl/filter/tsh_filter_recip.sv
+rtl/filter/tsh_filter_gate.sv
+rtl/filter/tsh_filter_fetch.sv
+rtl/filter/tsh_filter_rows.sv
+rtl/filter/tsh_filter_lane.sv
+rtl/filter/tsh_filter_out.sv
+rtl/filter/tsh_filter.sv
+rtl/fft/tsh_fft_stage.sv
+rtl/fft/tsh_fft_twiddle.sv
+rtl/fft/tsh_fft_core.sv
+rtl/fft/tsh_fft_load.sv
+rtl/fft/tsh_fft_window.sv
+rtl/fft/tsh_fft.sv
+rtl/corr/tsh_corr_sched.sv
+rtl/corr/tsh_corr_dec.sv
+rtl/corr/tsh_corr_spec.sv
+rtl/corr/tsh_corr_norm.sv
+rtl/corr/tsh_corr_product.sv
+rtl/corr/tsh_corr_peaks.sv
+rtl/corr/tsh_corr_divider.sv
+rtl/corr/tsh_corr_fit.sv
+rtl/corr/tsh_corr_table.sv
+rtl/corr/tsh_corr.sv
 rtl/top/tsh_top.sv

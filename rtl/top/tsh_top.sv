@@ -119,9 +119,46 @@ module tsh_top
   logic output_active;
   logic [7:0] hist_index;
 
+  // motion path and filter buses
+  tsh_cache_pin_if pin_luma ();
+  tsh_cache_pin_if pin_chroma ();
+  tsh_cache_read_if read_match ();
+  tsh_cache_read_if read_mc ();
+  tsh_cache_read_if read_chroma ();
+  tsh_rotate_if rotate ();
+  tsh_search_if search ();
+  tsh_job_if jobs_mc ();
+  tsh_job_if jobs_filter ();
+  tsh_pred_if pred ();
+  tsh_peak_if peaks ();
+
+
+  logic ref_done;
+  ctx_tag_t ref_done_tag;
+  logic ref_read_error;
+  logic aux_read_error;
+  logic peak_late;
+  logic table_full_seen;
+  events_t corr_events;
+  tsh_fft_if fft_bus ();
+
+  // a full error table is a level for the frame, reported once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_full_seen <= 1'b0;
+    end else begin
+      table_full_seen <= rotate.error_table_full;
+    end
+  end
+
   always_comb begin
-    events = ingress_events | writer_events;
-    events.write_error = ingress_events.write_error | writer_events.write_error | dec_write_error;
+    events = ingress_events | writer_events | corr_events;
+    events.ref_read_error = ref_read_error;
+    events.aux_read_error = aux_read_error | corr_events.aux_read_error;
+    events.peak_late = peak_late;
+    events.error_table_full = rotate.error_table_full && !table_full_seen;
+    events.write_error = ingress_events.write_error | writer_events.write_error |
+        corr_events.write_error | dec_write_error;
   end
 
   // control
@@ -205,6 +242,8 @@ module tsh_top
       .tile_wr(wr_tile.client),
       .vec_wr(wr_vec.client),
       .events(writer_events),
+      .ref_done(ref_done),
+      .ref_done_tag(ref_done_tag),
       .output_active(output_active)
   );
 
@@ -261,55 +300,100 @@ module tsh_top
       .wr_spec(wr_spec.arbiter)
   );
 
-  // units not yet built
-  //
-  // The matcher, MC fetch, filter, cache, FFT, correlation and statistics
-  // units attach here. Until they do, lines are final as soon as they
-  // arrive, every block record is a zero record, and no unit reads memory.
-  assign lb_status.processed = lb_status.written;
+  tsh_matcher #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_matcher (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
+      .lb_status(lb_status.monitor),
+      .lb(lb_matcher.client),
+      .lut(lut_match.reader),
+      .peaks(peaks.matcher),
+      .vec_rd(rd_vec.client),
+      .pin_luma(pin_luma.matcher),
+      .pin_chroma(pin_chroma.matcher),
+      .rotate(rotate.requester),
+      .search(search.control),
+      .jobs(jobs_mc.source),
+      .final_jobs(jobs_filter.monitor),
+      .ref_done(ref_done),
+      .ref_done_tag(ref_done_tag),
+      .aux_read_error(aux_read_error),
+      .peak_late(peak_late)
+  );
 
-  assign lb_matcher.req_valid = 1'b0;
-  assign lb_matcher.req_write = 1'b0;
-  assign lb_matcher.req_slot = '0;
-  assign lb_matcher.req_col = '0;
-  assign lb_matcher.req_wdata = '0;
-  assign lb_filter.req_valid = 1'b0;
-  assign lb_filter.req_write = 1'b0;
-  assign lb_filter.req_slot = '0;
-  assign lb_filter.req_col = '0;
-  assign lb_filter.req_wdata = '0;
+  tsh_search u_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .search(search.engine),
+      .read(read_match.client)
+  );
 
-  assign records.valid = 1'b1;
-  assign records.record = '0;
+  tsh_cache #(
+      .CACHE_KB(CACHE_KB),
+      .MAX_OUTSTANDING_READS(MAX_OUTSTANDING_READS)
+  ) u_cache (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
+      .rotate(rotate.cache),
+      .pin_luma(pin_luma.cache),
+      .pin_chroma(pin_chroma.cache),
+      .read_match(read_match.cache),
+      .read_mc(read_mc.cache),
+      .read_chroma(read_chroma.cache),
+      .fill(rd_cache.client),
+      .ref_read_error(ref_read_error)
+  );
 
-  assign rd_cache.ar_valid = 1'b0;
-  assign rd_cache.ar_addr = '0;
-  assign rd_cache.ar_len = '0;
-  assign rd_cache.ar_tag = '0;
-  assign rd_vec.ar_valid = 1'b0;
-  assign rd_vec.ar_addr = '0;
-  assign rd_vec.ar_len = '0;
-  assign rd_vec.ar_tag = '0;
-  assign rd_spec.ar_valid = 1'b0;
-  assign rd_spec.ar_addr = '0;
-  assign rd_spec.ar_len = '0;
-  assign rd_spec.ar_tag = '0;
-  assign rd_dec.ar_valid = 1'b0;
-  assign rd_dec.ar_addr = '0;
-  assign rd_dec.ar_len = '0;
-  assign rd_dec.ar_tag = '0;
+  tsh_mcfetch u_mcfetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
+      .jobs_in(jobs_mc.sink),
+      .jobs_out(jobs_filter.source),
+      .pred(pred.source),
+      .read_luma(read_mc.client),
+      .read_chroma(read_chroma.client),
+      .retire(rotate.retire)
+  );
 
-  assign wr_spec.aw_valid = 1'b0;
-  assign wr_spec.aw_addr = '0;
-  assign wr_spec.aw_len = '0;
-  assign wr_spec.w_valid = 1'b0;
-  assign wr_spec.w_data = '0;
-  assign wr_spec.w_strb = '0;
-  assign wr_spec.w_last = 1'b0;
+  tsh_filter #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_filter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
+      .jobs(jobs_filter.sink),
+      .pred(pred.sink),
+      .lb_status(lb_status.processing),
+      .lb(lb_filter.client),
+      .lut(lut_filter.reader),
+      .records(records.source)
+  );
 
-  assign lut_match.tag = '0;
-  assign lut_match.index = '0;
-  assign lut_filter.tag = '0;
-  assign lut_filter.index = '0;
+  // motion estimation
+
+  tsh_fft u_fft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fft(fft_bus.engine)
+  );
+
+  tsh_corr #(
+      .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
+  ) u_corr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window(window.correlation),
+      .ctx(ctx_bus.unit),
+      .fft(fft_bus.client),
+      .dec_rd(rd_dec.client),
+      .spec_rd(rd_spec.client),
+      .spec_wr(wr_spec.client),
+      .peaks(peaks.table_side),
+      .events(corr_events)
+  );
 
 endmodule

@@ -1,0 +1,52 @@
+CACHE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+CACHE_BUILD := $(CACHE_ROOT)/build/cache_tb
+CACHE_TESTS := $(CACHE_ROOT)/dv/unit/cache/tests.list
+
+# build name: CACHE_KB MAX_OUTSTANDING_READS
+CACHE_BUILDS := default small large
+cache_params.default := 64 24
+cache_params.small := 16 8
+cache_params.large := 128 32
+
+# The generated C++ is compiled at -O1. At -O0 each build is about two minutes shorter, but the
+# tests run about 13 times slower.
+CACHE_VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+  --top-module tsh_cache_tb -I$(CACHE_ROOT)/dv/unit/cache \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+CACHE_RTL := $(CACHE_ROOT)/rtl/pkg/tsh_pkg.sv \
+  $(addprefix $(CACHE_ROOT)/rtl/if/,tsh_ctx_if.sv tsh_rotate_if.sv tsh_cache_pin_if.sv \
+  tsh_cache_read_if.sv tsh_axi_rd_if.sv) \
+  $(sort $(wildcard $(CACHE_ROOT)/rtl/common/macros/*.sv)) \
+  $(addprefix $(CACHE_ROOT)/rtl/common/,tsh_ram_sp.sv tsh_ram_sp_macro.sv tsh_ram_1r1w.sv \
+  tsh_ram_1r1w_macro.sv tsh_fifo.sv tsh_skid.sv) \
+  $(CACHE_ROOT)/rtl/cache/tsh_cache_pkg.sv \
+  $(filter-out %_pkg.sv,$(sort $(wildcard $(CACHE_ROOT)/rtl/cache/*.sv)))
+CACHE_CHECKERS := $(addprefix $(CACHE_ROOT)/dv/checkers/,tsh_cache_chk.sv tsh_cache_binds.sv \
+  tsh_fifo_chk.sv tsh_skid_chk.sv tsh_common_binds.sv)
+CACHE_TB := $(CACHE_ROOT)/dv/unit/ram/tsh_unit_rand_pkg.sv \
+  $(addprefix $(CACHE_ROOT)/dv/unit/cache/,tsh_cache_tb_pkg.sv tsh_cache_fill_responder.sv \
+  tsh_cache_tb.sv)
+CACHE_TB_DEPS := $(CACHE_TB) $(wildcard $(CACHE_ROOT)/dv/unit/cache/*.svh)
+
+cache_gparams = -GCACHE_KB=$(word 1,$(cache_params.$1)) \
+  -GMAX_OUTSTANDING_READS=$(word 2,$(cache_params.$1))
+
+.PHONY: test-cache cache-build $(addprefix cache-build-,$(CACHE_BUILDS))
+
+cache-build: $(addprefix cache-build-,$(CACHE_BUILDS))
+
+$(addprefix cache-build-,$(CACHE_BUILDS)): cache-build-%: $(CACHE_BUILD)/%/Vtsh_cache_tb
+
+# every listed source must exist, so a missing checker or RTL file fails the build
+$(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
+	@mkdir -p $(CACHE_BUILD)/$*
+	@echo "cache-build: $* (CACHE_KB $(word 1,$(cache_params.$*)), MAX_OUTSTANDING_READS $(word 2,$(cache_params.$*)))"
+	@verilator $(CACHE_VERILATOR_FLAGS) $(call cache_gparams,$*) -Mdir $(CACHE_BUILD)/$*/obj \
+	    -o Vtsh_cache_tb $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB) \
+	    > $(CACHE_BUILD)/$*/build.log 2>&1 || { tail -n 30 $(CACHE_BUILD)/$*/build.log; exit 1; }
+	@cp $(CACHE_BUILD)/$*/obj/Vtsh_cache_tb $@
+
+test-cache: cache-build
+	$(CACHE_ROOT)/dv/unit/cache/run_cache_tests.sh $(CACHE_BUILD) $(CACHE_TESTS)

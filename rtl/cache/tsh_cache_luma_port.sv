@@ -1,0 +1,327 @@
+module tsh_cache_luma_port
+  import tsh_pkg::*;
+  import tsh_cache_pkg::*;
+#(
+    parameter  int unsigned SETS      = 32,
+    parameter  int unsigned WAYS      = 16,
+    localparam int unsigned ROW_PAIRS = 4,
+    localparam int unsigned BANKS     = ROW_PAIRS * COLUMN_BANKS,
+    localparam int unsigned QB        = $clog2(SETS) - 2,
+    localparam int unsigned ADDR_BITS = QB + $clog2(WAYS)
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+           tsh_cache_read_if.cache                                    read_mc,
+           tsh_cache_read_if.cache                                    read_match,
+    input  dim_t                                                      width,
+    input  dim_t                                                      height,
+    input  count_t                                                    oldest_count,
+    input  block_seq_t                                                oldest_seq,
+    input  logic                                                      skip_all,
+    input  logic                                                      forced_valid,
+    input  pin_t                                                      forced_block,
+    input  error_entry_t           [ERROR_ENTRIES-1:0]                error_entries,
+    // tag probe
+    output window_t                                                   probe_window,
+    input  logic                   [         SETS-1:0]                probe_hit,
+    input  way_index_t             [         SETS-1:0]                probe_way,
+    input  line_state_e            [         SETS-1:0][     WAYS-1:0] line_state,
+    input  logic                   [         SETS-1:0][     WAYS-1:0] line_errored,
+    input  logic                                                      fill_full,
+    // data banks
+    output logic                   [        BANKS-1:0]                bank_read,
+    output logic                   [        BANKS-1:0][ADDR_BITS-1:0] bank_addr,
+    input  logic                   [        BANKS-1:0][BANK_BITS-1:0] bank_data,
+    output logic                                                      idle
+);
+
+  localparam int unsigned LINES = 6;
+  localparam int unsigned SET_BITS = $clog2(SETS);
+  localparam int unsigned WAY_BITS = $clog2(WAYS);
+
+  typedef logic signed [COORD_BITS+1:0] wide_t;
+  typedef logic [SET_BITS-1:0] set_t;
+  typedef logic [WAY_BITS-1:0] way_t;
+
+  function automatic dim_t clamp(wide_t value, dim_t size);
+    if (value < 0) begin
+      return '0;
+    end
+    if (value >= wide_t'({1'b0, size})) begin
+      return size - 1'b1;
+    end
+    return dim_t'(value);
+  endfunction
+
+  // request stage, MC fetch first
+  logic       tag_valid;
+  logic       tag_mc;
+  block_seq_t tag_seq;
+  coord_t     tag_x;
+  coord_t     tag_y;
+  logic       tag_load;
+  logic       accept;
+  logic       bank_load;
+
+  assign read_mc.req_ready    = tag_load;
+  assign read_match.req_ready = tag_load && !read_mc.req_valid;
+  assign accept               = tag_load && (read_mc.req_valid || read_match.req_valid);
+  assign tag_load             = !tag_valid || bank_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+    end else if (tag_load) begin
+      tag_valid <= read_mc.req_valid || read_match.req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      tag_mc  <= read_mc.req_valid;
+      tag_seq <= read_mc.req_valid ? read_mc.req_seq : read_match.req_seq;
+      tag_x   <= read_mc.req_valid ? read_mc.req_x : read_match.req_x;
+      tag_y   <= read_mc.req_valid ? read_mc.req_y : read_match.req_y;
+    end
+  end
+
+  // tag stage
+  pin_t tag_block;
+  dim_t column_first;
+  dim_t column_last;
+  dim_t row_first;
+  dim_t row_last;
+  box_t box;
+  logic listed;
+  logic skipped;
+
+  assign tag_block    = pin_t'(oldest_count + count_t'(block_seq_t'(tag_seq - oldest_seq)));
+  assign column_first = clamp(wide_t'(tag_x), width);
+  assign column_last  = clamp(wide_t'(tag_x) + wide_t'(REGION_WIDTH - 1), width);
+  assign row_first    = clamp(wide_t'(tag_y), height);
+  assign row_last     = clamp(wide_t'(tag_y) + wide_t'(REGION_HEIGHT - 1), height);
+
+  assign box.tc_lo    = tc_t'(column_first >> 4);
+  assign box.tc_hi    = tc_t'(column_last >> 4);
+  assign box.hr_lo    = hr_t'(row_first >> 2);
+  assign box.hr_hi    = hr_t'(row_last >> 2);
+
+  assign probe_window = '{base: '{hr: box.hr_lo, tc: box.tc_lo}, box: box};
+
+  always_comb begin
+    listed = 1'b0;
+    for (int entry = 0; entry < ERROR_ENTRIES; entry++) begin
+      if (error_entries[entry].valid && !error_entries[entry].chroma && in_box(
+              widen(error_entries[entry].line), box
+          )) begin
+        listed = 1'b1;
+      end
+    end
+  end
+
+  assign skipped = skip_all || (forced_valid && forced_block == tag_block);
+
+  // line k is half-tile row hr_lo + k / 3 and tile column tc_lo + k % 3
+  logic [LINES-1:0] line_present;
+  set_t [LINES-1:0] line_set;
+  way_t [LINES-1:0] line_way;
+  logic [LINES-1:0] line_found;
+
+  for (genvar k = 0; k < LINES; k++) begin : g_line
+    line_t line;
+    assign line.hr = box.hr_lo + hr_t'(k / 3);
+    assign line.tc = box.tc_lo + tc_t'(k % 3);
+    assign line_present[k] = line.hr <= box.hr_hi && line.tc <= box.tc_hi;
+    assign line_set[k] = set_t'(set_of(line, 1'b0, QB));
+    assign line_found[k] = probe_hit[line_set[k]];
+    assign line_way[k] = way_t'(probe_way[line_set[k]]);
+  end
+
+  // bank (p, c) holds row pair p mod 4 and column group c mod 4
+  logic [BANKS-1:0]                tag_bank;
+  logic [BANKS-1:0][ADDR_BITS-1:0] tag_addr;
+  logic [HR_BITS:0]                pair_first;
+  logic [HR_BITS:0]                pair_last;
+  logic [      8:0]                group_first;
+  logic [      8:0]                group_last;
+
+  assign pair_first  = (HR_BITS + 1)'(row_first >> 1);
+  assign pair_last   = (HR_BITS + 1)'(row_last >> 1);
+  assign group_first = 9'(column_first >> 3);
+  assign group_last  = 9'(column_last >> 3);
+
+  for (genvar pair = 0; pair < ROW_PAIRS; pair++) begin : g_pair
+    logic [      1:0] pair_step;
+    logic [HR_BITS:0] row_pair;
+    logic             pair_used;
+    logic             pair_line;
+
+    assign pair_step = 2'(pair) - pair_first[1:0];
+    assign row_pair  = pair_first + (HR_BITS + 1)'(pair_step);
+    assign pair_used = row_pair <= pair_last;
+    assign pair_line = row_pair[HR_BITS:1] != box.hr_lo;
+
+    for (genvar column = 0; column < COLUMN_BANKS; column++) begin : g_column
+      localparam int unsigned BANK = pair * COLUMN_BANKS + column;
+      logic        [1:0] group_step;
+      logic        [8:0] group;
+      logic              group_used;
+      logic        [1:0] group_tile;
+      int unsigned       k;
+
+      assign group_step = 2'(column) - group_first[1:0];
+      assign group      = group_first + 9'(group_step);
+      assign group_used = group <= group_last;
+      assign group_tile = 2'(group[8:1] - box.tc_lo);
+
+      always_comb begin
+        k = 3 * 32'(pair_line) + 32'(group_tile);
+        if (k >= LINES) k = 0;
+      end
+
+      assign tag_bank[BANK] = pair_used && group_used;
+      assign tag_addr[BANK] = ADDR_BITS'(word_of_line(
+          set_index_t'(line_set[k]), way_index_t'(line_way[k]), QB, WAY_BITS
+      ));
+    end
+  end
+
+  // bank stage
+  logic                              bank_valid;
+  logic                              bank_mc;
+  logic                              bank_short;
+  // verilator lint_off UNUSEDSIGNAL
+  // block of the read in the bank stage, for the bound checker
+  pin_t                              bank_block;
+  // verilator lint_on UNUSEDSIGNAL
+  coord_t                            bank_x;
+  coord_t                            bank_y;
+  logic   [LINES-1:0]                bank_present;
+  set_t   [LINES-1:0]                bank_set;
+  way_t   [LINES-1:0]                bank_way;
+  logic   [BANKS-1:0]                bank_used;
+  logic   [BANKS-1:0][ADDR_BITS-1:0] bank_word;
+  logic                              pending;
+  logic                              errored;
+  logic                              fire;
+
+  always_comb begin
+    pending = 1'b0;
+    errored = 1'b0;
+    for (int k = 0; k < LINES; k++) begin
+      if (bank_present[k]) begin
+        if (line_state[bank_set[k]][bank_way[k]] == LINE_PENDING) pending = 1'b1;
+        if (line_state[bank_set[k]][bank_way[k]] == LINE_INVALID) errored = 1'b1;
+        if (line_state[bank_set[k]][bank_way[k]] == LINE_VALID &&
+            line_errored[bank_set[k]][bank_way[k]]) begin
+          errored = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fire      = bank_valid && !fill_full && (bank_short || !pending);
+  assign bank_load = !bank_valid || fire;
+  assign bank_read = fire ? bank_used : '0;
+  assign bank_addr = bank_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_valid <= 1'b0;
+    end else if (bank_load) begin
+      bank_valid <= tag_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bank_load) begin
+      bank_mc      <= tag_mc;
+      bank_block   <= tag_block;
+      bank_x       <= tag_x;
+      bank_y       <= tag_y;
+      bank_short   <= listed || skipped || |(line_present & ~line_found);
+      bank_present <= line_present & line_found;
+      bank_set     <= line_set;
+      bank_way     <= line_way;
+      bank_used    <= tag_bank;
+      bank_word    <= tag_addr;
+    end
+  end
+
+  // data stage
+  logic                                        data_valid;
+  logic                                        data_mc;
+  logic                                        data_error;
+  coord_t                                      data_x;
+  coord_t                                      data_y;
+  logic   [  READ_ROWS-1:0][READ_ROW_BITS-1:0] window;
+  logic   [REGION_BITS-1:0]                    region;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+    end else begin
+      data_valid <= fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      data_mc    <= bank_mc;
+      data_error <= bank_short || errored;
+      data_x     <= bank_x;
+      data_y     <= bank_y;
+    end
+  end
+
+  for (genvar row = 0; row < READ_ROWS; row++) begin : g_window
+    for (genvar column = 0; column < COLUMN_BANKS; column++) begin : g_column
+      assign window[row][column*SEGMENT_BITS+:SEGMENT_BITS] =
+          bank_data[(row/2)*COLUMN_BANKS+column][(row%2)*SEGMENT_BITS+:SEGMENT_BITS];
+    end
+  end
+
+  tsh_cache_assemble #(
+      .CHROMA(1'b0)
+  ) u_assemble (
+      .rows  (window),
+      .x     (data_x),
+      .y     (data_y),
+      .width (width),
+      .height(height),
+      .data  (region)
+  );
+
+  // response
+  logic                   response_valid;
+  logic                   response_mc;
+  logic                   response_error;
+  logic [REGION_BITS-1:0] response_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+    end else begin
+      response_valid <= data_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      response_mc    <= data_mc;
+      response_error <= data_error;
+      response_data  <= region;
+    end
+  end
+
+  assign read_mc.rsp_valid    = response_valid && response_mc;
+  assign read_mc.rsp_data     = response_data;
+  assign read_mc.rsp_error    = response_error;
+  assign read_match.rsp_valid = response_valid && !response_mc;
+  assign read_match.rsp_data  = response_data;
+  assign read_match.rsp_error = response_error;
+
+  assign idle                 = !tag_valid && !bank_valid && !data_valid && !response_valid;
+
+
+endmodule

@@ -1,0 +1,261 @@
+package tsh_cache_pkg;
+  import tsh_pkg::*;
+
+  // half-tile row and tile column of a line
+  localparam int unsigned HR_BITS = 10;
+  localparam int unsigned TC_BITS = 8;
+
+  // block numbers inside the cache count from zero at every rotation
+  localparam int unsigned PIN_BITS = 17;
+  localparam int unsigned COUNT_BITS = PIN_BITS + 1;
+
+  // widest set and way indices over all sizes
+  localparam int unsigned SET_INDEX_BITS = 6;
+  localparam int unsigned WAY_INDEX_BITS = 4;
+  localparam int unsigned MSHR_INDEX_BITS = 5;
+
+  // data banks
+  localparam int unsigned COLUMN_BANKS = 4;
+  localparam int unsigned GROUP_SAMPLES = 8;
+  localparam int unsigned ROW_SAMPLES = 16;
+  localparam int unsigned LINE_ROWS = 4;
+  localparam int unsigned READ_ROWS = 8;
+  localparam int unsigned READ_SAMPLES = COLUMN_BANKS * GROUP_SAMPLES;
+  localparam int unsigned SEGMENT_BITS = GROUP_SAMPLES * SAMPLE_BITS;
+  localparam int unsigned BANK_BITS = 2 * SEGMENT_BITS;
+  localparam int unsigned ROW_BITS = ROW_SAMPLES * SAMPLE_BITS;
+  localparam int unsigned ROW_PAIR_BITS = 2 * ROW_BITS;
+  localparam int unsigned READ_ROW_BITS = READ_SAMPLES * SAMPLE_BITS;
+
+  // victim ranks, larger is evicted first
+  localparam int unsigned RANK_BITS = 3;
+  localparam logic [RANK_BITS-1:0] RANK_INVALID = 3'd7;
+  localparam logic [RANK_BITS-1:0] RANK_DEAD = 3'd6;
+  localparam logic [RANK_BITS-1:0] RANK_BELOW = 3'd4;
+  localparam logic [RANK_BITS-1:0] RANK_NEXT = 3'd2;
+  localparam logic [RANK_BITS-1:0] RANK_CURRENT = 3'd0;
+
+  localparam int unsigned ERROR_ENTRIES = 16;
+  localparam int unsigned ERROR_COUNT_BITS = 5;
+
+  // signed half-tile row, wide enough for a reach beyond either frame edge
+  localparam int unsigned REACH_BITS = HR_BITS + 2;
+
+  typedef logic [HR_BITS-1:0] hr_t;
+  typedef logic [TC_BITS-1:0] tc_t;
+  typedef logic [PIN_BITS-1:0] pin_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [SET_INDEX_BITS-1:0] set_index_t;
+  typedef logic [WAY_INDEX_BITS-1:0] way_index_t;
+  typedef logic [MSHR_INDEX_BITS-1:0] mshr_index_t;
+  typedef logic signed [REACH_BITS-1:0] reach_row_t;
+
+  typedef enum logic [1:0] {
+    LINE_INVALID = 2'd0,
+    LINE_PENDING = 2'd1,
+    LINE_VALID   = 2'd2
+  } line_state_e;
+
+  typedef struct packed {
+    hr_t hr;
+    tc_t tc;
+  } line_t;
+
+  // a computed line may lie one step past the largest frame
+  typedef struct packed {
+    logic [HR_BITS:0] hr;
+    logic [TC_BITS:0] tc;
+  } wide_line_t;
+
+  typedef struct packed {
+    tc_t tc_lo;
+    tc_t tc_hi;
+    hr_t hr_lo;
+    hr_t hr_hi;
+  } box_t;
+
+  // origin of a window of lines that places at most one line in each set
+  typedef struct packed {
+    line_t base;
+    box_t  box;
+  } window_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       chroma;
+    line_t      line;
+    set_index_t set;
+  } error_entry_t;
+
+  // a row pair of a fill on its way to the banks
+  typedef struct packed {
+    logic [MSHR_INDEX_BITS-1:0] mshr;
+    set_index_t                 set;
+    way_index_t                 way;
+    logic                       hr_odd;
+    logic                       tc_odd;
+    logic                       pair;
+    logic [ROW_PAIR_BITS-1:0]   data;
+  } fill_row_t;
+
+  typedef struct packed {
+    logic       valid;
+    set_index_t set;
+    way_index_t way;
+    logic       errored;
+    line_t      line;
+  } completion_t;
+
+  // what the victim ranks are computed from
+  typedef struct packed {
+    reach_row_t current_top;
+    reach_row_t current_bottom;
+    reach_row_t next_top;
+    reach_row_t next_bottom;
+    tc_t future_left;
+    logic [TC_BITS:0] far_current;
+    logic [TC_BITS:0] far_other;
+  } reach_t;
+
+  // sets per class is 2^qb. A window spans 2^cwb tile-column pairs and 2^chb
+  // row keys, where the row key is hr / 2 for luma and hr for chroma.
+  function automatic int unsigned window_column_bits(int unsigned qb);
+    return (qb < 2) ? qb : 2;
+  endfunction
+
+  function automatic int unsigned window_row_bits(int unsigned qb);
+    return (qb > 2) ? qb - 2 : 0;
+  endfunction
+
+  function automatic int unsigned window_columns(int unsigned qb);
+    return 2 << window_column_bits(qb);
+  endfunction
+
+  function automatic int unsigned window_rows(bit chroma, int unsigned qb);
+    return chroma ? (1 << window_row_bits(qb)) : (2 << window_row_bits(qb));
+  endfunction
+
+  function automatic set_index_t set_of(line_t line, bit chroma, int unsigned qb);
+    set_index_t row_key;
+    set_index_t index;
+    set_index_t mask;
+    mask    = set_index_t'((1 << qb) - 1);
+    row_key = chroma ? set_index_t'(line.hr) : set_index_t'(line.hr >> 1);
+    index   = (set_index_t'(line.tc >> 1) + (row_key << 2)) & mask;
+    if (chroma) begin
+      return index | (set_index_t'(line.tc[0]) << qb);
+    end
+    return index | (set_index_t'({line.hr[0], line.tc[0]}) << qb);
+  endfunction
+
+  // the line of a window that falls into a set
+  function automatic wide_line_t line_of_set(line_t base, set_index_t set, bit chroma,
+                                             int unsigned qb);
+    int unsigned cwb;
+    set_index_t mask;
+    set_index_t index;
+    set_index_t offset;
+    set_index_t column_step;
+    set_index_t row_step;
+    logic tc_parity;
+    logic hr_parity;
+    logic [TC_BITS:0] first_tc;
+    logic [TC_BITS:0] tc_pair;
+    logic [HR_BITS:0] row_base;
+    logic [HR_BITS:0] row_key;
+    wide_line_t line;
+    cwb       = window_column_bits(qb);
+    mask      = set_index_t'((1 << qb) - 1);
+    index     = set & mask;
+    tc_parity = set[qb];
+    hr_parity = chroma ? 1'b0 : set[qb+1];
+    first_tc  = {1'b0, base.tc} + (TC_BITS + 1)'(tc_parity ^ base.tc[0]);
+    tc_pair   = first_tc >> 1;
+    if (chroma) begin
+      row_base = {1'b0, base.hr};
+    end else begin
+      row_base = ({1'b0, base.hr} + (HR_BITS + 1)'(hr_parity ^ base.hr[0])) >> 1;
+    end
+    offset      = (index - set_index_t'(tc_pair) - set_index_t'(row_base << 2)) & mask;
+    column_step = offset & set_index_t'((1 << cwb) - 1);
+    row_step    = offset >> cwb;
+    line.tc     = ((tc_pair + (TC_BITS + 1)'(column_step)) << 1) | (TC_BITS + 1)'(tc_parity);
+    row_key     = row_base + (HR_BITS + 1)'(row_step);
+    line.hr     = chroma ? row_key : ((row_key << 1) | (HR_BITS + 1)'(hr_parity));
+    return line;
+  endfunction
+
+  function automatic wide_line_t widen(line_t line);
+    return '{hr: {1'b0, line.hr}, tc: {1'b0, line.tc}};
+  endfunction
+
+  function automatic line_t narrow(wide_line_t line);
+    return '{hr: line.hr[HR_BITS-1:0], tc: line.tc[TC_BITS-1:0]};
+  endfunction
+
+  // word of a line in each bank of its class
+  function automatic logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] word_of_line(
+      set_index_t set, way_index_t way, int unsigned qb, int unsigned way_bits);
+    logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] index;
+    logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] ways;
+    index = (SET_INDEX_BITS + WAY_INDEX_BITS)'(set) & ((1 << qb) - 1);
+    ways  = (SET_INDEX_BITS + WAY_INDEX_BITS)'(way) & ((1 << way_bits) - 1);
+    return (index << way_bits) | ways;
+  endfunction
+
+  function automatic logic in_box(wide_line_t line, box_t box);
+    return line.tc >= {1'b0, box.tc_lo} && line.tc <= {1'b0, box.tc_hi} &&
+        line.hr >= {1'b0, box.hr_lo} && line.hr <= {1'b0, box.hr_hi};
+  endfunction
+
+  function automatic logic in_window(line_t line, window_t window, bit chroma, int unsigned qb);
+    logic [TC_BITS:0] tc_end;
+    logic [HR_BITS:0] hr_end;
+    tc_end = {1'b0, window.base.tc} + (TC_BITS + 1)'(window_columns(qb));
+    hr_end = {1'b0, window.base.hr} + (HR_BITS + 1)'(window_rows(chroma, qb));
+    return in_box(
+        widen(line), window.box
+    ) && line.tc >= window.base.tc && {1'b0, line.tc} < tc_end && line.hr >= window.base.hr &&
+        {1'b0, line.hr} < hr_end;
+  endfunction
+
+  // stored tag bits: the line less its class bits
+  function automatic line_t tag_of(line_t line, bit chroma);
+    line_t tag;
+    tag.tc = line.tc >> 1;
+    tag.hr = chroma ? line.hr : line.hr >> 1;
+    return tag;
+  endfunction
+
+  function automatic line_t line_of_tag(line_t tag, set_index_t set, bit chroma, int unsigned qb);
+    line_t line;
+    line.tc = {tag.tc[TC_BITS-2:0], set[qb]};
+    line.hr = chroma ? tag.hr : {tag.hr[HR_BITS-2:0], set[qb+1]};
+    return line;
+  endfunction
+
+  function automatic logic [RANK_BITS-1:0] rank_of(line_t line, reach_t reach);
+    reach_row_t row;
+    logic [TC_BITS:0] twice_tc;
+    logic current;
+    logic next;
+    logic below;
+    row = reach_row_t'({2'b00, line.hr});
+    twice_tc = {line.tc, 1'b0};
+    current  = row >= reach.current_top && row <= reach.current_bottom &&
+        line.tc >= reach.future_left;
+    next = row >= reach.next_top && row <= reach.next_bottom;
+    below = row > reach.next_bottom;
+    if (current) begin
+      return RANK_CURRENT | RANK_BITS'(twice_tc >= reach.far_current);
+    end
+    if (next) begin
+      return RANK_NEXT | RANK_BITS'(twice_tc >= reach.far_other);
+    end
+    if (below) begin
+      return RANK_BELOW | RANK_BITS'(twice_tc >= reach.far_other);
+    end
+    return RANK_DEAD;
+  endfunction
+
+endpackage
