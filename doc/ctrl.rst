@@ -29,6 +29,10 @@ Ports
    * - ``lut_match``, ``lut_filter``
      - ``tsh_lut_if.ctrl``
      - Noise LUT read ports, by tag and index
+   * - ``lut_stats_tag``, ``lut_stats_index``, ``lut_stats_sigma``
+     - in, in, out
+     - Noise LUT read port of the statistics unit. The inputs default to
+       zero, so a top without that unit can leave the port open.
    * - ``events``
      - in
      - OR of the one-clock event pulses of every unit
@@ -40,7 +44,8 @@ Ports
      - CONFIDENCE and PEAK_LATE, held by the statistics unit
    * - ``hist_index``, ``hist_count``
      - out, in
-     - HIST read port of the statistics unit
+     - HIST read port of the statistics unit. ``hist_count`` must hold entry
+       ``hist_index`` of the clock before.
 
 APB slave
 ---------
@@ -62,10 +67,11 @@ the byte that was kept. A write of a HI base word forms the shadow pair even
 with ``pstrb[0]`` low, and the pair then keeps its old high byte. In
 ERROR and IRQ_STATUS a byte without its strobe clears nothing.
 
-The statistics unit reads HIST with the index that ``hist_index`` derives
-combinationally from ``paddr`` in the setup phase. ``hist_count`` must be
-valid in the access phase, one clock later, and goes to ``prdata`` without a
-register.
+In the setup phase of a HIST read, ``hist_index`` is derived combinationally
+from ``paddr``, and it holds that value until the next HIST read. The
+statistics unit therefore fetches an entry from its RAM only when a new one
+is asked for. ``hist_count`` must be valid in the access phase, one clock
+later, and goes to ``prdata`` without a register.
 
 Shadow registers
 ----------------
@@ -90,10 +96,11 @@ Commit
 computed from registered state and ``ctx.input_error`` only, so a write in
 the clock of ``start`` changes nothing in that commit. In the clock of
 ``start`` the ring entry ``start_tag`` is loaded with ``next``, its live bit
-is set, its noise LUT bank is loaded with the whole shadow LUT, and
-``start_tag`` advances. ``retire`` clears the live bit of ``retire_tag``.
-``full`` is the live bit of ``start_tag``, which equals the AND of all live
-bits because frames retire in order.
+is set, a noise LUT bank is loaded with the whole shadow LUT when the frame
+reads the LUT (see Noise LUT banks), and ``start_tag`` advances. ``retire``
+clears the live bit of ``retire_tag``. ``full`` is the live bit of
+``start_tag``, which equals the AND of all live bits because frames retire
+in order.
 
 .. list-table::
    :header-rows: 1
@@ -121,11 +128,11 @@ bits because frames retire in order.
 
 The restart flag is the OR of a first-frame flag set by reset, the pending
 RESTART request, EN set with the previous commit's EN clear, WIDTH or HEIGHT
-different from the previous commit's, ``ctx.input_error``, and a pending scene
-cut. The scene-cut flag is set by ``events.scene_cut`` and cleared by the next
-commit. A cut reported in the clock of a commit stays pending for the commit
-after it. Every flag is evaluated for frames with EN clear as well, and such
-a commit consumes the pending requests.
+different from the previous commit's, and ``ctx.input_error``. Every flag is
+evaluated for frames with EN clear as well, and such a commit consumes the
+pending requests. A scene cut is not part of the commit. The statistics unit
+asks the matcher to restart the next frame when it is searched, and control
+only counts the cut in SCENE_CUTS and IRQ SCENE_CUT.
 
 A commit with EN set advances *R* (0, 1, 2, 0), inverts *P* and stores the
 four write addresses of the frame as the read addresses of the next one. A
@@ -139,10 +146,30 @@ FRAMES is the count of live bits.
 Noise LUT banks
 ---------------
 
-There is one bank of 64 by 12 bits for each of the four tags, loaded at the
-commit and never reset, because a bank is read only under the tag of a live
-frame. The two read ports are identical. ``sigma`` is registered and valid
-one clock after ``tag`` and ``index`` are presented.
+Only a frame committed with EN set and not restarted reads the LUT, because
+the matcher, the statistics unit and the filter use sigma only for searched
+blocks. Such a frame takes one of two banks of 64 by 12 bits at its commit,
+and the two banks are taken in turn. A four-bit map records the bank of each
+tag. The banks are loaded at the commit and never reset, because a bank is
+read only under the tag of a frame that loaded it.
+
+Two banks are enough because of the line buffer. Suppose that frame *c*
+takes the bank of frame *a*, so that a frame *b* between them took the other
+bank, and that *a* still has a LUT read to make. The last block row of *a*
+is then not yet filtered and is still in the line buffer, and no line of a
+later frame has left, because the output is in frame order. Frame *c* − 1
+comes after *a* and is complete when *c* commits, so all its lines are in
+the line buffer beside at least one line of *a*, which leaves it at most 19
+lines. The smallest frame format has 128 lines, so *c* − 1 is a short frame,
+and a short frame restarts the frame after it. A restarted frame takes no
+bank, which contradicts the choice of *c*. An elaboration check fails if
+``LB_LINES`` ever exceeds the smallest frame height.
+
+The three read ports are identical. ``sigma`` is registered and valid one
+clock after ``tag`` and ``index`` are presented. The banks hold 1,536 bits
+in place of the 3,072 of one bank per tag. With ``MAX_LINE_WIDTH`` = 1920,
+Yosys (``synth -noabc``) counts 4,244 flip-flops in ``tsh_ctrl``, against
+5,756 with one bank per tag.
 
 Status and interrupt
 --------------------
@@ -169,9 +196,12 @@ Storage
    * - Context ring, four ``frame_ctx_t``
      - 1,716
      - yes
-   * - Noise LUT banks
-     - 3,072
+   * - Noise LUT banks, two
+     - 1,536
      - no
+   * - Bank map by tag
+     - 5
+     - yes
    * - Noise LUT shadow
      - 768
      - yes
@@ -182,9 +212,11 @@ Storage
      - about 340
      - yes
 
-Synthesized alone with ``MAX_LINE_WIDTH`` = 4096 and timed at the slow corner
-before placement, the unit has a worst register-to-register path of 0.65 ns
-and a cell area of 4,869 µm², of which 2,100 µm² are its 5,756 flip-flops.
+The area and timing of the unit have not been measured again since the
+banks were reduced. The last synthesis with one bank per tag, with
+``MAX_LINE_WIDTH`` = 4096 and timed at the slow corner before placement,
+gave a worst register-to-register path of 0.65 ns and a cell area of
+4,869 µm².
 
 Checker
 -------
@@ -202,8 +234,9 @@ Checker
   advances with it.
 * ``retire`` names the oldest live entry, the live count follows commits and
   retires, and STATUS FRAMES equals it.
-* A reference model of the restart rule, the rotation index, the slot parity
-  and the addresses of the last frame with EN set predicts ``next.restart``,
+* A reference model of the restart rule (without scene cuts), the rotation
+  index, the slot parity and the addresses of the last frame with EN set
+  predicts ``next.restart``,
   ``ref_wr_index``, ``ref_rd_index`` and the six write and read addresses at
   every commit. EN, BYPASS and the format are those of the shadow copy.
 * A commit consumes RESTART unless the same clock writes it again, and a
@@ -212,3 +245,9 @@ Checker
   the APB writes, with strobes.
 * ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE, and the control outputs
   are never unknown.
+* ``hist_index`` is the HIST word of ``paddr`` in the setup phase of a HIST
+  read and holds its value in every other clock.
+* The checker keeps the shadow LUT of every frame that takes a bank. A read
+  on any of the three ports under the tag of a live frame that is one of the
+  two newest to take a bank returns that frame's entry, and those two frames
+  hold different banks.

@@ -140,3 +140,51 @@ The reviewers also recomputed the FFT engine's load. The requirements'
 estimate of 37% counts one pass per 2D transform, but each 2D transform is
 two passes of 1,024 points through the single core, so the load is about 77%.
 That still fits a frame, and the plan carries the corrected figure.
+
+Second review
+-------------
+
+A later reading of the plan found three more faults. The first two were
+fixed in the specification before the units concerned were written. The
+third is not yet fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A textured pan of 12 pixels a frame after a restart. The restarted
+       frame leaves no peaks, so the next frame has only the zero and
+       temporal candidates, most blocks have low confidence and a scene cut
+       is declared. The cut discards the first useful peaks and restarts
+       again, and filtering never starts until the pan slows.
+     - high
+     - A scene cut is declared only in a frame whose windows hold at least
+       one valid peak. The low-confidence blocks of such a frame pass
+       through one by one, and its spectrum and peaks are kept.
+     - Top-level scene-cut and fast-pan tests against the model. They
+       depend on the statistics unit, whose state is given in the known
+       issues of the overview.
+   * - A nine-way chroma set. The oldest block is still searched while the
+       five younger ones have pinned their seam chroma in that set, and the
+       oldest block's final chroma then finds no way it can evict. No older
+       block can retire, so the pipeline hangs.
+     - high
+     - Prefetch covers luma only. All of a block's chroma is looked up at
+       the decision, in block order, and each block's chroma lookups finish
+       before the next block's begin.
+     - Cache unit testbench test ``m2`` and ``set_full``, the matcher
+       checker's lookup-order assertion and the cache checker.
+   * - A vertical pan of 24 lines. The zero-vector region and the pan region
+       lie 24 rows apart, the band the cache must hold grows to about 960
+       luma lines against 512, and luma is read about twice.
+     - high
+     - The plan prefetches the zero-vector region only where the window's
+       zero test passes or the window has no valid peaks. The zero vector
+       is still the first candidate of every block, so its region is always
+       looked up and read. Not yet fixed.
+     - Top-level ``traffic`` tests on vertical and diagonal pans of 24
+       lines, listed with the known issues.

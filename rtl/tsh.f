@@ -116,4 +116,8 @@ rtl/corr/tsh_corr_divider.sv
 rtl/corr/tsh_corr_fit.sv
 rtl/corr/tsh_corr_table.sv
 rtl/corr/tsh_corr.sv
+rtl/stats/tsh_stats_divider.sv
+rtl/stats/tsh_stats_stage.sv
+rtl/stats/tsh_stats_hist.sv
+rtl/stats/tsh_stats.sv
 rtl/top/tsh_top.sv

@@ -32,6 +32,10 @@ module tsh_ctrl_chk
     input logic       [          2:0] frames
 );
 
+  logic [7:0] hist_index;
+
+  assign hist_index = u_regs.hist_index;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -151,7 +155,6 @@ module tsh_ctrl_chk
 
   // reference of the restart rule and the buffer rotation
   logic model_first;
-  logic model_scene;
   logic model_en;
   dim_t model_width;
   dim_t model_height;
@@ -174,8 +177,7 @@ module tsh_ctrl_chk
 
   always_comb begin
     expect_restart = model_first || shadow.restart || (shadow.en && !model_en) ||
-        shadow.width != model_width || shadow.height != model_height || input_error ||
-        model_scene;
+        shadow.width != model_width || shadow.height != model_height || input_error;
     expect_ref = base_address(shadow.base[model_index]);
     expect_dec = base_address(shadow.base[BASE_DEC]) + (model_parity ? DEC_SLOT_BYTES : '0);
     expect_spec = base_address(shadow.base[BASE_SPEC]) + (model_parity ? SPEC_SLOT_BYTES : '0);
@@ -185,7 +187,6 @@ module tsh_ctrl_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_first   <= 1'b1;
-      model_scene   <= 1'b0;
       model_en      <= 1'b0;
       model_width   <= '0;
       model_height  <= '0;
@@ -197,11 +198,6 @@ module tsh_ctrl_chk
       model_spec    <= '0;
       model_vec     <= '0;
     end else begin
-      if (events.scene_cut) begin
-        model_scene <= 1'b1;
-      end else if (start) begin
-        model_scene <= 1'b0;
-      end
       if (start) begin
         model_first  <= 1'b0;
         model_en     <= shadow.en;
@@ -305,6 +301,73 @@ module tsh_ctrl_chk
   irq_line :
   assert property (irq == |(irq_status & irq_enable))
   else $error("ctrl: irq %0d with status %b and enable %b", irq, irq_status, irq_enable);
+
+  // the histogram index moves only in the setup phase of a HIST read
+  logic hist_setup;
+
+  assign hist_setup = psel && !penable && !pwrite && paddr[1:0] == 2'b00 &&
+      paddr >= REG_HIST && paddr < REG_HIST + 12'h400;
+
+  hist_index_decode :
+  assert property (hist_setup |-> hist_index == 8'((paddr - REG_HIST) >> 2))
+  else $error("ctrl: hist_index %0d at 0x%03h", hist_index, paddr);
+
+  hist_index_held :
+  assert property (running && !hist_setup |-> hist_index == $past(hist_index))
+  else $error("ctrl: hist_index moved outside a HIST read");
+
+  // Noise lut by tag. The checker keeps the table of every frame committed
+  // with EN set and not restarted, and checks the reads of the two newest.
+  localparam int unsigned LUT_PORTS = 3;
+
+  noise_lut_t lut_copy[CTX_DEPTH];
+  ctx_tag_t holder_new;
+  ctx_tag_t holder_old;
+  logic [1:0] holders;
+  logic take;
+  logic [LUT_PORTS-1:0] lut_check;
+  sigma_t lut_expect[LUT_PORTS];
+
+  assign take = start && shadow.en && !next.restart;
+
+  function automatic bit holds_bank(ctx_tag_t tag);
+    return (holders != 2'd0 && tag == holder_new) || (holders == 2'd2 && tag == holder_old);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holders   <= '0;
+      lut_check <= '0;
+    end else begin
+      if (take) begin
+        lut_copy[start_tag] <= u_regs.lut;
+        holder_new <= start_tag;
+        holder_old <= holder_new;
+        holders <= (holders == 2'd2) ? 2'd2 : holders + 1'b1;
+      end
+      for (int port = 0; port < LUT_PORTS; port++) begin
+        lut_check[port]  <= holds_bank(u_ctx.read_tag[port]) && live[u_ctx.read_tag[port]];
+        lut_expect[port] <= lut_copy[u_ctx.read_tag[port]][u_ctx.read_index[port]];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < LUT_PORTS; port++) begin : g_lut_port
+    lut_read :
+    assert property (lut_check[port] |-> u_ctx.read_sigma[port] == lut_expect[port])
+    else
+      $error(
+          "ctrl: lut port %0d returned 0x%03h, committed 0x%03h",
+          port,
+          u_ctx.read_sigma[port],
+          lut_expect[port]
+      );
+  end
+
+  lut_bank_by_commit :
+  assert property (take && holders != 2'd0 && start_tag != holder_new |=>
+      u_ctx.tag_bank[holder_new] != u_ctx.tag_bank[holder_old])
+  else $error("ctrl: the two newest frames with a lut share a bank");
 
   irq_known :
   assert property (!$isunknown({irq, pready, pslverr, full, live}))

@@ -30,8 +30,19 @@ module tsh_ctrl
     input  logic           [               15:0] confidence_low,
     input  logic           [               15:0] peak_late_count,
     output logic           [HIST_INDEX_BITS-1:0] hist_index,
-    input  logic           [               15:0] hist_count
+    input  logic           [               15:0] hist_count,
+    input  ctx_tag_t                             lut_stats_tag = '0,
+    input  logic           [ LUT_INDEX_BITS-1:0] lut_stats_index = '0,
+    output sigma_t                               lut_stats_sigma
 );
+
+  // The statistics read port is flat, with defaults, so that a top without
+  // the statistics unit still connects every port.
+  tsh_lut_if lut_stats ();
+
+  assign lut_stats.tag   = lut_stats_tag;
+  assign lut_stats.index = lut_stats_index;
+  assign lut_stats_sigma = lut_stats.sigma;
 
   shadow_t                          shadow;
   noise_lut_t                       noise_lut;
@@ -74,10 +85,10 @@ module tsh_ctrl
       .ctx         (ctx),
       .lut_match   (lut_match),
       .lut_filter  (lut_filter),
+      .lut_stats   (lut_stats),
       .shadow      (shadow),
       .noise_lut   (noise_lut),
       .frame_number(frame_number),
-      .scene_cut   (events.scene_cut),
       .ctx_status  (ctx_status)
   );
 

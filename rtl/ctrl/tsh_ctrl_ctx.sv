@@ -7,10 +7,10 @@ module tsh_ctrl_ctx
            tsh_ctx_if.ctrl                      ctx,
            tsh_lut_if.ctrl                      lut_match,
            tsh_lut_if.ctrl                      lut_filter,
+           tsh_lut_if.ctrl                      lut_stats,
     input  shadow_t                             shadow,
     input  noise_lut_t                          noise_lut,
     input  logic           [FRAME_NUM_BITS-1:0] frame_number,
-    input  logic                                scene_cut,
     output ctx_status_t                         ctx_status
 );
 
@@ -38,7 +38,6 @@ module tsh_ctrl_ctx
 
   // rotation and restart state
   logic                       first_frame;
-  logic                       scene_pending;
   logic                       previous_en;
   dim_t                       previous_width;
   dim_t                       previous_height;
@@ -77,8 +76,7 @@ module tsh_ctrl_ctx
       || (shadow.en && !previous_en)
       || shadow.width != previous_width
       || shadow.height != previous_height
-      || ctx.input_error
-      || scene_pending;
+      || ctx.input_error;
 
   always_comb begin
     next                 = '0;
@@ -123,7 +121,6 @@ module tsh_ctrl_ctx
       live             <= '0;
       start_tag        <= '0;
       first_frame      <= 1'b1;
-      scene_pending    <= 1'b0;
       previous_en      <= 1'b0;
       previous_width   <= '0;
       previous_height  <= '0;
@@ -138,13 +135,6 @@ module tsh_ctrl_ctx
       newest_bypass    <= 1'b0;
     end else begin
       live <= (live & ~retire_mask) | start_mask;
-
-      // a cut reported in the commit clock belongs to the next frame
-      if (ctx.start) begin
-        scene_pending <= scene_cut;
-      end else if (scene_cut) begin
-        scene_pending <= 1'b1;
-      end
 
       if (ctx.start) begin
         ring[start_tag]  <= next;
@@ -182,19 +172,61 @@ module tsh_ctrl_ctx
 
   assign ctx.ctx = ring;
 
-  // Every tag has its own lut bank, copied whole at the commit. The banks are
-  // data only and read one clock after the request.
-  noise_lut_t lut_bank[CTX_DEPTH];
+  // Only frames committed with EN set and not restarted read the lut, and
+  // they take the two banks in turn. The frame that held a bank before has
+  // made its last read by then, or the frame committed just before would be
+  // short and would have restarted this one.
+  if (LB_LINES > MIN_HEIGHT) begin : g_bad_banks
+    $error("two noise lut banks need a line buffer shorter than the smallest frame");
+  end
+
+  localparam int unsigned LUT_BANKS = 2;
+  localparam int unsigned LUT_PORTS = 3;
+
+  logic take_bank;
+  logic newest_bank;
+  logic [CTX_DEPTH-1:0] tag_bank;
+  noise_lut_t lut_bank[LUT_BANKS];
+
+  assign take_bank = ctx.start && shadow.en && !restart;
 
   always_ff @(posedge clk) begin
-    if (ctx.start) begin
-      lut_bank[start_tag] <= noise_lut;
+    if (!rst_n) begin
+      newest_bank <= 1'b1;
+      tag_bank    <= '0;
+    end else if (take_bank) begin
+      newest_bank         <= !newest_bank;
+      tag_bank[start_tag] <= !newest_bank;
     end
   end
 
+  // the banks are data only, loaded at the commit
   always_ff @(posedge clk) begin
-    lut_match.sigma  <= lut_bank[lut_match.tag][lut_match.index];
-    lut_filter.sigma <= lut_bank[lut_filter.tag][lut_filter.index];
+    if (take_bank) begin
+      lut_bank[!newest_bank] <= noise_lut;
+    end
   end
+
+  // read ports, sigma one clock after the request
+  ctx_tag_t read_tag[LUT_PORTS];
+  logic [LUT_INDEX_BITS-1:0] read_index[LUT_PORTS];
+  sigma_t read_sigma[LUT_PORTS];
+
+  assign read_tag[0]   = lut_match.tag;
+  assign read_tag[1]   = lut_filter.tag;
+  assign read_tag[2]   = lut_stats.tag;
+  assign read_index[0] = lut_match.index;
+  assign read_index[1] = lut_filter.index;
+  assign read_index[2] = lut_stats.index;
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < LUT_PORTS; port++) begin
+      read_sigma[port] <= lut_bank[tag_bank[read_tag[port]]][read_index[port]];
+    end
+  end
+
+  assign lut_match.sigma  = read_sigma[0];
+  assign lut_filter.sigma = read_sigma[1];
+  assign lut_stats.sigma  = read_sigma[2];
 
 endmodule

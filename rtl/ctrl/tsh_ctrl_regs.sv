@@ -143,8 +143,23 @@ module tsh_ctrl_regs
   assign pready = 1'b1;
   assign pslverr = access && !mapped;
 
-  // the statistics unit reads its histogram in the setup phase
-  assign hist_index = HIST_INDEX_BITS'(paddr[APB_ADDR_BITS-1:2] - HIST_WORD);
+  // The histogram index moves only in the setup phase of a HIST read, so the
+  // statistics unit reads its ram only when a new entry is asked for.
+  logic                       hist_setup;
+  logic [HIST_INDEX_BITS-1:0] hist_index_held;
+
+  assign hist_setup = setup && !pwrite && paddr[1:0] == 2'b00 &&
+      paddr[APB_ADDR_BITS-1:2] >= HIST_WORD && paddr[APB_ADDR_BITS-1:2] <= HIST_LAST_WORD;
+  assign hist_index = hist_setup ? HIST_INDEX_BITS'(paddr[APB_ADDR_BITS-1:2] - HIST_WORD) :
+      hist_index_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_index_held <= '0;
+    end else if (hist_setup) begin
+      hist_index_held <= hist_index;
+    end
+  end
 
   // register state
   logic                            ctrl_en;

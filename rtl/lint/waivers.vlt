@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tsh_lb_status_if.sv" -match "*'releas
 
 // the statistics unit, which owns the histogram, is not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsh_top.sv" -match "*'hist_index'*"
+
+// the matcher does not yet take the scene-cut restart from the statistics unit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsh_top.sv" -match "*'restart_next'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsh_top.sv" -match "*'restart_tag'*"

@@ -110,6 +110,7 @@ module tsh_top
   tsh_window_if window ();
   tsh_lut_if lut_match ();
   tsh_lut_if lut_filter ();
+  tsh_lut_if lut_stats ();
 
   events_t ingress_events;
   events_t writer_events;
@@ -118,6 +119,14 @@ module tsh_top
   logic input_active;
   logic output_active;
   logic [7:0] hist_index;
+  logic [15:0] hist_count;
+  logic [7:0] confidence_mean;
+  logic [15:0] confidence_low;
+  logic [15:0] peak_late_count;
+  logic scene_cut;
+  logic restart_next;
+  ctx_tag_t restart_tag;
+  ctx_tag_t peak_tag;
 
   // motion path and filter buses
   tsh_cache_pin_if pin_luma ();
@@ -127,6 +136,7 @@ module tsh_top
   tsh_cache_read_if read_chroma ();
   tsh_rotate_if rotate ();
   tsh_search_if search ();
+  tsh_job_if jobs_match ();
   tsh_job_if jobs_mc ();
   tsh_job_if jobs_filter ();
   tsh_pred_if pred ();
@@ -156,6 +166,7 @@ module tsh_top
     events.ref_read_error = ref_read_error;
     events.aux_read_error = aux_read_error | corr_events.aux_read_error;
     events.peak_late = peak_late;
+    events.scene_cut = scene_cut;
     events.error_table_full = rotate.error_table_full && !table_full_seen;
     events.write_error = ingress_events.write_error | writer_events.write_error |
         corr_events.write_error | dec_write_error;
@@ -184,11 +195,14 @@ module tsh_top
       .events(events),
       .input_active(input_active),
       .output_active(output_active),
-      .confidence_mean(8'd0),
-      .confidence_low(16'd0),
-      .peak_late_count(16'd0),
+      .confidence_mean(confidence_mean),
+      .confidence_low(confidence_low),
+      .peak_late_count(peak_late_count),
       .hist_index(hist_index),
-      .hist_count(16'd0)
+      .hist_count(hist_count),
+      .lut_stats_tag(lut_stats.tag),
+      .lut_stats_index(lut_stats.index),
+      .lut_stats_sigma(lut_stats.sigma)
   );
 
   // pixel path
@@ -315,13 +329,46 @@ module tsh_top
       .pin_chroma(pin_chroma.matcher),
       .rotate(rotate.requester),
       .search(search.control),
-      .jobs(jobs_mc.source),
+      .jobs(jobs_match.source),
       .final_jobs(jobs_filter.monitor),
       .ref_done(ref_done),
       .ref_done_tag(ref_done_tag),
       .aux_read_error(aux_read_error),
       .peak_late(peak_late)
   );
+
+
+  // statistics, on the job path between the matcher and the mc fetch
+  tsh_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
+      .jobs_in(jobs_match.sink),
+      .jobs_out(jobs_mc.source),
+      .final_jobs(jobs_filter.monitor),
+      .lut(lut_stats.reader),
+      .frame_has_peaks(1'b0),
+      .peaks_tag('0),
+      .peak_late(peak_late),
+      .peak_late_tag(peak_tag),
+      .scene_cut(scene_cut),
+      .restart_next(restart_next),
+      .restart_tag(restart_tag),
+      .confidence_mean(confidence_mean),
+      .confidence_low(confidence_low),
+      .peak_late_count(peak_late_count),
+      .hist_index(hist_index),
+      .hist_count(hist_count)
+  );
+
+  // a late window is reported just after its table response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_tag <= '0;
+    end else if (peaks.req_valid) begin
+      peak_tag <= peaks.req_tag;
+    end
+  end
 
   tsh_search u_search (
       .clk(clk),
