@@ -239,9 +239,10 @@ A frame is restarted when any of these holds at its commit:
 * RESTART was written since the previous commit;
 * EN is set and the previous committed frame had EN clear;
 * the committed WIDTH or HEIGHT differs from the previous committed frame's;
-* the previous frame was an errored frame;
-* a scene cut was declared in the previous frame (see Statistics and scene
-  cuts).
+* the previous frame was an errored frame.
+
+A frame that follows a scene cut is also restarted, but when it is searched
+rather than at its commit (see Statistics and scene cuts).
 
 The correlation unit is not yet part of the block (see the Known issues
 section of the Topshell-TNR overview), so no window has valid peaks and

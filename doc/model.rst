@@ -6,7 +6,8 @@ written from the Topshell-TNR interface specification without reference to
 the RTL. It takes the accepted input beats and the completed APB writes in
 the order in which the block sees them, and it produces the expected
 ``m_axis`` beats, the memory image that the block must leave in DDR and the
-expected register values. The testbench calls it over DPI and compares the
+expected register values. It models the pixel path, the motion estimation
+and filter, the correlation path and the statistics. The testbench calls it over DPI and compares the
 block against it. Where the two disagree, the specification decides which
 one is fixed.
 
@@ -46,11 +47,19 @@ clear. The restart rule alone decides the RESTARTED bit.
        base and the previous vector records at the VEC read slot are read
        from the memory image, and every tile plane and record is marked
        when it touches a read error range
+   * - Correlation
+     - ``tsh_peaks_window_row``
+     - When the last decimated row of a window row is in the image, each
+       window's samples are read from the DEC slot and its previous spectrum
+       from the SPEC read slot, ``tsh_corr_window`` transforms and
+       correlates them, and the stored spectrum is written to the SPEC slot.
+       The window's peak entry and zero test go into the peak table of the
+       frame, together with its DEC and SPEC read errors and SPEC write error.
    * - Peaks
      - ``tsh_model_window_peaks``
-     - The four peaks and the zero test of a window. It returns no valid
-       peak until the correlation path is modelled, so every window admits
-       the fallback.
+     - The four peaks and the zero test of a window for the frame being
+       searched, from the table that the frame before it filled. A window
+       reported late has no valid peak.
    * - Candidate matcher
      - ``match_block_row``
      - Current luma and mean, candidate list with clamping and merge,
@@ -63,8 +72,10 @@ clear. The restart rule alone decides the RESTARTED bit.
        chroma gain and output. PASS blocks and frames with BYPASS set leave
        unchanged.
    * - Statistics
-     - ``scene_cut``
-     - No scene cut is declared, because no window has a valid peak
+     - ``tsh_stats_block``, ``tsh_stats_end_frame``
+     - Activity, flat and still blocks, histogram, confidence statistics,
+       scene-cut count and declaration per block, and publication of HIST,
+       CONFIDENCE and PEAK_LATE at the end of the frame
    * - Writer
      - ``write_line``, ``write_block_row``
      - Output beats per line, then tiles and vector records per complete
@@ -74,8 +85,10 @@ clear. The restart rule alone decides the RESTARTED bit.
      - Shadow registers, base pairs, restart rule, buffer rotation and
        slot parity, status and interrupt bits
 
-A restarted frame passes through and writes zero records. A searched frame
-holds the lines of two block rows. Block row *m* is matched and filtered when
+A restarted frame passes through and writes zero records. A frame is
+restarted by the commit rule or, when a scene cut was declared in the frame
+before it, when it is searched. A searched frame holds the lines of two
+block rows. Block row *m* is matched and filtered when
 line 8\ *m* + 8 is complete, or when the frame ends after line 8\ *m* + 7, and
 its eight output lines, its tiles and its records follow at once. The lines
 of a partial last block row leave unchanged when the frame ends.
@@ -83,9 +96,19 @@ of a partial last block row leave unchanged when the frame ends.
 The arithmetic of each rule is a small function declared in
 ``tsh_model_motion.h`` (for example ``tsh_predict_luma``, ``tsh_search``,
 ``tsh_gather_errors`` and ``tsh_blend``), so the self-test can check the
-rules one at a time. ``tsh_model_window_peaks`` lives alone in
-``tsh_model_peaks.c``, which the correlation model replaces when it supplies
-the peaks.
+rules one at a time. The correlation arithmetic is in
+``tsh_model_fft.c`` and ``tsh_model_corr.c``, whose entry point
+``tsh_corr_window`` is declared in ``tsh_model_corr.h``. ``tsh_model_peaks.c``
+calls it for every window and holds the peak tables, and
+``tsh_model_stats.c`` holds the statistics and their publications.
+
+Two peak tables are kept. The frame at the input fills one with the peaks
+of the pair it forms with the frame before it, and searches with the other,
+which that frame filled. A window's entry holds no valid peak when the frame
+that filled it was restarted, when its DEC read or its SPEC read returned an
+error, or when the spectrum it was correlated with is marked. A spectrum is
+marked when its window's DEC read returned an error or its SPEC write was
+refused.
 
 The fixed-point types follow the widths of the specification.
 
@@ -120,7 +143,8 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
      - Sets the parameters and resets the model, as ``rst_n`` resets the
        block. Parameters outside their range stop the simulation.
    * - ``tsh_model_apb_write``
-     - One completed APB write, with the byte strobes already merged
+     - One completed APB write with its byte strobes. A byte without its
+       strobe keeps its value, and in ERROR and IRQ_STATUS clears nothing.
    * - ``tsh_model_input_beat``
      - One beat accepted at ``s_axis``
    * - ``tsh_model_read_error``
@@ -140,8 +164,35 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
    * - ``tsh_model_reg_read``
      - Expected value of a register at a quiescent point
    * - ``tsh_model_undefined_reads``
-     - Number of bytes of reference tiles and previous vector records that
-       searched frames read from the image but that were never written
+     - Number of bytes of reference tiles, previous vector records,
+       decimated luma and previous spectra that the model read from the
+       image but that were never written
+   * - ``tsh_model_correlation``
+     - With 0, models the block without its correlation unit, as the
+       interface specification describes it until that unit is built: no
+       SPEC slot is written and no window has a valid peak. A reset keeps
+       the setting.
+   * - ``tsh_model_output_count``
+     - Number of expected ``m_axis`` beats not yet popped
+   * - ``tsh_model_peak_late``
+     - Reports that the block searched frame *f* (counted from 0 at reset)
+       without the peaks of window (*x*, *y*). The report may come before the
+       model reaches the frame.
+   * - ``tsh_model_bad_late_reports``
+     - Number of reports that the model could not apply: for a frame it has
+       passed, for a window outside the frame, or for a window whose peaks
+       it had already given to a block
+   * - ``tsh_model_publications``, ``tsh_model_published``,
+       ``tsh_model_published_frame``
+     - The statistics published since reset, in order, the reset values
+       first: the value of CONFIDENCE, PEAK_LATE or a HIST entry in
+       publication *n*, and the frame that published it (−1 for the reset
+       values)
+   * - ``tsh_model_status_ever``
+     - The OR of every value that ERROR or IRQ_STATUS has held since reset
+   * - ``tsh_model_commit_status``
+     - RESTARTED, EN_ACTIVE and BYPASS_ACTIVE as committed for frame *f*
+       (the first 4,096 frames), or −1 for a frame not yet committed
 
 The block commits its shadow registers in the clock in which it accepts a
 beat with ``tuser``, and an APB write of that clock applies from the next
@@ -161,9 +212,17 @@ Register values are those of a quiescent point, at which every input beat
 has been handled, every expected output beat has left and every write has
 its response. The model sets the ERROR and IRQ_STATUS bits of a frame while
 it handles the beats that cause them, and FRAME_DONE when the frame's last
-line is complete. REF_READ, AUX_READ and ERROR_TABLE_FULL are set while the
-block row that makes the errored read is processed. CONFIDENCE, PEAK_LATE
-and HIST read their reset values until the statistics are modelled.
+line is complete. REF_READ, ERROR_TABLE_FULL and PEAK_LATE are set while
+the block row that makes the errored read or first uses the late window is
+processed, and AUX_READ for DEC and SPEC reads and WRITE for SPEC writes
+while the window row is correlated. A scene cut is counted at the block that
+declares it. HIST, CONFIDENCE and PEAK_LATE change when the frame ends.
+
+The model cannot know whether a window's peaks were ready in time, so the
+testbench reports every window that the block searched without its peaks
+before the model searches the block rows that use it. Readiness only grows
+during a frame, so a window found late once was late at its first request,
+and the model gives it no valid peak for the whole frame.
 
 Memory image
 ------------
@@ -176,15 +235,18 @@ with the block. The read and write error ranges are kept across a reset,
 because they describe the memory.
 
 A searched frame reads its reference and the previous vector field from the
-image as the previous frame left it. A byte that was never written, or whose
-last write was refused, reads as zero and is counted by
-``tsh_model_undefined_reads``. The block reads whatever the memory holds
-there, so the testbench fails a test in which the count is not zero. A read
+image as the previous frame left it, and every frame with EN set reads its
+own decimated luma and, when it correlates, the previous spectra. A byte
+whose last write was refused keeps the value written before, as the
+testbench DDR model does. A byte that was never written reads as zero and is
+counted by ``tsh_model_undefined_reads``. The block reads whatever the
+memory holds there, so the testbench fails a test in which the count is not
+zero. A read
 range marks the tile planes and records it touches, and the model decides
 from the marks which block reads are errored.
 
-A store of the model (one plane of a tile, one decimated row of a window or
-one row of vector records) that touches a write error range sets WRITE in
+A store of the model (one plane of a tile, one decimated row of a window,
+one row of vector records or one window spectrum) that touches a write error range sets WRITE in
 ERROR and MEMORY_ERROR in IRQ_STATUS while the beat that completes it is
 handled. The bytes of the store inside the range leave the image and are not
 compared, while the rest of the store is expected as usual. The model does
@@ -288,6 +350,43 @@ choice shown, and each one is also noted beside the code.
    * - A block whose previous record was never written
      - The record reads as zero, so it gives no temporal candidate, and the
        bytes are counted as undefined.
+   * - When a window's peaks count as not ready
+     - When any peak request of the frame for the window found it not
+       ready. The window then has no valid peak for every block of the
+       frame, neighbours included, and PEAK_LATE counts it once, at its
+       first use in block order.
+   * - A scene cut in a frame whose windows hold valid peaks that no block
+       has been given yet
+     - A cut is declared only once a block of the frame, at or before the
+       block that reaches the count, has been given a window with a valid
+       peak, late windows excluded.
+   * - (CUT_FRAC × *B*) >> 8 equal to zero with CUT_FRAC not zero
+     - The first block that has been given a valid peak declares the cut.
+   * - Blocks after a scene cut, and blocks passed after the error table
+       filled
+     - They are not searched and count in CONFIDENCE with confidence 0, so
+       they are low-confidence blocks.
+   * - RESTARTED of the frame after a scene cut
+     - The cut is not part of the commit rule, so RESTARTED shows only the
+       other conditions, however early the cut was declared.
+   * - The low-confidence count of CONFIDENCE above 65535
+     - It saturates, like a histogram count.
+   * - CONFIDENCE of a searched frame without a complete block row
+     - Zero
+   * - PEAK_FRAC of the candidate height rule
+     - That of the frame being searched. The zero test uses that of the frame
+       that correlated, as specified.
+   * - The SPEC read of a previous spectrum that is marked
+     - It is made, so an error response sets AUX_READ, but its data is not
+       used and the entry holds no valid peak.
+   * - Decimated samples read with an error response
+     - The data as the memory holds it, which the spectrum is computed from.
+   * - The previous record of a block after a scene cut
+     - The block is not searched, so an error range on its record sets no
+       AUX_READ, as for a block passed after the error table filled.
+   * - When a window is correlated
+     - When the last decimated row of its window row is in the image, so a
+       window row that a short frame did not complete is not correlated.
 
 Self-test
 ---------
@@ -407,7 +506,44 @@ sample from the image bit by bit.
    * - Write error ranges
      - Refused tile and record bytes leave the image, WRITE and
        MEMORY_ERROR are set by the store that touches the range
+   * - Half-step direction
+     - Every branch of the half-step rule, horizontal and vertical: the best
+       vector at *c* + 2, at *c* − 2 and elsewhere with each outcome and the
+       tie, a vertical position taken after the horizontal step moved the
+       best vector, integer steps skipped at each limit of the range and at
+       a corner, and half steps skipped at +96 and +48
+   * - Window spectra and peaks
+     - Every stored spectrum word of two frames and the peak entries of the
+       pair against ``tsh_corr_window`` called on samples summed here from
+       the picture, a pan of 8 pixels found at (16, 0), no peak after a
+       restarted frame, and no SPEC write and no peak without the
+       correlation unit
+   * - DEC and SPEC read errors
+     - A DEC error removes the window's peaks for two frames and a SPEC read
+       error for one, over five frames, with AUX_READ
+   * - SPEC write error
+     - The refused spectrum leaves the image, the peaks of the frame that
+       wrote it stand, the next frame's entry for the window has no peak, and
+       no refused byte is read
+   * - Late peaks
+     - A report before the frame starts, a window without peaks and counted
+       once, ERROR and IRQ_STATUS, publication at the end of the frame, and
+       reports after use, for a past frame and outside the window grid
+   * - Statistics
+     - Histogram entries of flat still blocks at two differences, the mean
+       confidence at a noise sigma of 1/16, low-confidence blocks that
+       declare no cut without a valid peak, zero statistics of a restarted
+       frame and none of a frame with EN clear
+   * - Scene cut
+     - A new scene during a pan with CUT_FRAC 64: the cut at block 63, zero
+       records after it, SCENE_CUTS and SCENE_CUT, the next frame restarted
+       with RESTARTED clear, its spectrum stored, and no cut in the frame
+       after it, which has no peak
+   * - Byte strobes
+     - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
+       RESTART, FMT limited after the merge, and a HI base write without
+       strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 32 cases. It was also run
+The self-test was run with gcc 12 and passed all 40 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

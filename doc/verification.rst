@@ -28,13 +28,38 @@ Reference model
 
 The C model (``dv/model``, described in the Reference model document) is
 linked into the simulator and called over DPI. The scoreboard passes it
-every beat accepted at ``s_axis`` and every completed APB write, with the
-byte strobes already merged, in the order in which the block sees them. When
-both happen in one clock the beat goes first, because the block commits in
-that clock and the write applies from the next commit. The model returns the
-expected ``m_axis`` beats, the memory image the block must leave in DDR and
-the expected register values at a quiescent point. The model is reset with
-the block.
+every beat accepted at ``s_axis``, every completed APB write with its byte
+strobes and every error range programmed into the DDR model, in the order in
+which the block sees them. When a beat and a write happen in one clock the
+beat goes first, because the block commits in that clock and the write
+applies from the next commit. The model returns the expected ``m_axis``
+beats, the memory image the block must leave in DDR and the expected
+register values at a quiescent point. The model is reset with the block.
+
+The scoreboard holds these events in a queue and gives them to the model
+only when an output beat of the block needs an expected beat, and all of
+them at the end of a test and before a register check at a quiet point.
+The block has made every peak-table request of a block row before that row
+leaves, so the model searches the row only after the testbench has reported
+every window that the block found late (see Peak table monitor).
+
+Peak table monitor
+~~~~~~~~~~~~~~~~~~
+
+``tsh_tb_peak_monitor`` watches the top's ``peaks`` interface instance
+(``req_valid``, ``req_tag``, ``req_window``, ``rsp_valid`` and
+``rsp_ready``), which is the one place where the testbench looks inside the
+block. Every response with ``rsp_ready`` low reports its window to the model
+as searched without peaks, once per frame and window. The tag of a request
+is mapped to the newest frame that committed with that tag, since tags
+follow the commits modulo four, and ``req_window`` is read as the window row
+above the window column. The monitor counts the late windows of every frame
+on its own, and every test checks at its end that PEAK_LATE equals that
+count for the last published frame and that the model could apply every
+report. The monitor is built only when ``rtl/tsh.f`` lists the correlation
+unit (``TB_CORRELATION``). Without it the model runs without the correlation
+unit, as the interface specification describes the block until that unit
+is built, and every test that needs the peaks fails at its start.
 
 Bus models
 ~~~~~~~~~~
@@ -65,7 +90,8 @@ Bus models
        first and last clock of every frame.
    * - ``tsh_tb_apb``
      - Issues one transfer at a time with optional idle clocks between
-       them, and drives random ``pwdata`` on reads. It fails the test if
+       them, and drives random ``pwdata`` on reads. Callers in several
+       processes are served in the order they asked. It fails the test if
        ``pready`` stays low for 16 clocks, if ``pslverr`` differs from the
        address map on any transfer, or if an errored read returns data other
        than zero.
@@ -75,10 +101,12 @@ Bus models
        ready percentages of AR, AW and W are programmable. Read bursts of
        different IDs return in random order with their beats interleaved.
        Reads of an address range can be set to return SLVERR or DECERR, and
-       the same range is passed to the model. Write bursts that touch a
+       the same range is passed to the model. A read returns the memory
+       content with an error response as well. Write bursts that touch a
        programmed range get SLVERR or DECERR and store nothing, and that
-       range is passed to the model as well. The number of times each
-       refused beat was offered is counted. Unwritten memory reads as a
+       range is passed to the model as well. A refused byte keeps its old
+       content. The number of times each refused beat was offered is
+       counted. Unwritten memory reads as a
        hash of its address, so a use of it shows. Bytes read and written
        are counted per named region (ref, dec, spec, vec), and reads in flight
        are averaged over the clocks in which a test measures.
@@ -110,15 +138,47 @@ every test.
   written, because the block would read whatever the memory holds there.
 * Every accepted read burst completed and every accepted write burst got
   its response.
-* Every mapped register reads as the model expects. FRAME_IN and FRAME_OUT
+* Every mapped register reads as the model expects, and PEAK_LATE also as
+  the peak table monitor counted. FRAME_IN and FRAME_OUT
   also match the frames counted by the scoreboard, ERROR bits 3 to 0 match
   the input errors the scoreboard found (unless the test wrote ERROR), and
   ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE.
 * Reads of six unmapped addresses complete with ``pslverr`` and zero data.
+* Every status register read under traffic took a value that the model
+  passes through (see Status reads under traffic).
 
 Two tests also read the reference tiles, the decimated luma and the vector
 records back from the DDR model and check them against the output pixels by
 the layouts of the specification, without the model.
+
+Status reads under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A test can poll the status registers from a process of its own while its
+frames run, either all of them in turn or a list of its choice. Each read is
+recorded with the frames committed before and after it, and checked at the
+end against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - A read under traffic must return
+   * - HIST, CONFIDENCE, PEAK_LATE
+     - The value of a publication of the model, never one older than the
+       publication matched by an earlier read of any of them
+   * - ERROR, IRQ_STATUS
+     - Only bits that the model set at some time, and no bit lost without a
+       clear written by the test
+   * - FRAME_IN
+     - The frames started before or after the read
+   * - FRAME_OUT, SCENE_CUTS
+     - No fewer than before and no more than at the end, and FRAME_OUT no
+       more than the frames started at the output
+   * - STATUS
+     - RESTARTED, EN_ACTIVE and BYPASS_ACTIVE of the newest frame committed
+       before or after the read, and a frame count of at most four that is
+       not zero while IN_FRAME or OUT_FRAME is set
 
 Checkers
 ~~~~~~~~
@@ -178,6 +238,10 @@ The testbench is built for three parameter sets.
      - 128
      - 32
 
+The monitor of the peak table is compiled in when ``rtl/tsh.f`` lists
+``rtl/corr/tsh_corr.sv`` (``TB_CORRELATION`` 1, which can also be set on the
+make command line).
+
 Each line of ``dv/tests/tests.list`` names a test, a build, a fixed seed and
 optional plusargs. The seed sets the SystemVerilog random generator, the
 texture and noise of the pictures, and ``+verilator+seed``. The design is
@@ -203,7 +267,7 @@ Runs
      - Content
    * - ``make test-model``
      - yes
-     - Self-test of the C model, 32 cases against values worked out by hand
+     - Self-test of the C model, 40 cases against values worked out by hand
        or computed independently in the test
    * - ``make test-ram``
      - yes
@@ -279,21 +343,23 @@ width by height in pixels.
        vector fields written
    * - ``filter_pan``
      - default 4 (6, 2), 43 (5, 3)
-     - 256 x 128 at the 1080p480 line ratio, nine frames of a pan in half
-       pixels per frame (``+VX``, ``+VY``) with noise of sigma 32 codes,
-       busy memory
+     - 256 x 128 at the 1080p480 line ratio with blanking that leaves the
+       correlation time for each frame, nine frames of a pan in half pixels
+       per frame (``+VX``, ``+VY``) with noise of sigma 32 codes, busy
+       memory, CONFIDENCE, PEAK_LATE, STATUS and FRAME_OUT polled
      - Luma PSNR of the last frame against the noiseless picture at least
        6 dB above the input's, and at least 95% of the blocks of its vector
        field within half a pixel of the pan in both components
        (``measure psnr``, ``measure vectors``)
-     - Noise and vector targets after eight filtered frames
+     - Noise and vector targets after eight filtered frames, CONFIDENCE and
+       PEAK_LATE on a pan
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
        min 39 (640 x 128, (7, −1)), max 40 (4096 x 128, (−3, 1))
      - 256 x 128 unless given, four to six frames of a textured pan in half
-       pixels per frame with noise of sigma 32 codes, 1080p480 line ratio,
-       output ready 90%, busy memory
+       pixels per frame with noise of sigma 32 codes, 1080p480 line ratio
+       with blanking for the correlation, output ready 90%, busy memory
      - Share of the vectors within half a pixel of the pan, reported
      - Filtered output, reference tiles and vector fields at integer and
        half-pixel velocities, vectors pointing off each frame edge, content
@@ -367,12 +433,14 @@ width by height in pixels.
        checkers print.
      - Throughput target with two searched frames
    * - ``traffic``
-     - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), all
-       with ``+TIMEOUT_CYCLES=3000000``
+     - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
+       58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
+       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``
      - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
-       (+8, +7) pixel pan, or of the multi-object sequence of the Reference
-       tile cache document (section Replacement trace) on a (+4, +2) pan,
-       noise of sigma 32 codes, read latency 128, output always ready
+       (+8, +7) pixel pan, of a vertical or diagonal pan of 24 lines, or of
+       the multi-object sequence of the Reference tile cache document
+       (section Replacement trace) on a (+4, +2) pan, noise of sigma 32
+       codes, read latency 128, output always ready
      - Reference bytes read per searched frame, divided by the frame size
        of three bytes per pixel, at most 1.35 on a pan and 2.5 on the
        multi-object sequence (``measure traffic``)
@@ -390,11 +458,64 @@ width by height in pixels.
      - Read errors on reference lines and on the previous vector field,
        without a hang
    * - ``scene_cut``
-     - default 13
-     - 256 x 128, six frames, the content changing at frame 3
-     - none
-     - Searched frames across a content change. No cut is declared while
-       no window has a valid peak.
+     - default 13 (``+CUT_FRAC=16``), 44 (``+CUT_FRAC=255``)
+     - 256 x 128, ten frames of a (6, 2) half-pixel pan with noise of sigma
+       32 codes, another scene from frame 5, so that the cut is declared in
+       the first block row or at the last block but one. Frame 6 starts
+       without blanking. Busy memory, every status register polled.
+     - SCENE_CUTS is 1 and SCENE_CUT set, the last record of frame 5 is
+       zero, frame 6 leaves as it came with a zero vector field, and at
+       least 90% of the vectors of frame 9 follow the pan
+     - Scene cut in mid-sequence, early and late in the frame, restart when
+       the next frame is searched
+   * - ``pan_restart``
+     - default 45
+     - 512 x 256, 21 frames of a (24, 8) half-pixel pan with noise of sigma
+       32 codes, another scene from frame 10, busy memory, SCENE_CUTS,
+       CONFIDENCE, STATUS and IRQ_STATUS polled
+     - Frames 1 and 12 hold at most 10% and frames 2 and 13 at least 90% of
+       vectors within half a pixel of the pan, and frames 9 and 20, after
+       eight filtered frames each, reach a PSNR gain of 6 dB and 95% of
+       vectors (``measure psnr``, ``measure vectors``)
+     - Fast pan from reset and after a cut, filtering from the third frame
+   * - ``histogram``
+     - default 46
+     - 256 x 128, six frames of a flat luma of 2176 with noise of sigma 6
+       codes, NOISE_LUT at 6 codes, K_MIN and K_MAX 128 so that no frame is
+       filtered, LAMBDA 255, random timing, one HIST entry read in every
+       third clock
+     - The largest HIST entry is 16 × 8 + floor(2σ/√π / 4) = 129 and holds
+       at least half of the blocks (``measure histogram``)
+     - Histogram of a static noisy scene, HIST read mid-frame and around
+       each publication
+   * - ``peak_late``
+     - default 47
+     - 256 x 128, eight frames of a (6, 2) half-pixel pan, blanking for the
+       correlation after the first three and none after the others,
+       PEAK_LATE, CONFIDENCE and ERROR polled
+     - At least one window answered late, and ERROR has PEAK_LATE
+       (``measure peaks``)
+     - PEAK_LATE and CONFIDENCE with peaks late
+   * - ``aux_errors``
+     - default 48
+     - 256 x 128, seven frames of a pan, random timing, busy memory. DECERR
+       on window 1 of DEC slot 1, SLVERR on reads of window 0 of SPEC
+       slot 0 and on writes of window 1 of SPEC slot 0. Every status
+       register polled.
+     - ERROR has AUX_READ and WRITE, and every refused spectrum beat was
+       offered once by each of the four frames that write it (``measure
+       aux errors``)
+     - DEC and SPEC read errors, SPEC write errors, no retry
+   * - ``status_traffic``
+     - default 49
+     - 256 x 128, ten frames with EN set, random timing, busy memory, a
+       short line, a long line and a short frame, SLVERR on writes of block
+       rows 4 to 7 of VEC slot 1 once frame 3 has written them, every status
+       register polled
+     - At two quiet points ERROR and IRQ_STATUS are cleared with strobes on
+       bytes 1 to 3, which clears nothing, and then on byte 0
+     - Status registers under traffic, write-1-to-clear with partial
+       strobes
    * - ``fast_pan``
      - default 14
      - 256 x 128, five frames of a (70, −30) pixel pan
@@ -433,9 +554,10 @@ width by height in pixels.
        IRQ_ENABLE with MEMORY_ERROR only. SLVERR on tiles 8 to 15 of tile
        row 3 in reference buffer 1, DECERR on windows 2 and 3 of DEC slot 0,
        SLVERR on block rows 4 to 7 of VEC slot 1, each range one 4 KiB page.
-       ERROR and IRQ_STATUS are checked and cleared at a quiet point after
-       frame 2. RESTART is written during every frame, so that no frame
-       reads the bytes that were refused.
+       The DEC range is programmed at the quiet point after frame 2, where
+       ERROR and IRQ_STATUS are checked and cleared, so that frame 4
+       correlates the data that frame 2 left. RESTART is written during
+       every frame, so that no frame reads refused references or records.
      - ``irq`` rises after the first error response, is low after the
        clear and rises once more. Every frame completes, ERROR reads WRITE
        only and IRQ_STATUS MEMORY_ERROR and FRAME_DONE. Every refused beat
@@ -491,10 +613,12 @@ Invariants and corner cases
      - Covered for writes. Reads have the formal proof of the arbiter at 8
        IDs only, because no unit reads yet (cache).
    * - A scene cut in mid-sequence
-     - ``scene_cut`` drives the content change.
-       ``tsh_ctrl_chk.commit_restart`` includes the cut in its rule.
-     - Not yet covered (statistics, correlation). No cut can be declared
-       while no window has a valid peak.
+     - ``scene_cut`` 13 and 44 (a cut early and late in the frame during a
+       pan) and ``pan_restart``, bit-exact against the model, with the
+       restarted frame and the resumed filtering checked without it. The
+       model's rule is checked by its self-test (case Scene cut).
+     - Not yet covered in RTL (statistics, correlation). The tests fail at
+       their start until the correlation unit is in the build.
    * - A truncated frame followed by a long one
      - ``truncated_long``
      - Was covered on the pass-through path. The tests now fail at their
@@ -579,8 +703,9 @@ The rows follow the table of the Design review document.
      - ``fast_pan`` and ``pan`` 37 and 38, bit-exact against the model
      - Not yet covered in RTL (matcher)
    * - Side lobes pass the range check and pull in a second band
-     - none
-     - Not yet covered (correlation)
+     - ``traffic`` 50 to 58, with the peaks and the height rule in the
+       model
+     - Not yet covered in RTL (correlation, cache)
    * - Fallback and seam need data that no unit holds
      - ``fallback``, ``objects``, bit-exact against the model
      - Not yet covered in RTL (MC fetch, filter)
@@ -636,15 +761,19 @@ Specification errors and special cases
      - Was covered on the pass-through path. The tests now fail at their
        first searched frame until the filter is built.
    * - Write response other than OKAY (WRITE)
-     - ``write_error``, ``tsh_writer_chk.a_write_error``, cover
-       ``c_write_error``
-     - Covered for reference tiles, decimated luma and vector records
+     - ``write_error``, ``status_traffic``, ``tsh_writer_chk.a_write_error``,
+       cover ``c_write_error``. ``aux_errors`` for spectra.
+     - Covered for reference tiles, decimated luma and vector records. Not
+       yet covered for spectra (correlation).
    * - Read error on a reference line (REF_READ)
      - ``read_error`` 12 and 42
      - Not yet covered in RTL (cache, filter)
    * - Read error on decimated luma, spectra or vectors (AUX_READ)
-     - ``read_error`` drives the VEC and DEC error ranges
-     - Not yet covered in RTL (matcher for VEC, correlation for DEC)
+     - ``read_error`` drives the VEC and DEC error ranges, ``aux_errors``
+       the DEC and SPEC ranges. The model's rules are checked by its
+       self-test (cases DEC and SPEC read errors, SPEC write error).
+     - Not yet covered in RTL (matcher for VEC, correlation for DEC and
+       SPEC)
    * - More than 16 errored reference lines (ERROR_TABLE_FULL)
      - Murphi message model, with a one-entry table. The model's rule is
        checked by its self-test (case Error table full).
@@ -698,8 +827,12 @@ Requests that meet
      - ``tsh_ctrl_chk.error_w1c``, ``irq_status_w1c``
      - Checked but not forced
    * - Read in the clock in which a status register changes
-     - none
-     - Not yet covered
+     - ``histogram`` reads one HIST entry in every third clock, and the
+       status reads under traffic of ``scene_cut``, ``pan_restart``,
+       ``peak_late``, ``aux_errors`` and ``status_traffic`` accept only the
+       values of the model's publications in order
+     - Checked but not forced. The publication clock is not visible at the
+       ports, so a read in it is not known to happen.
    * - A counter register wraps
      - none
      - Not yet covered. It needs 65,536 frames.
@@ -725,23 +858,26 @@ Targets
        filter are built.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
-     - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4) and 54
-       (multi-object sequence), ``make model`` (replacement trace)
+     - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
+       58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
+       sequence), ``make model`` (replacement trace)
      - Not yet measured in RTL (cache, matcher). The trace model estimates
        it. Its figures are in the Reference tile cache document, section
        Replacement trace, where the (+40, −20) pan misses the pan target.
-       The RTL tests fail until the cache and the matcher are built, and
-       until the correlation unit is built no peak candidate follows a pan
-       of 8 pixels per frame.
+       The RTL tests fail until the cache, the matcher and the correlation
+       unit are in the top.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
-     - ``filter_pan`` 4 and 43
+     - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
+       cut)
      - Not yet measured in RTL (matcher, cache, MC fetch, filter,
        correlation). The tests fail at the first filtered frame until the
-       filter is built.
+       filter is built. On the model alone ``filter_pan`` 4 reaches 7.0 dB
+       and ``pan_restart`` 6.5 dB at both points.
    * - At least 95% of vectors within half a pixel of the true motion
-     - ``filter_pan`` 4 and 43
-     - Not yet measured in RTL (matcher, correlation)
+     - ``filter_pan`` 4 and 43, ``pan_restart``
+     - Not yet measured in RTL (matcher, correlation). On the model alone
+       ``filter_pan`` 4 reaches 100% and ``pan_restart`` 98% or more.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth``
@@ -755,39 +891,43 @@ Targets
 Not verified yet
 ----------------
 
-* The cache, matcher, MC fetch, filter, FFT engine, correlation and
-  statistics are not built in the RTL, which passes every frame through. The
-  model filters every frame that the specification filters, so every test
-  with a searched frame fails against the present RTL at its first searched
-  frame: ``bypass``, ``filter_pan``, ``pan``, ``fallback``, ``traffic``,
-  ``throughput``, ``read_error``, ``scene_cut``, ``fast_pan``, ``objects``,
-  ``short_lines``, ``long_lines``, ``truncated_long``, ``reg_midframe``,
-  ``base_midframe``, ``ctrl_toggle``, ``reset_traffic``, ``restart_layout``,
-  ``short_frames`` and all ``random`` seeds except 103. The tests that filter
-  no frame (``en_clear``, ``first_frame_layout``, ``registers``,
+* The cache, matcher, MC fetch, filter, correlation unit and statistics
+  unit are not in the top, which passes every frame through. The model
+  filters every frame that the specification filters, so every test with a
+  searched frame fails against the present RTL at its first searched frame:
+  ``bypass``, ``filter_pan``, ``pan``, ``fallback``, ``traffic``,
+  ``throughput``, ``read_error``, ``fast_pan``, ``objects``, ``short_lines``,
+  ``long_lines``, ``truncated_long``, ``reg_midframe``, ``base_midframe``,
+  ``ctrl_toggle``, ``reset_traffic``, ``restart_layout``, ``short_frames``,
+  ``histogram``, ``status_traffic`` and all ``random`` seeds except 103.
+  ``scene_cut``, ``pan_restart``, ``peak_late`` and ``aux_errors`` fail at
+  their start while the correlation unit is not in the build. The tests that
+  filter no frame (``en_clear``, ``first_frame_layout``, ``registers``,
   ``write_error`` and ``random`` 103) pass.
-* The model gives no window a valid peak until the correlation path is
-  modelled, so candidates are the zero vector and the temporal one, and the
-  peak and zero-test rules of the matcher are not exercised.
-* The statistics (HIST, CONFIDENCE, PEAK_LATE) and scene cuts are not
-  modelled, so those registers are compared at their reset values.
+* Until the correlation unit is in the build, the model writes no spectrum
+  and gives no window a valid peak, so the peak candidates, the zero test,
+  the scene cut and PEAK_LATE are checked against the RTL by no test.
+* Whether a window's peaks were in time depends on the timing of the RTL.
+  The blanking that the tests give the correlation is estimated from the
+  Correlation and peak unit document at 5,000 clocks per window, and a
+  window that is late anyway only changes which peaks the model expects.
+* The mapping of ``req_tag`` to frames and of ``req_window`` to window row
+  and column is taken from the Correlation and peak unit and Control
+  documents. A different encoding shows as a failed test.
 * No unit issues reads, so the AXI read channel, read reordering and
   interleaving and every read error are not exercised in simulation. The
   read half of the arbiter has a formal proof at 8 IDs only. ``CACHE_KB`` and
   ``MAX_OUTSTANDING_READS`` change nothing that the top-level tests observe,
   and only the corners of each range are built.
-* With no reads issued, no test sets a MEMORY_ERROR bit other than WRITE,
-  and no spectrum write meets a write error because no unit writes spectra.
-* No test issues an APB address with bits 1 and 0 set, reads a status
-  register in the clock it changes, or wraps a counter.
+* No test issues an APB address with bits 1 and 0 set or wraps a counter.
+  A read in the clock of a publication is not known to happen.
 * Coverage is not collected. There is no line, branch or cover-point
   report, and the cover properties above are not known to be reached.
 * No make target runs the formal proof. The write half of the arbiter and
   every other unit have no formal proof.
 * The mutation run left three test weaknesses and five mutants argued
-  equivalent without a proof. There is no cache unit testbench (so the directed tests
-  of the protocol counterexamples are not written) and no gate-level test
-  of the synthesized netlist.
+  equivalent without a proof. There is no gate-level test of the
+  synthesized netlist.
 * None of the targets of the requirements is measured in RTL with the
   filtered path.
 
@@ -1076,3 +1216,337 @@ Not covered by these checks:
   measure coverage.
 * The NumPy checks compare the model with double precision, not the RTL.
   The RTL is tied to the model by the FFT testbench only.
+
+Cache unit testbench
+--------------------
+
+The reference tile cache has a testbench of its own in ``dv/unit/cache``. It
+was written from the Reference tile cache document, the Topshell-TNR
+interface specification (sections Reference tiles, Reference samples and
+Motion estimation and filtering) and the microarchitecture document (section
+Block pipeline), without reference to the cache RTL. The top module
+``tsh_cache_tb`` holds ``tsh_cache``, a fill responder in place of the AXI
+arbiter, one driver for each pin interface and read port, the rotation
+driver and the scoreboard. The cache checker ``tsh_cache_chk`` and the
+``tsh_fifo`` and ``tsh_skid`` checkers are bound in every build and run with
+``--assert``.
+
+Stimulus
+~~~~~~~~
+
+The tests drive blocks. A block has a number, whose low eight bits go out as
+``seq``, a list of luma and chroma lookup regions and a list of reads. The
+drivers keep the rules of the block pipeline:
+
+* each group receives its lookups in block order, and the chroma lookups of
+  a block follow its luma lookups;
+* a read touches only lines that its own block has looked up, and only after
+  those lookups have completed;
+* ``oldest`` moves past a block once its lookups have completed and every
+  response to its reads has returned, by at most four blocks per clock;
+* rotation is requested with the tag of the next frame context and the next
+  block number as ``first_seq``, only after every lookup of the old frame
+  has completed, and held until ``done``.
+
+Queued lookups and reads go out on consecutive clocks, so a test can present
+back-to-back misses or a read on every clock.
+
+The random stream places blocks in raster order across the frame. Each
+block has the zero vector, a frame pan, a vector near that of the block
+above and up to two random vectors as candidates, all within ±48 × ±24
+pixels. Its luma regions are the 24 × 14 region around each candidate,
+which covers the refinement steps, and the 20 × 5 top seam at the vector of
+the block above. Its chroma regions are the 22 × 5 seam, the 22 × 10 region
+at the final vector and, for fallback blocks, the zero-vector region.
+Regions are clipped to the area that vectors in range can reach, and a
+region is dropped when the block would otherwise place more lines in one
+set than the set has ways. Reads follow the search on ``read_match`` (two
+20 × 5 reads at every candidate and refinement step) and the MC fetch on
+``read_mc`` and ``read_chroma`` (final vector, seam and, for fallback
+blocks, zero vector). About 3% of the blocks pass without lookups, and
+about 6% look up their lines and retire without reading them.
+
+The full-load stream is a pan of up to ±8 × ±4 pixels with four objects of
+12 block columns moving at random vectors in range. There the search of a
+block waits for the prefetch of the fifth block after it, the chroma
+lookups follow the search, and the MC reads wait for the chroma lookups of
+the third block after it. Each wait also ends after 40 clocks per block of
+lag.
+
+Reference memory and fill responder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reference frame is a hash of a frame key, the plane and the pixel
+position. The responder packs it into tile slots by the layout of the
+interface specification as the beats are sent, and a new frame at a base
+replaces the old content there. ``tsh_cache_fill_responder`` accepts a
+request while fewer than ``MAX_OUTSTANDING_READS`` − 2 reads are
+outstanding, at a programmable ready percentage. It returns each read after
+a random latency, by default 1 to 300 clocks, with the beats of different
+reads in random order and interleaved, and never holds R off. Beats inside
+an error range return SLVERR or DECERR with random data. Error ranges cover
+whole 256-byte tile planes, so the line rule of the cache and the
+tile-plane rule of the interface specification give the same errored reads.
+A test can hold every read and later release the held reads, which then go
+out one burst after another.
+
+Checks
+~~~~~~
+
+The following checks apply to every test.
+
+* Read responses come in request order, at least one clock after their
+  request. Sample (*c*, *r*) of a clean response equals the reference frame
+  at the clamped position, computed from the frame and not from the memory
+  image, with the parity-keeping column clamp for chroma.
+* ``rsp_error`` is set exactly when a touched line returned an error in the
+  current frame, or when the read follows the error table overflow. Every
+  line under a clean response must have been filled since the last
+  rotation, so a line of an earlier frame cannot be returned.
+* A fill request is a three-beat read of one half-tile or a six-beat read of
+  a whole tile plane of the current frame. It names only lines that a
+  lookup of the current frame named and that have no fill outstanding, its
+  ``ar_tag`` is not in use, and it is held until ``ar_ready``.
+* The lines of completed lookups of blocks that have not retired never
+  number more than the ways of their set, by the set mapping of the
+  Reference tile cache document. A lookup that completes beyond that has
+  evicted a pinned line.
+* ``done`` comes only while ``request`` is high, for one clock, with
+  ``oldest`` equal to ``first_seq`` and no fill outstanding or waiting.
+* ``error_table_full`` is low while the frame has fewer than 16 errored
+  lines and high after the overflow. ``ref_read_error`` pulses no more
+  often than errored lines are seen and at least once per errored read.
+* A watchdog fails a test after 20,000 clocks without progress, with the
+  waiting lookup and the pinned lines of its sets in the log, and after
+  3,000,000 clocks in all.
+
+A test passes only on its ``PASS`` line with exit code zero.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Test
+     - Stimulus
+     - Further checks
+   * - ``edges``
+     - Luma and chroma lookups and reads of 20 × 5 regions partly and wholly
+       outside a 1280 × 720 frame on every side and at every corner
+     - Each lookup completes within 2,000 clocks
+   * - ``random``
+     - Three frames of about 240 blocks each (1920 × 1080 block rows 0 and
+       1 at one base, rows 66 and 67 at a second base, 1920 × 136 rows 15
+       and 16 at a third), 12 blocks in flight, random gaps, ``ar_ready``
+       70% and beats on 80% of the clocks, five tile planes in error per
+       frame
+     - Errored fills occur, and no planned read leaves its lookups
+   * - ``set_full`` (P5)
+     - Block *n* pins every way of a luma set and then of a chroma set,
+       with fills of 200 to 300 clocks. A lookup of block *n* + 1 names one
+       more line of the set.
+     - The lookup stalls while the fills land, for 1,000 clocks after and
+       while block *n* reads, and its line is not fetched. It completes
+       within 2,000 clocks of the retirement of block *n*.
+   * - ``mshr_full``
+     - 2 × ``MAX_OUTSTANDING_READS`` single-line misses with every fill
+       held, then as many whole-tile misses
+     - Reads in flight reach ``MAX_OUTSTANDING_READS`` − 2 and lookups
+       stall. Every whole-tile miss is one six-beat read, and lines in flight
+       reach at least ``MAX_OUTSTANDING_READS`` − 2. Everything reads back.
+   * - ``rotation``
+     - One or two block rows each of a 1920 × 1080 frame, a 960 × 544 frame
+       at a second base and a new frame at the first base. Fills take 100 to
+       300 clocks, and the last eight blocks of each frame retire without
+       reading.
+     - Fills are in flight at each rotation request
+   * - ``m1``
+     - Across the 8-bit wrap, blocks *n* and *n* + 1 look up one line and
+       *n* retires. Block *n* + 2 then fills the other ways of the set and
+       looks up one more line. Chroma, then luma.
+     - The extra lookup stalls. Block *n* + 1 reads the line without a
+       refetch, and the lookup completes once *n* + 1 retires.
+   * - ``m2``
+     - Block *n* looks up a line, then block *n* + 1 looks up lines that
+       fill every way of its set and one more. Chroma, then luma.
+     - Block *n* + 1 stalls until block *n* has read and retired, then both
+       complete
+   * - ``p1``
+     - A set with two free ways, invalid after a rotation or holding lapsed
+       lines, then two misses to it on consecutive clocks
+     - Each missed line is fetched once, and every line reads back
+   * - ``p2``
+     - A window held pending, released, and looked up again by the next
+       block 0 to 23 clocks later, 24 times in each group
+     - Both blocks read the new data
+   * - ``p3``
+     - Reads of a window in the same banks on every clock while a held fill
+       is released, and a read of the filled window in the clock after its
+       last beat (luma) or next in the stream (chroma). The busy reads go on
+       for 0 to 11 clocks more.
+     - The read returns the new data
+   * - ``p4``
+     - Held fills of up to ``MAX_OUTSTANDING_READS`` − 2 lines released beat
+       after beat, while reads on every clock keep their banks busy
+     - Reads are held off at least once, and every line reads back
+   * - ``error_table``
+     - Sixteen errored luma lines of one block, then a 17th, then clean
+       lines of both groups and a rotation. Then a line that errors, is
+       evicted by a full set and is looked up again after its error range
+       is removed, and the next frame.
+     - A clean read still reports clean after 16 errored lines. Every read
+       after the 17th reports an error, no fill follows it,
+       ``error_table_full`` is high after it and low after the rotation.
+       The refetched line still reports an error, and it reads clean in the
+       next frame.
+   * - ``full_load``
+     - Four block rows of the full-load stream across a 1920 × 1080 frame,
+       16 blocks in flight, reads queued on every clock, fill latency 128
+       clocks
+     - Reports clocks per block, reads per clock, held-off read clocks,
+       fill beats per clock and traffic
+   * - ``block_numbers``
+     - Block *n* pins a full set, blocks *n* + 1 to *n* + 255 look up
+       elsewhere, and block *n* + 256 fills the same set. Then 200 blocks
+       pass without lookups and the next frame starts.
+     - Block *n* + 256 completes within 3,000 clocks. A full set stays
+       pinned by its block before and after the rotation.
+   * - ``reset_traffic``
+     - Reset during random traffic, then random traffic on a new frame with
+       errors
+     - As ``random``
+
+Builds and running
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``CACHE_KB``
+     - ``MAX_OUTSTANDING_READS``
+   * - default
+     - 64
+     - 24
+   * - small
+     - 16
+     - 8
+   * - large
+     - 128
+     - 32
+
+``make test-cache`` builds the three with ``--binary --timing --assert
+--x-assign unique --x-initial unique`` and runs every line of
+``dv/unit/cache/tests.list`` (test, build and seed), two at a time, with
+``+verilator+rand+reset+2``. It needs ``include dv/unit/cache/cache.mk`` in
+the top Makefile. A failure is reproduced by running its line again, for
+example::
+
+   build/cache_tb/default/Vtsh_cache_tb +TEST=p3 +SEED=80 +verilator+seed+80 +verilator+rand+reset+2
+
+``+TRACE_LINE=key`` prints every fill, lookup and read of one line, where
+the key is 2\ :sup:`28` × group (0 for luma) + 2\ :sup:`12` × *hr* + *tc*.
+
+Results
+~~~~~~~
+
+``make test-cache`` was run on the three builds with the seeds of the test
+list. Every one of the 46 runs passed. Building the three takes about
+3.5 minutes each with ``--build-jobs 2``, and the runs take 71 seconds in
+all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - default
+     - small
+     - large
+   * - ``edges``, ``set_full``, ``mshr_full``, ``rotation``, ``m1``, ``m2``,
+       ``p1``, ``p2``, ``p3``, ``p4``, ``error_table``, ``full_load``,
+       ``block_numbers``, ``reset_traffic``
+     - pass
+     - pass
+     - pass
+   * - ``random``
+     - pass (seeds 1 and 2)
+     - pass
+     - pass
+
+Each ``random`` run compares about 17,000 reads bit for bit, of which 100
+to 390 report an error. The default build makes about 8,000 fills there, 700
+to 1,000 of them six-beat reads.
+With every fill held, the cache takes ``MAX_OUTSTANDING_READS`` − 2 read IDs
+and no more, and holds a further request back itself rather than presenting
+it. ``p4`` held reads off for 121 to 329 clocks per burst.
+
+The full-load measurements are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measure
+     - default
+     - small
+     - large
+   * - Clocks per block
+     - 61.8
+     - 198.8
+     - 53.7
+   * - Luma reads per clock (``read_match`` and ``read_mc``)
+     - 0.348
+     - 0.108
+     - 0.401
+   * - Chroma reads per clock
+     - 0.052
+     - 0.016
+     - 0.061
+   * - Clocks with a read held off (match, mc, chroma)
+     - 20,278, 18,061, 9,755
+     - 28,176, 29,157, 8,243
+     - 16,770, 13,028, 9,749
+   * - Fill beats per clock
+     - 0.397
+     - 0.137
+     - 0.367
+   * - Traffic in frame sizes
+     - 2.05
+     - 2.27
+     - 1.64
+   * - Six-beat share of the fills
+     - 13%
+     - 0.3%
+     - 20%
+
+No build reaches the 39.5 clocks per block that four pixels per clock needs.
+The fill rate stays below the 0.76 beats per clock of the 2.5-frame case,
+because with mostly three-beat fills ``MAX_OUTSTANDING_READS`` − 2 read IDs
+at 128 clocks of latency carry at most 0.52 beats per clock in the default
+build. The stream is the testbench's own and not the trace model's
+sequence, so these figures do not measure the traffic target.
+
+Not covered
+~~~~~~~~~~~
+
+* The M1 case of the Reference tile cache document names the line for block
+  *n* after block *n* + 1 has pinned it, which the lookup order of the
+  interfaces forbids. ``m1`` keeps the lookups in order and checks that the
+  raised pin holds the line.
+* No lookup is presented while a rotation request waits. When the random
+  stream requested rotation before the last lookups of the old frame had
+  completed, those lookups stalled and the old frame could never retire.
+  The interface specification does not say which behaviour is required.
+* A run of more than 127 blocks without lookups occurs only before a
+  rotation, because ``tsh_cache_chk`` requires each lookup to be within 128
+  blocks of the one before.
+* The victim order is not checked, only its effect on traffic. The MSHR
+  count is not visible at the ports and is inferred from stalled lookups.
+  Data of errored reads is not compared.
+* The widest frame is 1920 pixels, so tile pitches above 128 tiles and pins
+  past a few thousand blocks per frame are not exercised.
+* Coverage is not collected, and each test runs one seed per build, two for
+  ``random`` on the default build.

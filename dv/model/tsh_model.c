@@ -38,10 +38,16 @@ void tsh_model_init(int max_line_width, int cache_kb, int max_outstanding_reads)
   tsh_mem_clear();
 }
 
-void tsh_model_apb_write(int addr, unsigned data)
+/* without the correlation unit no SPEC slot is written and no window has a valid peak */
+void tsh_model_correlation(int built)
+{
+  tsh_peaks_enable(built);
+}
+
+void tsh_model_apb_write(int addr, unsigned data, int strb)
 {
   require_init("tsh_model_apb_write");
-  tsh_regs_write((unsigned)addr & 0xFFFu, data);
+  tsh_regs_write_strobed((unsigned)addr & 0xFFFu, data, (unsigned)strb & 0xFu);
 }
 
 void tsh_model_input_beat(const svBitVecVal *tdata, int tuser, int tlast)
@@ -94,6 +100,11 @@ void tsh_output_push(const uint32_t data[TSH_BEAT_WORDS], int user, int last)
   model->output_count++;
 }
 
+int tsh_model_output_count(void)
+{
+  return (int)(tsh_model.output_count < 0x7FFFFFFF ? tsh_model.output_count : 0x7FFFFFFF);
+}
+
 int tsh_model_output_pop(svBitVecVal *tdata, int *tuser, int *tlast)
 {
   tsh_model_t *model = &tsh_model;
@@ -142,6 +153,49 @@ int tsh_model_undefined_reads(void)
 unsigned tsh_model_reg_read(int addr)
 {
   return tsh_regs_read((unsigned)addr & 0xFFFu);
+}
+
+/* frame counts commits since reset from 0 */
+void tsh_model_peak_late(int frame, int window_x, int window_y)
+{
+  tsh_peaks_late(frame, window_x, window_y);
+}
+
+int tsh_model_bad_late_reports(void)
+{
+  return tsh_peaks_bad_reports();
+}
+
+int tsh_model_publications(void)
+{
+  return (int)tsh_stats_publications();
+}
+
+unsigned tsh_model_published(int index, int addr)
+{
+  return index < 0 ? 0 : tsh_stats_published((size_t)index, (unsigned)addr & 0xFFCu);
+}
+
+int tsh_model_published_frame(int index)
+{
+  return index < 0 ? -1 : tsh_stats_published_commit((size_t)index);
+}
+
+unsigned tsh_model_status_ever(int addr)
+{
+  if (addr == TSH_REG_ERROR)
+    return tsh_model.regs.error_ever;
+  if (addr == TSH_REG_IRQ_STATUS)
+    return tsh_model.regs.irq_ever;
+  return 0;
+}
+
+/* RESTARTED, EN_ACTIVE and BYPASS_ACTIVE as committed, or -1 for a frame not yet committed */
+int tsh_model_commit_status(int frame)
+{
+  if (frame < 0 || frame >= tsh_model.commits || frame >= TSH_COMMIT_HISTORY)
+    return -1;
+  return tsh_model.commit_status[frame];
 }
 
 const tsh_context_t *tsh_model_context(void)

@@ -33,6 +33,8 @@ void tsh_frame_reset(void)
       (tsh_vec_record_t *)allocate(width / TSH_BLOCK_WIDTH, sizeof(tsh_vec_record_t));
 
   tsh_motion_reset();
+  tsh_peaks_reset();
+  tsh_stats_reset();
 
   memset(&model->frame, 0, sizeof(model->frame));
   model->input_state = TSH_INPUT_DROP;
@@ -125,14 +127,8 @@ static void decimate_line(const tsh_frame_t *frame, int y, const tsh_pixel_t *ro
     }
     tsh_mem_write(addr, bytes, sizeof(bytes));
   }
-}
-
-/* noise and scene statistics */
-static int scene_cut(const tsh_frame_t *frame)
-{
-  /* a cut needs a window with a valid peak, and the correlation path gives none yet */
-  (void)frame;
-  return 0;
+  if (dy % TSH_WINDOW_SIZE == TSH_WINDOW_SIZE - 1)
+    tsh_peaks_window_row(ctx, dy / TSH_WINDOW_SIZE);
 }
 
 /* writer */
@@ -262,7 +258,8 @@ static void end_frame(void)
   frame->ended = 1;
   if (frame->ctx.process == TSH_PROCESS_SEARCH)
     flush_search(frame);
-  frame->scene_cut = scene_cut(frame);
+  frame->scene_cut = frame->ctx.process == TSH_PROCESS_SEARCH && tsh_stats_cut();
+  tsh_stats_end_frame(&frame->ctx);
   tsh_regs_frame_done();
 }
 
@@ -332,6 +329,8 @@ static void start_frame(void)
   frame->scene_cut = 0;
   model->input_state = TSH_INPUT_LINE;
   model->line_beats = 0;
+  tsh_peaks_begin_frame(&frame->ctx);
+  tsh_stats_begin_frame(&frame->ctx);
   if (next.process == TSH_PROCESS_SEARCH)
     tsh_motion_begin_frame(&frame->ctx);
 }

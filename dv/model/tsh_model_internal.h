@@ -130,6 +130,7 @@ enum {
 };
 
 #define TSH_REF_BUFFERS 3
+#define TSH_COMMIT_HISTORY 4096
 #define TSH_SLOTS 2
 
 enum { TSH_STORE_DEC, TSH_STORE_SPEC, TSH_STORE_VEC, TSH_STORES };
@@ -142,6 +143,7 @@ typedef enum {
 
 typedef struct {
   uint16_t number;
+  int commit;
   int en;
   int bypass;
   int restart;
@@ -186,6 +188,8 @@ typedef struct {
   uint32_t frame_in;
   uint32_t frame_out;
   uint32_t scene_cuts;
+  uint32_t error_ever;
+  uint32_t irq_ever;
 } tsh_registers_t;
 
 typedef enum {
@@ -217,8 +221,12 @@ typedef struct {
 
   tsh_registers_t regs;
 
-  /* rotation */
+  /* commits since reset, with the committed STATUS bits of the first ones */
   int committed_any;
+  int commits;
+  uint8_t commit_status[TSH_COMMIT_HISTORY];
+
+  /* rotation */
   int rotation;
   int parity;
   tsh_addr_t ref_written[TSH_REF_BUFFERS];
@@ -250,7 +258,10 @@ void tsh_regs_reset(void);
 void tsh_regs_write(unsigned addr, uint32_t data);
 uint32_t tsh_regs_read(unsigned addr);
 void tsh_regs_commit(tsh_context_t *ctx, int previous_errored, int previous_scene_cut);
+void tsh_regs_write_strobed(unsigned addr, uint32_t data, unsigned strb);
 void tsh_regs_error(uint32_t bits);
+void tsh_regs_irq(uint32_t bits);
+void tsh_regs_scene_cut(void);
 void tsh_regs_frame_done(void);
 
 /* frame path */

@@ -212,12 +212,17 @@ static unsigned evaluate(search_state_t *state, int vx, int vy)
   return cost;
 }
 
-/* a skipped step has no cost, so it loses every comparison and two skipped steps go to +1 */
-static int half_step(int have_minus, unsigned cost_minus, int have_plus, unsigned cost_plus)
+/* a skipped step counts as a cost that no evaluation reaches */
+#define SKIPPED_COST ((1L << 20) - 1)
+
+/* direction of a half step from the position of the best vector against c, -2, 0 or +2 */
+static int half_step(int offset, long centre, long minus, long plus)
 {
-  if (have_minus && (!have_plus || cost_minus < cost_plus))
-    return -1;
-  return 1;
+  if (offset == 2)
+    return centre - plus < minus - centre ? -1 : 1;
+  if (offset == -2)
+    return centre - minus < plus - centre ? 1 : -1;
+  return minus < plus ? -1 : 1;
 }
 
 void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, tsh_sad_fn sad,
@@ -226,8 +231,8 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   static const int step_x[4] = {-2, 2, 0, 0};
   static const int step_y[4] = {0, 0, -2, 2};
   search_state_t state;
-  unsigned step_cost[4];
-  int have_step[4];
+  long step_cost[4];
+  long centre;
   int cx;
   int cy;
   int index;
@@ -247,20 +252,20 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
     evaluate(&state, candidates->vx[index], candidates->vy[index]);
   cx = result->vx;
   cy = result->vy;
+  centre = (long)result->cost;
 
   /* integer steps around the best candidate */
   for (index = 0; index < 4; index++) {
     int vx = cx + step_x[index];
     int vy = cy + step_y[index];
-    have_step[index] = in_range(vx, vy);
-    step_cost[index] = have_step[index] ? evaluate(&state, vx, vy) : 0;
+    step_cost[index] = in_range(vx, vy) ? (long)evaluate(&state, vx, vy) : SKIPPED_COST;
   }
 
-  /* half steps from the best vector so far */
-  dir = half_step(have_step[0], step_cost[0], have_step[1], step_cost[1]);
+  /* half steps, directed by where the best vector lies against c */
+  dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
   if (in_range(result->vx + dir, result->vy))
     evaluate(&state, result->vx + dir, result->vy);
-  dir = half_step(have_step[2], step_cost[2], have_step[3], step_cost[3]);
+  dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
 }
@@ -587,6 +592,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     size_t index = (size_t)by * (size_t)motion->blocks_x + (size_t)bx;
     tsh_candidates_t candidates;
     unsigned sum = 0;
+    unsigned mean;
     unsigned sigma;
     int px;
     int py;
@@ -599,10 +605,18 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     block.x0 = bx * TSH_BLOCK_WIDTH;
     block.y0 = by * TSH_BLOCK_HEIGHT;
 
+    /* after a scene cut every block passes with a zero record */
+    if (tsh_stats_cut()) {
+      result->mode = TSH_MODE_PASS;
+      tsh_stats_block(ctx, 0, 0, 0, 0, 0);
+      continue;
+    }
+
     /* the rest of the frame passes through once the error table is full */
     if (motion->table_full) {
       result->mode = TSH_MODE_PASS;
       result->record = RECORD_ERROR;
+      tsh_stats_block(ctx, 0, 0, 0, 0, 0);
       continue;
     }
 
@@ -614,7 +628,8 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
         sum += line[block.x0 + i].y;
       }
     }
-    sigma = ctx->noise_lut[(sum >> 7) >> 6];
+    mean = sum >> 7;
+    sigma = ctx->noise_lut[mean >> 6];
 
     tsh_gather_candidates(ctx, block.x0, block.y0, motion->previous[index],
                           (motion->previous_state[index] & RECORD_READ_ERROR) != 0, &candidates,
@@ -653,12 +668,17 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
       result->vy = 0;
       result->confidence = 0;
       result->record = RECORD_ERROR;
-      continue;
+    } else {
+      result->record = ((tsh_vec_record_t)(uint8_t)(int8_t)result->vx) |
+                       ((tsh_vec_record_t)(uint8_t)(int8_t)result->vy << 8) | RECORD_VALID |
+                       ((tsh_vec_record_t)result->confidence << RECORD_CONFIDENCE_SHIFT);
     }
 
-    result->record = ((tsh_vec_record_t)(uint8_t)(int8_t)result->vx) |
-                     ((tsh_vec_record_t)(uint8_t)(int8_t)result->vy << 8) | RECORD_VALID |
-                     ((tsh_vec_record_t)result->confidence << RECORD_CONFIDENCE_SHIFT);
+    /* statistics, and a cut that makes the rest of the frame pass */
+    tsh_stats_block(ctx, result->confidence,
+                    result->mode == TSH_MODE_FILTER && result->vx == 0 && result->vy == 0,
+                    tsh_block_activity(block.luma) <= TSH_FLAT_SIGMAS * sigma, mean,
+                    result->search.zero_sad);
   }
 }
 

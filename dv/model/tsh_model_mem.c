@@ -4,10 +4,12 @@
 
 #include "tsh_model_internal.h"
 
+/* strb marks the bytes of the image, ever the bytes written at least once */
 typedef struct {
   tsh_addr_t addr;
   uint8_t data[TSH_BEAT_BYTES];
   uint32_t strb;
+  uint32_t ever;
 } tsh_mem_beat_t;
 
 typedef struct {
@@ -170,6 +172,7 @@ void tsh_mem_write(tsh_addr_t addr, const uint8_t *bytes, size_t length)
         beat = beat_at(beat_addr);
       beat->data[offset] = bytes[done];
       beat->strb |= 1u << offset;
+      beat->ever |= 1u << offset;
     }
   }
 
@@ -177,7 +180,10 @@ void tsh_mem_write(tsh_addr_t addr, const uint8_t *bytes, size_t length)
     tsh_regs_error(TSH_ERROR_WRITE);
 }
 
-/* bytes never written read as zero and are counted, so a test that relies on them shows */
+/*
+ * a refused byte keeps what was written there before, as in the DDR model, and bytes never
+ * written read as zero and are counted, so a test that relies on them shows
+ */
 size_t tsh_mem_read(tsh_addr_t addr, uint8_t *bytes, size_t length)
 {
   size_t undefined = 0;
@@ -189,7 +195,7 @@ size_t tsh_mem_read(tsh_addr_t addr, uint8_t *bytes, size_t length)
     const tsh_mem_beat_t *beat = beat_find(byte_addr - offset);
 
     for (; offset < TSH_BEAT_BYTES && done < length; offset++, done++) {
-      if (beat != NULL && ((beat->strb >> offset) & 1u)) {
+      if (beat != NULL && ((beat->ever >> offset) & 1u)) {
         bytes[done] = beat->data[offset];
       } else {
         bytes[done] = 0;

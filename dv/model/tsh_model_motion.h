@@ -51,6 +51,38 @@ typedef struct {
 /* the peaks that the frame with context ctx may take from window (wx, wy), in table order */
 void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *peaks);
 
+/* correlation of the frame at the input and the peak tables */
+#define TSH_WINDOW_COLUMNS_MAX 32
+#define TSH_WINDOW_ROWS_MAX 32
+#define TSH_WINDOWS_MAX (TSH_WINDOW_COLUMNS_MAX * TSH_WINDOW_ROWS_MAX)
+
+void tsh_peaks_reset(void);
+void tsh_peaks_enable(int enabled);
+void tsh_peaks_begin_frame(const tsh_context_t *ctx);
+void tsh_peaks_window_row(const tsh_context_t *ctx, int wy);
+void tsh_peaks_late(int commit, int wx, int wy);
+int tsh_peaks_bad_reports(void);
+int tsh_peaks_gave_peak(void);
+int tsh_peaks_late_count(void);
+
+/* noise and scene statistics */
+#define TSH_HIST_ENTRIES 256
+#define TSH_HIST_DIFF_BINS 16
+#define TSH_FLAT_SIGMAS 24
+#define TSH_COUNT_MAX 65535u
+
+void tsh_stats_reset(void);
+void tsh_stats_begin_frame(const tsh_context_t *ctx);
+unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
+int tsh_stats_block(const tsh_context_t *ctx, int confidence, int still, int flat, unsigned mean,
+                    unsigned zero_sad);
+int tsh_stats_cut(void);
+void tsh_stats_end_frame(const tsh_context_t *ctx);
+uint32_t tsh_stats_read(unsigned addr);
+size_t tsh_stats_publications(void);
+uint32_t tsh_stats_published(size_t index, unsigned addr);
+int tsh_stats_published_commit(size_t index);
+
 /* reference planes */
 typedef struct {
   int width;

@@ -1,6 +1,6 @@
 #include <string.h>
 
-#include "tsh_model_internal.h"
+#include "tsh_model_motion.h"
 
 static const tsh_addr_t slot_bytes[TSH_STORES] = {
     TSH_DEC_SLOT_BYTES, TSH_SPEC_SLOT_BYTES, TSH_VEC_SLOT_BYTES};
@@ -52,6 +52,7 @@ void tsh_regs_reset(void)
     regs->noise_lut[entry] = TSH_NOISE_SIGMA_RESET;
 
   tsh_model.committed_any = 0;
+  tsh_model.commits = 0;
   tsh_model.rotation = 0;
   tsh_model.parity = 0;
   memset(tsh_model.ref_written, 0, sizeof(tsh_model.ref_written));
@@ -118,6 +119,39 @@ void tsh_regs_write(unsigned addr, uint32_t data)
     regs->noise_lut[(addr - TSH_REG_NOISE_LUT) / 4] = (uint16_t)(data & TSH_SAMPLE_MASK);
 }
 
+/* a byte without its strobe keeps its value, and clears nothing in ERROR and IRQ_STATUS */
+void tsh_regs_write_strobed(unsigned addr, uint32_t data, unsigned strb)
+{
+  uint32_t mask = 0;
+  int lane;
+
+  for (lane = 0; lane < 4; lane++) {
+    if (strb & (1u << lane))
+      mask |= 0xFFu << (8 * lane);
+  }
+  if (addr & 3u)
+    return;
+  if (addr == TSH_REG_ERROR || addr == TSH_REG_IRQ_STATUS) {
+    tsh_regs_write(addr, data & mask);
+    return;
+  }
+  tsh_regs_write(addr, (data & mask) | (tsh_regs_read(addr) & ~mask));
+}
+
+/* BYPASS_ACTIVE is the committed bit, whatever EN is */
+static uint32_t status_value_of(const tsh_context_t *ctx)
+{
+  uint32_t status = 0;
+
+  if (ctx->restart)
+    status |= TSH_STATUS_RESTARTED;
+  if (ctx->en)
+    status |= TSH_STATUS_EN_ACTIVE;
+  if (ctx->bypass)
+    status |= TSH_STATUS_BYPASS_ACTIVE;
+  return status;
+}
+
 static uint32_t status_value(void)
 {
   const tsh_frame_t *frame = &tsh_model.frame;
@@ -129,15 +163,8 @@ static uint32_t status_value(void)
     if (frame->lines > 0)
       status |= TSH_STATUS_OUT_FRAME;
   }
-  if (tsh_model.committed_any) {
-    if (frame->ctx.restart)
-      status |= TSH_STATUS_RESTARTED;
-    if (frame->ctx.en)
-      status |= TSH_STATUS_EN_ACTIVE;
-    /* BYPASS_ACTIVE is the committed bit, whatever EN is */
-    if (frame->ctx.bypass)
-      status |= TSH_STATUS_BYPASS_ACTIVE;
-  }
+  if (tsh_model.committed_any)
+    status |= status_value_of(&frame->ctx);
   return status;
 }
 
@@ -177,6 +204,9 @@ uint32_t tsh_regs_read(unsigned addr)
     return regs->frame_out;
   case TSH_REG_SCENE_CUTS:
     return regs->scene_cuts;
+  case TSH_REG_CONFIDENCE:
+  case TSH_REG_PEAK_LATE:
+    return tsh_stats_read(addr);
   default:
     break;
   }
@@ -190,8 +220,8 @@ uint32_t tsh_regs_read(unsigned addr)
 
   if (addr >= TSH_REG_NOISE_LUT && addr < TSH_REG_NOISE_LUT_END)
     return regs->noise_lut[(addr - TSH_REG_NOISE_LUT) / 4];
-
-  /* CONFIDENCE, PEAK_LATE and HIST keep their reset value until the statistics are modelled */
+  if (addr >= TSH_REG_HIST && addr < TSH_REG_HIST_END)
+    return tsh_stats_read(addr);
   return 0;
 }
 
@@ -226,15 +256,18 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
   next->cut_frac = (uint8_t)regs->scene;
   memcpy(next->noise_lut, regs->noise_lut, sizeof(next->noise_lut));
 
-  /* restart rule, applied with EN clear as well */
+  /*
+   * restart rule, applied with EN clear as well; a scene cut restarts the next frame when it
+   * is searched, however late the cut came, so it leaves RESTARTED alone
+   */
   next->restart = !tsh_model.committed_any || regs->restart_pending ||
                   (next->en && !previous->en) || next->width != previous->width ||
-                  next->height != previous->height || previous_errored || previous_scene_cut;
+                  next->height != previous->height || previous_errored;
   regs->restart_pending = 0;
 
   if (!next->en)
     next->process = TSH_PROCESS_UNCHANGED;
-  else if (next->restart)
+  else if (next->restart || previous_scene_cut)
     next->process = TSH_PROCESS_RESTART;
   else
     next->process = TSH_PROCESS_SEARCH;
@@ -256,6 +289,9 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
 
   regs->frame_in = (regs->frame_in + 1) & TSH_COUNTER_MASK;
   tsh_model.committed_any = 1;
+  next->commit = tsh_model.commits++;
+  if (next->commit < TSH_COMMIT_HISTORY)
+    tsh_model.commit_status[next->commit] = (uint8_t)status_value_of(next);
 }
 
 void tsh_regs_error(uint32_t bits)
@@ -268,12 +304,28 @@ void tsh_regs_error(uint32_t bits)
     regs->irq_status |= TSH_IRQ_INPUT_ERROR;
   if (bits & TSH_ERROR_MEMORY_BITS)
     regs->irq_status |= TSH_IRQ_MEMORY_ERROR;
+  regs->error_ever |= regs->error;
+  regs->irq_ever |= regs->irq_status;
+}
+
+void tsh_regs_irq(uint32_t bits)
+{
+  tsh_registers_t *regs = &tsh_model.regs;
+
+  regs->irq_status |= bits;
+  regs->irq_ever |= regs->irq_status;
+}
+
+void tsh_regs_scene_cut(void)
+{
+  tsh_model.regs.scene_cuts = (tsh_model.regs.scene_cuts + 1) & TSH_COUNTER_MASK;
+  tsh_regs_irq(TSH_IRQ_SCENE_CUT);
 }
 
 void tsh_regs_frame_done(void)
 {
   tsh_registers_t *regs = &tsh_model.regs;
 
-  regs->irq_status |= TSH_IRQ_FRAME_DONE;
+  tsh_regs_irq(TSH_IRQ_FRAME_DONE);
   regs->frame_out = (regs->frame_out + 1) & TSH_COUNTER_MASK;
 }

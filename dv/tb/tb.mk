@@ -9,6 +9,10 @@ TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
 TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 
+# the peak table monitor needs the correlation unit in the top, which its file list shows
+TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,0)
+TB_DEFINES := $(if $(filter 1,$(TB_CORRELATION)),+define+TSH_TB_CORRELATION)
+
 # parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
 TB_BUILDS ?= default min max
 TB_PARAMS_default := 1920 64 24
@@ -22,6 +26,7 @@ TB_SRCS := \
 	$(TSH_ROOT)/dv/tb/tsh_tb_ddr.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_apb.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_scoreboard.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_peak_monitor.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_watchdog.sv \
 	$(TSH_ROOT)/dv/tests/tsh_tb_tests.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_top.sv
@@ -60,7 +65,7 @@ $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_
 	cd $(TSH_ROOT) && $(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD_ROOT)/$*/obj \
 		+define+TSH_MAX_LINE_WIDTH=$(word 1,$(TB_PARAMS_$*)) \
 		+define+TSH_CACHE_KB=$(word 2,$(TB_PARAMS_$*)) \
-		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) \
+		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) $(TB_DEFINES) \
 		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SRCS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) \
 		-o Vtsh_tb_top > $(TB_BUILD_ROOT)/$*/build.log 2>&1 || \
 		{ tail -40 $(TB_BUILD_ROOT)/$*/build.log; exit 1; }

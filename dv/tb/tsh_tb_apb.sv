@@ -36,6 +36,11 @@ module tsh_tb_apb (
   longint writes_done = 0;
   longint reads_done = 0;
 
+  // callers in several processes queue for their turn, so that each gets its own response
+  // and a caller in a loop cannot keep the others out
+  int unsigned next_turn = 0;
+  int unsigned serving = 0;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -108,18 +113,28 @@ module tsh_tb_apb (
     end
   end
 
+  task automatic take_turn();
+    int unsigned turn;
+    turn = next_turn++;
+    while (serving != turn) @(posedge clk);
+  endtask
+
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
                        input logic [3:0] strb = 4'hf);
     response_t response;
+    take_turn();
     requests.put({1'b1, addr, data, strb});
     responses.get(response);
+    serving++;
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);
     response_t response;
+    take_turn();
     requests.put({1'b0, addr, 32'h0, 4'h0});
     responses.get(response);
     data = response.data;
+    serving++;
   endtask
 
 endmodule

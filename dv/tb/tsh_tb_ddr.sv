@@ -137,7 +137,7 @@ module tsh_tb_ddr (
     error_lo.push_back(lo);
     error_hi.push_back(hi);
     error_resp.push_back(resp);
-    tsh_model_read_error(lo, hi, int'(resp));
+    tsh_tb_top.u_sb.queue_read_error(lo, hi, int'(resp));
   endfunction
 
   function automatic void add_write_error(input longint lo, input longint hi,
@@ -145,7 +145,7 @@ module tsh_tb_ddr (
     write_error_lo.push_back(lo);
     write_error_hi.push_back(hi);
     write_error_resp.push_back(resp);
-    tsh_model_write_error(lo, hi, int'(resp));
+    tsh_tb_top.u_sb.queue_write_error(lo, hi, int'(resp));
   endfunction
 
   function automatic void add_region(input string name, input longint lo, input longint hi);

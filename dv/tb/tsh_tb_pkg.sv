@@ -2,15 +2,24 @@ package tsh_tb_pkg;
 
   import tsh_pkg::*;
 
+  // whether the build holds the correlation unit and its peak table interface
+`ifdef TSH_TB_CORRELATION
+  localparam bit CORRELATION_BUILT = 1'b1;
+`else
+  localparam bit CORRELATION_BUILT = 1'b0;
+`endif
+
   // reference model
   import "DPI-C" function void tsh_model_init(
     input int max_line_width,
     input int cache_kb,
     input int max_outstanding_reads
   );
+  import "DPI-C" function void tsh_model_correlation(input int built);
   import "DPI-C" function void tsh_model_apb_write(
     input int addr,
-    input int unsigned data
+    input int unsigned data,
+    input int strb
   );
   import "DPI-C" function void tsh_model_input_beat(
     input bit [BEAT_BITS-1:0] tdata,
@@ -27,6 +36,7 @@ package tsh_tb_pkg;
     input longint addr_hi,
     input int resp
   );
+  import "DPI-C" function int tsh_model_output_count();
   import "DPI-C" function int tsh_model_output_pop(
     output bit [BEAT_BITS-1:0] tdata,
     output int tuser,
@@ -41,6 +51,20 @@ package tsh_tb_pkg;
   );
   import "DPI-C" function int unsigned tsh_model_reg_read(input int addr);
   import "DPI-C" function int tsh_model_undefined_reads();
+  import "DPI-C" function void tsh_model_peak_late(
+    input int frame,
+    input int window_x,
+    input int window_y
+  );
+  import "DPI-C" function int tsh_model_bad_late_reports();
+  import "DPI-C" function int tsh_model_publications();
+  import "DPI-C" function int unsigned tsh_model_published(
+    input int index,
+    input int addr
+  );
+  import "DPI-C" function int tsh_model_published_frame(input int index);
+  import "DPI-C" function int unsigned tsh_model_status_ever(input int addr);
+  import "DPI-C" function int tsh_model_commit_status(input int frame);
 
   // simulator error count, so that assertion failures end the test
   import "DPI-C" function int tsh_tb_error_count();
@@ -243,7 +267,7 @@ package tsh_tb_pkg;
           chroma = ((x & 1) ? x * 5 + y : 4095 - x * 5 - y * 2) & CODE_MAX;
           return {SAMPLE_BITS'(chroma), SAMPLE_BITS'(luma)};
         end
-        PATTERN_FLAT: return {SAMPLE_BITS'(flat_chroma), SAMPLE_BITS'(flat_luma)};
+        PATTERN_FLAT: if (noise == 0) return {SAMPLE_BITS'(flat_chroma), SAMPLE_BITS'(flat_luma)};
         default: ;
       endcase
       tx = x + offset_x + scene * 389;
@@ -274,6 +298,10 @@ package tsh_tb_pkg;
       luma   = (luma + texels / 2) / texels;
       chroma = (chroma + texels / 2) / texels;
       if (scene & 1) luma = CODE_MAX - luma;
+      if (pattern == PATTERN_FLAT) begin
+        luma   = flat_luma;
+        chroma = flat_chroma;
+      end
       if (noise > 0) begin
         int unsigned h;
         int sum;

@@ -33,6 +33,30 @@ module tsh_tb_scoreboard #(
     logic [BEAT_BITS-1:0] data;
   } entry_t;
 
+  typedef enum int {
+    EVENT_BEAT,
+    EVENT_APB_WRITE,
+    EVENT_READ_ERROR,
+    EVENT_WRITE_ERROR
+  } event_e;
+
+  typedef struct {
+    event_e kind;
+    logic [BEAT_BITS-1:0] data;
+    bit user;
+    bit last;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    longint lo;
+    longint hi;
+    int resp;
+  } model_event_t;
+
+  // events reach the model only when an output beat needs them, so the model searches a block
+  // row after the block has made every peak request of that row and heard every late window
+  model_event_t model_events[$];
+
   // streams waiting for their match
   logic [BEAT_BITS+1:0] dut_beats[$];
   logic [BEAT_BITS+1:0] raster_beats[$];
@@ -90,7 +114,73 @@ module tsh_tb_scoreboard #(
     return value;
   endfunction
 
+  function automatic void apply_event(input model_event_t event_entry);
+    case (event_entry.kind)
+      EVENT_BEAT:
+      tsh_model_input_beat(event_entry.data, int'(event_entry.user), int'(event_entry.last));
+      EVENT_APB_WRITE:
+      tsh_model_apb_write(int'(event_entry.addr), event_entry.wdata, int'(event_entry.strb));
+      EVENT_READ_ERROR: tsh_model_read_error(event_entry.lo, event_entry.hi, event_entry.resp);
+      default: tsh_model_write_error(event_entry.lo, event_entry.hi, event_entry.resp);
+    endcase
+  endfunction
+
+  function automatic void feed_model();
+    while (model_events.size() > 0 && tsh_model_output_count() == 0) begin
+      apply_event(model_events.pop_front());
+    end
+  endfunction
+
+  // only at points where the block has finished everything it was given
+  function automatic void flush_model();
+    while (model_events.size() > 0) apply_event(model_events.pop_front());
+  endfunction
+
+  function automatic void queue_read_error(input longint lo, input longint hi, input int resp);
+    model_event_t event_entry;
+    event_entry.kind = EVENT_READ_ERROR;
+    event_entry.lo   = lo;
+    event_entry.hi   = hi;
+    event_entry.resp = resp;
+    model_events.push_back(event_entry);
+  endfunction
+
+  function automatic void queue_write_error(input longint lo, input longint hi, input int resp);
+    model_event_t event_entry;
+    event_entry.kind = EVENT_WRITE_ERROR;
+    event_entry.lo   = lo;
+    event_entry.hi   = hi;
+    event_entry.resp = resp;
+    model_events.push_back(event_entry);
+  endfunction
+
+  function automatic void queue_beat(input logic [BEAT_BITS-1:0] data, input bit user,
+                                     input bit last);
+    model_event_t event_entry;
+    event_entry.kind = EVENT_BEAT;
+    event_entry.data = data;
+    event_entry.user = user;
+    event_entry.last = last;
+    model_events.push_back(event_entry);
+  endfunction
+
+  function automatic void queue_apb_write(input logic [11:0] addr, input logic [31:0] data,
+                                          input logic [3:0] strb);
+    model_event_t event_entry;
+    event_entry.kind  = EVENT_APB_WRITE;
+    event_entry.addr  = addr;
+    event_entry.wdata = data;
+    event_entry.strb  = strb;
+    model_events.push_back(event_entry);
+  endfunction
+
+  // error ranges describe the memory, so they outlast a reset of the block
   function automatic void clear();
+    foreach (model_events[k]) begin
+      if (model_events[k].kind == EVENT_READ_ERROR || model_events[k].kind == EVENT_WRITE_ERROR)
+        apply_event(model_events[k]);
+    end
+    model_events.delete();
     dut_beats.delete();
     raster_beats.delete();
     made_beats.delete();
@@ -123,6 +213,7 @@ module tsh_tb_scoreboard #(
     out_line = 0;
     out_beat = 0;
     tsh_model_init(MAX_LINE_WIDTH, CACHE_KB, MAX_OUTSTANDING_READS);
+    tsh_model_correlation(int'(CORRELATION_BUILT));
   endfunction
 
   function automatic void make_beat(input logic [BEAT_BITS-1:0] data);
@@ -231,7 +322,21 @@ module tsh_tb_scoreboard #(
     end
   endfunction
 
-  function automatic void apb_write(input logic [11:0] addr, input logic [31:0] data);
+  // bytes without their strobe keep the shadow value, and clear nothing in ERROR
+  function automatic void apb_write(input logic [11:0] addr, input logic [31:0] data,
+                                    input logic [3:0] strb);
+    logic [31:0] old;
+    old = '0;
+    if (addr == REG_CTRL) begin
+      old[CTRL_EN] = shadow_en;
+      old[CTRL_BYPASS] = shadow_bypass;
+      old[CTRL_RESTART] = restart_pending;
+    end else if (addr == REG_FMT) begin
+      old[12:0]  = 13'(shadow_width);
+      old[28:16] = 13'(shadow_height);
+    end
+    for (int k = 0; k < 4; k++)
+    if (!strb[k]) data[8*k+:8] = (addr == REG_ERROR) ? 8'h00 : old[8*k+:8];
     if (addr == REG_CTRL) begin
       shadow_en = data[CTRL_EN];
       shadow_bypass = data[CTRL_BYPASS];
@@ -242,16 +347,6 @@ module tsh_tb_scoreboard #(
     end else if (addr == REG_ERROR) begin
       input_errors = input_errors & ~data[3:0];
     end
-  endfunction
-
-  // byte strobes merge into the register as the model holds it
-  function automatic logic [31:0] merge_strobes(input logic [11:0] addr, input logic [31:0] data,
-                                                input logic [3:0] strb);
-    logic [31:0] old;
-    if (strb == 4'hf) return data;
-    old = tsh_model_reg_read(int'(addr));
-    for (int k = 0; k < 4; k++) if (!strb[k]) data[8*k+:8] = old[8*k+:8];
-    return data;
   endfunction
 
   function automatic void output_beat(input logic [BEAT_BITS-1:0] data, input bit user,
@@ -280,6 +375,7 @@ module tsh_tb_scoreboard #(
       int user;
       int last;
       logic [BEAT_BITS+1:0] seen;
+      feed_model();
       if (tsh_model_output_pop(data, user, last) == 0) break;
       seen = dut_beats.pop_front();
       if (seen[BEAT_BITS-1:0] !== data || seen[BEAT_BITS+1] !== user[0] ||
@@ -331,6 +427,8 @@ module tsh_tb_scoreboard #(
     int user;
     int last;
     compare_model();
+    flush_model();
+    compare_model();
     compare_raster();
     if (dut_beats.size() > 0)
       return $sformatf("%0d m_axis beats the model does not expect", dut_beats.size());
@@ -360,14 +458,12 @@ module tsh_tb_scoreboard #(
       compare_raster();
 
       if (s_tvalid && s_tready) begin
-        tsh_model_input_beat(s_tdata, int'(s_tuser), int'(s_tlast));
+        queue_beat(s_tdata, s_tuser, s_tlast);
         input_beat(s_tdata, s_tuser, s_tlast);
       end
       if (psel && penable && pready && pwrite) begin
-        logic [31:0] data;
-        data = merge_strobes(paddr, pwdata, pstrb);
-        tsh_model_apb_write(int'(paddr), data);
-        apb_write(paddr, data);
+        queue_apb_write(paddr, pwdata, pstrb);
+        apb_write(paddr, pwdata, pstrb);
       end
       compare_model();
       compare_raster();

@@ -260,6 +260,19 @@ module tsh_tb_top;
       .pready(pready)
   );
 
+`ifdef TSH_TB_CORRELATION
+  // the one place where the testbench looks inside the block
+  tsh_tb_peak_monitor u_peaks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(u_dut.peaks.req_valid),
+      .req_tag(u_dut.peaks.req_tag),
+      .req_window(u_dut.peaks.req_window),
+      .rsp_valid(u_dut.peaks.rsp_valid),
+      .rsp_ready(u_dut.peaks.rsp_ready)
+  );
+`endif
+
   tsh_tb_watchdog u_watchdog (
       .clk(clk),
       .rst_n(rst_n),

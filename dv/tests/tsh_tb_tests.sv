@@ -16,6 +16,8 @@ module tsh_tb_tests #(
   localparam longint SPEC_AREA = 64'h01_0500_0000;
   localparam longint VEC_AREA = 64'h01_0600_0000;
   localparam int unsigned REG_TOP = 12'h600;
+  localparam int PEAK_WINDOW_CLOCKS = 5000;
+  localparam int PEAK_ROW_CLOCKS = 5000;
   localparam logic [11:0] UNMAPPED[6] = '{12'h018, 12'h01C, 12'h044, 12'h0B0, 12'h600, 12'hFFC};
 
   // test configuration as last written
@@ -29,6 +31,21 @@ module tsh_tb_tests #(
   int seed;
   longint drain_cycles = 400_000;
   bit error_written = 1'b0;
+
+  // status registers read under traffic, checked against the model once it has caught up
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+    int commits_before;
+    int commits_after;
+    int frames_out_started;
+    int clear_count;
+  } status_read_t;
+
+  status_read_t status_reads[$];
+  int clears = 0;
+  bit polling = 1'b0;
+  logic [11:0] poll_list[$];
 
   initial rst_n = 1'b0;
 
@@ -49,6 +66,7 @@ module tsh_tb_tests #(
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
                        input logic [3:0] strb = 4'hf);
     if (addr == REG_ERROR) error_written = 1'b1;
+    if (addr == REG_ERROR || addr == REG_IRQ_STATUS) clears++;
     tsh_tb_top.u_apb.write(addr, data, strb);
   endtask
 
@@ -163,6 +181,18 @@ module tsh_tb_tests #(
     tsh_tb_top.u_src.blank_lines = blank;
   endtask
 
+  // 1080p480 line ratio with enough blanking for the correlation of a frame's last window row
+  // to finish before the next frame searches that row
+  task automatic peak_raster(input int width, input int height);
+    int line_period;
+    int correlation_lines;
+    int blank;
+    line_period = ((width / BEAT_PIXELS) * 16000) / (480 * 27);
+    correlation_lines = ((width / WINDOW_PIXELS) * PEAK_WINDOW_CLOCKS + PEAK_ROW_CLOCKS) / line_period;
+    blank = correlation_lines - (height / WINDOW_PIXELS - 1) * WINDOW_PIXELS + 1;
+    scaled_raster(width, blank > 4 ? blank : 4);
+  endtask
+
   task automatic busy_memory(input int latency = 128);
     tsh_tb_top.u_ddr.read_latency = latency;
     tsh_tb_top.u_ddr.read_jitter = latency / 2;
@@ -170,6 +200,156 @@ module tsh_tb_tests #(
     tsh_tb_top.u_ddr.aw_ready_percent = 60;
     tsh_tb_top.u_ddr.w_ready_percent = 70;
     tsh_tb_top.u_ddr.write_latency = 40;
+  endtask
+
+  // reads under traffic
+
+  task automatic traffic_read(input logic [11:0] addr, output logic [31:0] data);
+    status_read_t entry;
+    entry.addr = addr;
+    entry.commits_before = tsh_tb_top.u_sb.frames_in;
+    entry.clear_count = clears;
+    read(addr, data);
+    entry.value = data;
+    entry.commits_after = tsh_tb_top.u_sb.frames_in;
+    entry.frames_out_started = tsh_tb_top.u_sb.out_total.size();
+    status_reads.push_back(entry);
+  endtask
+
+  // every status register in turn, or the poll list when a test sets one
+  task automatic poll_status();
+    logic [11:0] every[$];
+    int index;
+    every = '{
+        REG_STATUS,
+        REG_ERROR,
+        REG_IRQ_STATUS,
+        REG_FRAME_IN,
+        REG_FRAME_OUT,
+        REG_SCENE_CUTS,
+        REG_CONFIDENCE,
+        REG_PEAK_LATE,
+        REG_HIST,
+        REG_HIST + 12'h204,
+        REG_HIST + 12'h3FC
+    };
+    index = 0;
+    polling = 1'b1;
+    while (polling) begin
+      logic [31:0] data;
+      if (poll_list.size() > 0) traffic_read(poll_list[index%poll_list.size()], data);
+      else traffic_read(every[index%every.size()], data);
+      index++;
+    end
+  endtask
+
+  task automatic start_polling();
+    fork
+      poll_status();
+    join_none
+  endtask
+
+  function automatic bit statistics_register(input logic [11:0] addr);
+    return addr == REG_CONFIDENCE || addr == REG_PEAK_LATE ||
+        (addr >= REG_HIST && addr < REG_HIST + 12'h400);
+  endfunction
+
+  // each value must be one that the model passes through, in the order the model takes them
+  task automatic check_status_reads();
+    int publication;
+    logic [31:0] last_value[logic [11:0]];
+    int last_clears[logic [11:0]];
+    publication = 0;
+    foreach (status_reads[k]) begin
+      status_read_t entry;
+      logic [31:0] value;
+      string where;
+      entry = status_reads[k];
+      value = entry.value;
+      where = $sformatf("read %0d of register 0x%03h under traffic", k, entry.addr);
+      if (statistics_register(entry.addr)) begin
+        while (publication < tsh_model_publications() && tsh_model_published(
+            publication, int'(entry.addr)
+        ) != value)
+        publication++;
+        if (publication == tsh_model_publications()) begin
+          tb_fail($sformatf(
+                  "%s returned 0x%08h, which no later publication of the model holds", where, value
+                  ));
+        end
+      end else if (entry.addr == REG_ERROR || entry.addr == REG_IRQ_STATUS) begin
+        if ((value & ~tsh_model_status_ever(int'(entry.addr))) != 0) begin
+          tb_fail($sformatf("%s returned 0x%08h with bits the model never set", where, value));
+        end
+        if (last_value.exists(
+                entry.addr
+            ) && last_clears[entry.addr] == entry.clear_count &&
+                (last_value[entry.addr] & ~value) != 0) begin
+          tb_fail($sformatf(
+                  "%s returned 0x%08h after 0x%08h without a clear",
+                  where,
+                  value,
+                  last_value[entry.addr]
+                  ));
+        end
+      end else if (entry.addr == REG_FRAME_IN) begin
+        if (value[15:0] < 16'(entry.commits_before) || value[15:0] > 16'(entry.commits_after)) begin
+          tb_fail($sformatf(
+                  "%s returned %0d with %0d to %0d frames started",
+                  where,
+                  value,
+                  entry.commits_before,
+                  entry.commits_after
+                  ));
+        end
+      end else if (entry.addr == REG_FRAME_OUT || entry.addr == REG_SCENE_CUTS) begin
+        logic [31:0] final_value;
+        final_value = tsh_model_reg_read(int'(entry.addr));
+        if (value > final_value || (last_value.exists(
+                entry.addr
+            ) && value < last_value[entry.addr])) begin
+          tb_fail($sformatf(
+                  "%s returned %0d, after %0d and with %0d at the end",
+                  where,
+                  value,
+                  last_value.exists(
+                      entry.addr
+                  ) ? last_value[entry.addr] : 0,
+                  final_value
+                  ));
+        end
+        if (entry.addr == REG_FRAME_OUT && value > 32'(entry.frames_out_started)) begin
+          tb_fail($sformatf(
+                  "%s returned %0d with %0d frames started at the output",
+                  where,
+                  value,
+                  entry.frames_out_started
+                  ));
+        end
+      end else if (entry.addr == REG_STATUS) begin
+        int earlier;
+        int after;
+        earlier = entry.commits_before > 0 ? tsh_model_commit_status(entry.commits_before - 1) : 0;
+        after   = entry.commits_after > 0 ? tsh_model_commit_status(entry.commits_after - 1) : 0;
+        if (32'(value[4:2]) != 32'(earlier) >> 2 && 32'(value[4:2]) != 32'(after) >> 2) begin
+          tb_fail(
+              $sformatf(
+              "%s returned 0x%08h, the commits give 0x%02h or 0x%02h", where, value, earlier, after
+              ));
+        end
+        if (value[10:8] > CTX_DEPTH || ((value[0] || value[1]) && value[10:8] == 0)) begin
+          tb_fail($sformatf("%s returned 0x%08h, which counts no frame inside", where, value));
+        end
+      end
+      last_value[entry.addr]  = value;
+      last_clears[entry.addr] = entry.clear_count;
+    end
+  endtask
+
+  task automatic require_correlation();
+    if (!CORRELATION_BUILT) begin
+      tb_fail("the correlation unit is not in this build, so its peaks cannot be observed");
+    end
   endtask
 
   // end of test
@@ -232,6 +412,7 @@ module tsh_tb_tests #(
   task automatic check_registers();
     logic [31:0] irq_status;
     logic [31:0] irq_enable;
+    tsh_tb_top.u_sb.flush_model();
     for (int addr = 0; addr < REG_TOP; addr += 4) begin
       logic [31:0] seen;
       logic [31:0] expected;
@@ -295,12 +476,61 @@ module tsh_tb_tests #(
               tsh_model_undefined_reads()
               ));
     end
+    polling = 1'b0;
     check_registers();
+    check_status_reads();
+    check_peak_reports();
     $display(
         "summary: %0d frames in, %0d out, %0d beats compared, %0d memory beats compared, %0d writes, %0d reads",
         tsh_tb_top.u_sb.frames_in, tsh_tb_top.u_sb.frames_out, tsh_tb_top.u_sb.beats_compared,
         tsh_model_mem_count(), tsh_tb_top.u_ddr.writes_accepted, tsh_tb_top.u_ddr.reads_accepted);
   endtask
+
+  // the published PEAK_LATE against the late windows seen on the peak table interface
+  task automatic check_peak_reports();
+    logic [31:0] seen;
+    int frame;
+    int late;
+    if (!CORRELATION_BUILT) return;
+    if (tsh_model_bad_late_reports() != 0) begin
+      tb_fail($sformatf(
+              "%0d late windows were reported after the block had used their peaks",
+              tsh_model_bad_late_reports()
+              ));
+    end
+    frame = tsh_model_published_frame(tsh_model_publications() - 1);
+    if (frame < 0) return;
+    read(REG_PEAK_LATE, seen);
+`ifdef TSH_TB_CORRELATION
+    late = tsh_tb_top.u_peaks.late_of(frame);
+`else
+    late = 0;
+`endif
+    if (seen != 32'(late)) begin
+      tb_fail($sformatf(
+              "PEAK_LATE reads %0d, the peak table answered %0d windows of frame %0d late",
+              seen,
+              late,
+              frame
+              ));
+    end
+  endtask
+
+  function automatic longint late_windows_seen();
+`ifdef TSH_TB_CORRELATION
+    return tsh_tb_top.u_peaks.late_total;
+`else
+    return 0;
+`endif
+  endfunction
+
+  function automatic longint peak_requests_seen();
+`ifdef TSH_TB_CORRELATION
+    return tsh_tb_top.u_peaks.requests_total;
+`else
+    return 0;
+`endif
+  endfunction
 
   // tile, decimation and vector layouts read back independently of the model
   function automatic int unsigned sample_at(input longint addr, input int bit_offset);
@@ -416,6 +646,19 @@ module tsh_tb_tests #(
     end
   endfunction
 
+  // pixels of output frame k
+  function automatic void output_frame(input int index,
+                                       output logic [BEAT_BITS-1:0] frame_beats[$]);
+    int frame;
+    frame = -1;
+    frame_beats.delete();
+    foreach (tsh_tb_top.u_sink.beats[k]) begin
+      if (tsh_tb_top.u_sink.beats[k][BEAT_BITS+1]) frame++;
+      if (frame == index) frame_beats.push_back(tsh_tb_top.u_sink.beats[k][BEAT_BITS-1:0]);
+      if (frame > index) break;
+    end
+  endfunction
+
   // frames committed with EN set since reset write buffer index mod 3 and slot index mod 2
   task automatic check_last_restarted_frame(input int en_frames);
     logic [BEAT_BITS-1:0] frame_beats[$];
@@ -473,22 +716,57 @@ module tsh_tb_tests #(
     return 100.0 * real'(good) / real'(total);
   endfunction
 
+  function automatic bit records_zero(input longint slot);
+    for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+      for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++)
+      if (vec_record(slot, bx, by) != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // vector fields of every frame, taken before a later frame reuses the slot
+  real frame_share[int];
+  logic [31:0] frame_last_record[int];
+  bit frame_zero_field[int];
+
+  function automatic void take_vectors(input int frame, input int vx2, input int vy2);
+    longint slot;
+    slot = vec_slot(frame + 1);
+    frame_share[frame] = vector_share(slot, vx2, vy2);
+    frame_last_record[frame] =
+        vec_record(slot, frame_width / BLOCK_WIDTH - 1, frame_height / BLOCK_HEIGHT - 1);
+    frame_zero_field[frame] = records_zero(slot);
+  endfunction
+
+  // frame k has left, its writes answered, once frame k + 1 starts at the output
+  task automatic track_vectors(input int vx2, input int vy2);
+    fork
+      begin
+        for (int k = 0;; k++) begin
+          while (tsh_tb_top.u_sink.frames_received < k + 2) tick();
+          take_vectors(k, vx2, vy2);
+        end
+      end
+    join_none
+  endtask
+
   function automatic real psnr(input real squared_error, input int samples);
     if (squared_error == 0.0) return 99.0;
     return 10.0 * $log10(real'(CODE_MAX) * real'(CODE_MAX) * real'(samples) / squared_error);
   endfunction
 
-  // luma PSNR of the newest output frame and of its input, both against the noiseless picture
+  // luma PSNR of output frame k, the newest by default, and of its input against the noiseless picture
   task automatic measure_psnr(input tsh_frame noisy, input tsh_frame clean, output real input_db,
-                              output real output_db);
+                              output real output_db, input int index = -1);
     logic [BEAT_BITS-1:0] frame_beats[$];
     real input_error;
     real output_error;
     int beats_per_line;
-    last_output_frame(frame_beats);
+    if (index < 0) last_output_frame(frame_beats);
+    else output_frame(index, frame_beats);
     beats_per_line = frame_width / BEAT_PIXELS;
     if (frame_beats.size() != beats_per_line * frame_height) begin
-      tb_fail($sformatf("the last output frame has %0d beats", frame_beats.size()));
+      tb_fail($sformatf("the measured output frame has %0d beats", frame_beats.size()));
     end
     input_error  = 0.0;
     output_error = 0.0;

@@ -60,8 +60,10 @@ endtask
 // the first frame is restarted, so eight frames are filtered
 task automatic test_filter_pan();
   pan_arguments(6, 2, 9, 32);
-  scaled_raster(frame_width);
+  peak_raster(frame_width, frame_height);
   busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE, REG_STATUS, REG_FRAME_OUT};
+  start_polling();
   for (int k = 0; k < pan_frames; k++) send(panned(k, pan_vx, pan_vy, pan_noise));
 endtask
 
@@ -84,7 +86,7 @@ endtask
 // textured pan, towards or away from the frame edges and up to the vector range
 task automatic test_pan();
   pan_arguments(6, 2, 6, 32);
-  scaled_raster(frame_width);
+  peak_raster(frame_width, frame_height);
   busy_memory();
   tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_RANDOM;
   tsh_tb_top.u_sink.ready_percent = 90;
@@ -470,16 +472,303 @@ task automatic check_read_error();
     tb_fail($sformatf("ERROR reads 0x%08h without REF_READ and AUX_READ", seen));
 endtask
 
+// another scene in frame 5 of a pan, the cut declared at block (CUT_FRAC x 256) >> 8 - 1
+int cut_frac;
+localparam int CUT_FRAME = 5;
+localparam int CUT_FRAMES = 10;
+
 task automatic test_scene_cut();
-  tsh_frame frame;
+  require_correlation();
+  if (!$value$plusargs("CUT_FRAC=%d", cut_frac)) cut_frac = 128;
   configure(256, 128, 1'b1);
-  scaled_raster(256);
+  write(REG_SCENE, 32'(cut_frac));
+  peak_raster(256, 128);
   busy_memory();
-  for (int k = 0; k < 6; k++) begin
-    frame = textured(k, 2, 1, 32);
-    if (k >= 3) frame.scene = 1;
+  start_polling();
+  track_vectors(6, 2);
+  for (int k = 0; k < CUT_FRAMES; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 6, 2, 32);
+    if (k >= CUT_FRAME) frame.scene = 1;
+
+    // the frame after the cut starts at once, before a late cut is declared
+    if (k == CUT_FRAME) frame.blank_lines = 0;
     send(frame);
   end
+endtask
+
+task automatic check_scene_cut();
+  logic [BEAT_BITS-1:0] frame_beats[$];
+  logic [31:0] seen;
+  tsh_frame sent;
+  int beats_per_line;
+  real share;
+  read(REG_SCENE_CUTS, seen);
+  if (seen != 1) tb_fail($sformatf("SCENE_CUTS reads %0d after one cut", seen));
+  read(REG_IRQ_STATUS, seen);
+  if (!seen[IRQ_SCENE_CUT]) tb_fail($sformatf("IRQ_STATUS reads 0x%0h without SCENE_CUT", seen));
+  if (!frame_zero_field.exists(CUT_FRAME + 1)) tb_fail("the frame after the cut never left");
+  if (frame_last_record[CUT_FRAME] != 0) tb_fail("the last block of the cut frame has a record");
+
+  // the frame after the cut leaves unchanged with a zero vector field
+  output_frame(CUT_FRAME + 1, frame_beats);
+  beats_per_line = frame_width / BEAT_PIXELS;
+  sent = panned(CUT_FRAME + 1, 6, 2, 32);
+  sent.scene = 1;
+  if (frame_beats.size() != beats_per_line * frame_height)
+    tb_fail("the frame after the cut is short");
+  foreach (frame_beats[k]) begin
+    if (frame_beats[k] !== sent.beat(k / beats_per_line, k % beats_per_line)) begin
+      tb_fail($sformatf("beat %0d of the frame after the cut differs from its input", k));
+    end
+  end
+  if (!frame_zero_field[CUT_FRAME+1])
+    tb_fail("the frame after the cut wrote a record other than zero");
+
+  // filtering resumes on the third frame after the cut
+  share = vector_share(vec_slot(CUT_FRAMES), 6, 2);
+  $display("measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (6, 2)",
+           share, CUT_FRAMES - 1);
+  if (share < 90.0)
+    tb_fail($sformatf("%0.1f%% of the vectors after the cut follow the pan", share));
+endtask
+
+// a fast pan from reset and after a cut, each followed by eight filtered frames, on a frame
+// large enough that the content entering at its edges leaves the PSNR target reachable
+localparam int RESTART_VX = 24;
+localparam int RESTART_VY = 8;
+localparam int RESTART_CUT = 10;
+localparam int RESTART_FRAMES = 21;
+
+function automatic tsh_frame restart_frame(input int index, input int noise);
+  tsh_frame frame;
+  frame = panned(index, RESTART_VX, RESTART_VY, noise);
+  if (index >= RESTART_CUT) frame.scene = 1;
+  return frame;
+endfunction
+
+task automatic test_pan_restart();
+  require_correlation();
+  configure(512, 256, 1'b1);
+  peak_raster(512, 256);
+  busy_memory();
+  poll_list = '{REG_SCENE_CUTS, REG_CONFIDENCE, REG_STATUS, REG_IRQ_STATUS};
+  start_polling();
+  track_vectors(RESTART_VX, RESTART_VY);
+  for (int k = 0; k < RESTART_FRAMES; k++) send(restart_frame(k, 32));
+endtask
+
+// frame first is the first filtered frame of a run of eight
+task automatic check_restart_run(input int first, input string name);
+  real input_db;
+  real output_db;
+  real share;
+  real unfiltered;
+  if (!frame_share.exists(first + 6)) tb_fail($sformatf("frame %0d never left", first + 6));
+  unfiltered = frame_share[first-1];
+  share = frame_share[first];
+  $display("measure vectors: %s, %0.1f%% of frame %0d and %0.1f%% of frame %0d follow the pan",
+           name, unfiltered, first - 1, share, first);
+  if (unfiltered > 10.0 || share < 90.0)
+    tb_fail($sformatf("filtering %s does not start on the third frame", name));
+  measure_psnr(restart_frame(first + 7, 32), restart_frame(first + 7, 0), input_db, output_db,
+               first + 7);
+  if (first + 7 == RESTART_FRAMES - 1)
+    share = vector_share(vec_slot(first + 8), RESTART_VX, RESTART_VY);
+  else share = frame_share[first+7];
+  $display(
+      "measure psnr: %s, pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      name, RESTART_VX, RESTART_VY, first + 7, input_db, output_db, output_db - input_db);
+  $display(
+      "measure vectors: %s, %0.1f%% of the blocks of frame %0d within half a pixel against 95%%",
+      name, share, first + 7);
+  if (output_db - input_db < 6.0)
+    tb_fail($sformatf("PSNR gain %0.2f dB %s", output_db - input_db, name));
+  if (share < 95.0)
+    tb_fail($sformatf("%0.1f%% of the vectors within half a pixel %s", share, name));
+endtask
+
+task automatic check_pan_restart();
+  logic [31:0] seen;
+  check_restart_run(2, "from reset");
+  check_restart_run(RESTART_CUT + 3, "after the cut");
+  read(REG_SCENE_CUTS, seen);
+  if (seen != 1) tb_fail($sformatf("SCENE_CUTS reads %0d", seen));
+endtask
+
+// still flat scene with noise of known sigma, unfiltered so that every frame matches the last
+localparam int HIST_SIGMA = 6;
+localparam int HIST_LUMA = 2176;
+localparam int HIST_FRAMES = 6;
+
+task automatic test_histogram();
+  configure(256, 128, 1'b1);
+  write(REG_STRENGTH, 32'h0040_8080);
+  write(REG_MOTION, 32'h0020_FF40);
+  for (int k = 0; k < NOISE_LUT_ENTRIES; k++)
+    write(REG_NOISE_LUT + 12'(4 * k), 32'(16 * HIST_SIGMA));
+  random_traffic();
+  busy_memory();
+
+  // back to back, so that reads fall in every third clock around each publication
+  poll_list = '{REG_HIST + 12'(4 * (16 * (HIST_LUMA >> 8) + 1))};
+  start_polling();
+  for (int k = 0; k < HIST_FRAMES; k++) begin
+    tsh_frame frame;
+    frame = new(frame_width, frame_height);
+    frame.pattern = PATTERN_FLAT;
+    frame.flat_luma = HIST_LUMA;
+    frame.noise = HIST_SIGMA;
+    frame.noise_seed = hash32(seed, k, 23);
+    send(frame);
+  end
+endtask
+
+// the mean absolute difference of two independent samples is 2 sigma / sqrt(pi)
+task automatic check_histogram();
+  logic [31:0] counts[256];
+  int expected_entry;
+  int peak;
+  real difference;
+  difference = 2.0 * real'(HIST_SIGMA) / $sqrt(3.14159265);
+  expected_entry = 16 * (HIST_LUMA >> 8) + int'($floor(difference / 4.0));
+  peak = 0;
+  for (int entry = 0; entry < 256; entry++) begin
+    read(REG_HIST + 12'(4 * entry), counts[entry]);
+    if (counts[entry] > counts[peak]) peak = entry;
+  end
+  $display(
+      "measure histogram: peak at entry %0d with %0d blocks, sigma %0d puts it at %0d, %0d reads in the frames",
+      peak, counts[peak], HIST_SIGMA, expected_entry, status_reads.size());
+  if (peak != expected_entry)
+    tb_fail($sformatf("histogram peak at entry %0d, expected %0d", peak, expected_entry));
+  if (counts[peak] < (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT) / 2) begin
+    tb_fail($sformatf("only %0d blocks in the histogram peak", counts[peak]));
+  end
+endtask
+
+// peaks in time for four frames, then frames back to back so that the correlation falls behind
+task automatic test_peak_late();
+  require_correlation();
+  configure(256, 128, 1'b1);
+  peak_raster(256, 128);
+  busy_memory();
+  poll_list = '{REG_PEAK_LATE, REG_CONFIDENCE, REG_ERROR};
+  start_polling();
+  for (int k = 0; k < 8; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 6, 2, 32);
+    if (k >= 3) frame.blank_lines = 0;
+    send(frame);
+  end
+endtask
+
+task automatic check_peak_late();
+  logic [31:0] seen;
+  $display("measure peaks: %0d requests, %0d windows late", peak_requests_seen(),
+           late_windows_seen());
+  if (late_windows_seen() == 0) tb_fail("no window was late, so PEAK_LATE was not exercised");
+  read(REG_ERROR, seen);
+  if (!seen[7]) tb_fail($sformatf("ERROR reads 0x%03h without PEAK_LATE", seen));
+endtask
+
+// DEC window 1 of slot 1 and SPEC window 0 of slot 0 return errors, SPEC window 1 of slot 0
+// refuses writes
+longint aux_refused_lo;
+
+task automatic test_aux_errors();
+  require_correlation();
+  configure(256, 128, 1'b1);
+  peak_raster(256, 128);
+  random_traffic();
+  busy_memory();
+  tsh_tb_top.u_ddr.add_read_error(dec_base + DEC_SLOT_BYTES + DEC_WINDOW_BYTES,
+                                  dec_base + DEC_SLOT_BYTES + 2 * DEC_WINDOW_BYTES,
+                                  AXI_RESP_DECERR);
+  tsh_tb_top.u_ddr.add_read_error(spec_base, spec_base + SPEC_WINDOW_BYTES, AXI_RESP_SLVERR);
+  aux_refused_lo = spec_base + SPEC_WINDOW_BYTES;
+  tsh_tb_top.u_ddr.add_write_error(aux_refused_lo, aux_refused_lo + SPEC_WINDOW_BYTES,
+                                   AXI_RESP_SLVERR);
+  start_polling();
+  for (int k = 0; k < 7; k++) send(panned(k, 6, 2, 32));
+endtask
+
+task automatic check_aux_errors();
+  logic [31:0] seen;
+  int refused;
+  read(REG_ERROR, seen);
+  refused = tsh_tb_top.u_ddr.refused_max(aux_refused_lo, aux_refused_lo + SPEC_WINDOW_BYTES);
+  $display(
+      "measure aux errors: ERROR 0x%03h, %0d error beats, refused spectrum beats offered %0d times",
+      seen, tsh_tb_top.u_ddr.error_beats, refused);
+  if (!seen[5] || !seen[6])
+    tb_fail($sformatf("ERROR reads 0x%03h without AUX_READ and WRITE", seen));
+  if (refused != 4)
+    tb_fail($sformatf("a refused spectrum beat was offered %0d times in 4 frames", refused));
+endtask
+
+// every status register read under traffic, and the write-1-to-clear registers with partial strobes
+longint status_refused_lo;
+
+task automatic test_status_traffic();
+  tsh_frame frame;
+  configure(256, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+  start_polling();
+  send(textured(0));
+  frame = textured(1);
+  frame.set_line(9, 20);
+  send(frame);
+  send(textured(2));
+  frame = textured(3);
+  frame.set_line(70, 80);
+  send(frame);
+  drain();
+  wait_memory_quiet();
+  check_registers();
+  clear_with_strobes();
+
+  // VEC slot 1 refuses block rows 4 to 7 once frame 3 has written them
+  status_refused_lo = vec_base + VEC_SLOT_BYTES + 4 * VEC_ROW_BYTES;
+  tsh_tb_top.u_ddr.add_write_error(status_refused_lo, status_refused_lo + 4096, AXI_RESP_SLVERR);
+  for (int k = 4; k < 9; k++) begin
+    frame = textured(k);
+    if (k == 6) frame.truncate(100);
+    send(frame);
+  end
+  send(textured(9));
+  drain();
+  wait_memory_quiet();
+  check_registers();
+  clear_with_strobes();
+endtask
+
+// a byte without its strobe clears nothing
+task automatic clear_with_strobes();
+  logic [31:0] error;
+  logic [31:0] irq_status;
+  logic [31:0] seen;
+  read(REG_ERROR, error);
+  read(REG_IRQ_STATUS, irq_status);
+  if (error == 0 || irq_status == 0) tb_fail("no status bit to clear");
+  write(REG_ERROR, 32'hFFFF_FFFF, 4'b1110);
+  read(REG_ERROR, seen);
+  if (seen != (error & 32'h0000_00FF))
+    tb_fail($sformatf("ERROR 0x%03h after a clear of bytes 1 to 3, was 0x%03h", seen, error));
+  write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110);
+  read(REG_IRQ_STATUS, seen);
+  if (seen != irq_status)
+    tb_fail($sformatf("IRQ_STATUS 0x%0h after a clear of bytes 1 to 3, was 0x%0h", seen, irq_status
+            ));
+  write(REG_ERROR, 32'hFFFF_FFFF, 4'b0001);
+  write(REG_IRQ_STATUS, 32'(1) << IRQ_FRAME_DONE, 4'b0001);
+  read(REG_ERROR, seen);
+  if (seen != 0) tb_fail($sformatf("ERROR 0x%03h after a clear of byte 0", seen));
+  read(REG_IRQ_STATUS, seen);
+  if (seen != (irq_status & ~(32'(1) << IRQ_FRAME_DONE)))
+    tb_fail($sformatf("IRQ_STATUS 0x%0h after FRAME_DONE was cleared", seen));
+  check_registers();
 endtask
 
 task automatic test_fast_pan();
@@ -690,7 +979,8 @@ always @(posedge clk) begin
   end
 end
 
-// refused ranges in reference buffer 1, DEC slot 0 and VEC slot 1, each of whole 4 KiB pages
+// refused ranges in reference buffer 1, DEC slot 0 from frame 3 on and VEC slot 1, each of whole
+// 4 KiB pages
 longint write_error_lo[3];
 longint write_error_hi[3];
 int write_error_frames[3];
@@ -704,9 +994,8 @@ task automatic test_write_error();
   write_error_lo[1] = dec_base + 4096;
   write_error_lo[2] = vec_base + VEC_SLOT_BYTES + 4096;
   foreach (write_error_lo[k]) write_error_hi[k] = write_error_lo[k] + 4096;
-  write_error_frames = '{2, 3, 3};
+  write_error_frames = '{2, 1, 3};
   tsh_tb_top.u_ddr.add_write_error(write_error_lo[0], write_error_hi[0], AXI_RESP_SLVERR);
-  tsh_tb_top.u_ddr.add_write_error(write_error_lo[1], write_error_hi[1], AXI_RESP_DECERR);
   tsh_tb_top.u_ddr.add_write_error(write_error_lo[2], write_error_hi[2], AXI_RESP_SLVERR);
 
   // frames 0 to 2, then a check and a clear at a quiet point
@@ -728,6 +1017,9 @@ task automatic test_write_error();
   write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   tick(2);
   if (irq !== 1'b0) tb_fail("irq still high after ERROR and IRQ_STATUS were cleared");
+
+  // the correlation of frame 4 reads its own refused DEC windows, which still hold frame 2's
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[1], write_error_hi[1], AXI_RESP_DECERR);
 
   // frames 3 to 5 hit all three ranges again
   for (int k = 3; k < 6; k++) send(textured(k));
@@ -799,6 +1091,11 @@ task automatic run_test(input string name);
     "pan": test_pan();
     "fallback": test_fallback();
     "traffic": test_traffic();
+    "pan_restart": test_pan_restart();
+    "histogram": test_histogram();
+    "peak_late": test_peak_late();
+    "aux_errors": test_aux_errors();
+    "status_traffic": test_status_traffic();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -817,6 +1114,11 @@ task automatic check_test(input string name);
     "fallback": check_fallback();
     "read_error": check_read_error();
     "traffic": check_traffic();
+    "scene_cut": check_scene_cut();
+    "pan_restart": check_pan_restart();
+    "histogram": check_histogram();
+    "peak_late": check_peak_late();
+    "aux_errors": check_aux_errors();
     default: ;
   endcase
 endtask

@@ -822,6 +822,7 @@ int main(void)
       {"luma and chroma prediction", case_prediction},
       {"prediction at the frame edges", case_edge_clamp},
       {"search order and half steps", case_search_order},
+      {"half-step direction", case_half_steps},
       {"candidate merge", case_merge},
       {"predictor median", case_predictor},
       {"temporal candidate", case_candidates},
@@ -837,6 +838,13 @@ int main(void)
       {"error table full", case_error_table_full},
       {"read error ranges", case_read_errors},
       {"write error ranges", case_write_errors},
+      {"window spectra and peaks", case_window_spectra},
+      {"DEC and SPEC read errors", case_aux_read_errors},
+      {"SPEC write error", case_spec_write_error},
+      {"late peaks", case_late_peaks},
+      {"statistics", case_statistics},
+      {"scene cut", case_scene_cut},
+      {"byte strobes", case_strobes},
   };
   int passed = 0;
   int failed = 0;

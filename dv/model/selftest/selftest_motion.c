@@ -237,6 +237,144 @@ void case_search_order(void)
   EXPECT("penalised candidate evaluations", result.evaluations, 8);
 }
 
+/* costs listed per vector, every other vector costs 1000 */
+typedef struct {
+  int count;
+  int vx[16];
+  int vy[16];
+  unsigned sad[16];
+} cost_table_t;
+
+static unsigned table_sad(void *context, int vx, int vy)
+{
+  const cost_table_t *table = (const cost_table_t *)context;
+  int n;
+
+  for (n = 0; n < table->count; n++) {
+    if (table->vx[n] == vx && table->vy[n] == vy)
+      return table->sad[n];
+  }
+  return 1000;
+}
+
+static void table_set(cost_table_t *table, int vx, int vy, unsigned sad)
+{
+  table->vx[table->count] = vx;
+  table->vy[table->count] = vy;
+  table->sad[table->count] = sad;
+  table->count++;
+}
+
+/* c with cost K and its four integer steps, -1 for a step that is left at 1000 */
+static void table_around(cost_table_t *table, int cx, int cy, int k, int left, int right, int up,
+                         int down)
+{
+  table->count = 0;
+  table_set(table, cx, cy, (unsigned)k);
+  if (left >= 0)
+    table_set(table, cx - 2, cy, (unsigned)left);
+  if (right >= 0)
+    table_set(table, cx + 2, cy, (unsigned)right);
+  if (up >= 0)
+    table_set(table, cx, cy - 2, (unsigned)up);
+  if (down >= 0)
+    table_set(table, cx, cy + 2, (unsigned)down);
+}
+
+/* the last two evaluations, and the final vector */
+static void expect_half_steps(const char *what, cost_table_t *table, int cx, int cy, int hx,
+                              int hy, int vx, int vy, int final_x, int final_y)
+{
+  tsh_candidates_t list;
+  tsh_search_result_t result;
+  int errors = case_errors;
+  int count;
+
+  two_candidates(&list, cx, cy);
+  tsh_search(&list, 0, 0, 0, table_sad, table, &result);
+  count = result.evaluations;
+  if (hx != INT32_MIN && vx != INT32_MIN) {
+    EXPECT("horizontal x", result.evaluated_vx[count - 2], hx);
+    EXPECT("horizontal y", result.evaluated_vy[count - 2], hy);
+  }
+  if (hx != INT32_MIN && vx == INT32_MIN) {
+    EXPECT("horizontal x", result.evaluated_vx[count - 1], hx);
+    EXPECT("horizontal y", result.evaluated_vy[count - 1], hy);
+  }
+  if (vx != INT32_MIN) {
+    EXPECT("vertical x", result.evaluated_vx[count - 1], vx);
+    EXPECT("vertical y", result.evaluated_vy[count - 1], vy);
+  }
+  EXPECT("final x", result.vx, final_x);
+  EXPECT("final y", result.vy, final_y);
+  if (case_errors != errors)
+    printf("  in %s\n", what);
+}
+
+#define SKIP INT32_MIN
+
+void case_half_steps(void)
+{
+  cost_table_t table;
+
+  /* b at c + (2, 0), K - R against L - K */
+  table_around(&table, 10, 4, 100, 130, 90, 200, 200);
+  expect_half_steps("b at c + (2, 0), towards -1", &table, 10, 4, 11, 4, 12, 5, 12, 4);
+  table_around(&table, 10, 4, 100, 105, 90, 150, 200);
+  expect_half_steps("b at c + (2, 0), towards +1", &table, 10, 4, 13, 4, 12, 3, 12, 4);
+  table_around(&table, 10, 4, 100, 110, 90, 200, 200);
+  expect_half_steps("b at c + (2, 0), equal differences", &table, 10, 4, 13, 4, 12, 5, 12, 4);
+
+  /* b at c - (2, 0), K - L against R - K */
+  table_around(&table, 10, 4, 100, 80, 130, 200, 150);
+  expect_half_steps("b at c - (2, 0), towards +1", &table, 10, 4, 9, 4, 8, 5, 8, 4);
+  table_around(&table, 10, 4, 100, 80, 105, 200, 200);
+  table_set(&table, 7, 4, 70);
+  expect_half_steps("b at c - (2, 0), towards -1", &table, 10, 4, 7, 4, 7, 5, 7, 4);
+
+  /* b at c, L against R */
+  table_around(&table, 10, 4, 100, 120, 130, 200, 200);
+  expect_half_steps("b at c, L lower", &table, 10, 4, 9, 4, 10, 5, 10, 4);
+  table_around(&table, 10, 4, 100, 120, 120, 110, 200);
+  expect_half_steps("b at c, L equal to R", &table, 10, 4, 11, 4, 10, 3, 10, 4);
+
+  /* vertical steps from b at c + (0, 2) and c - (0, 2) */
+  table_around(&table, 10, 4, 100, 200, 200, 130, 90);
+  expect_half_steps("b at c + (0, 2), towards -1", &table, 10, 4, 11, 6, 10, 5, 10, 6);
+  table_around(&table, 10, 4, 100, 200, 200, 105, 90);
+  expect_half_steps("b at c + (0, 2), towards +1", &table, 10, 4, 11, 6, 10, 7, 10, 6);
+  table_around(&table, 10, 4, 100, 200, 200, 80, 130);
+  expect_half_steps("b at c - (0, 2), towards +1", &table, 10, 4, 11, 2, 10, 3, 10, 2);
+  table_around(&table, 10, 4, 100, 200, 200, 80, 105);
+  expect_half_steps("b at c - (0, 2), towards -1", &table, 10, 4, 11, 2, 10, 1, 10, 2);
+
+  /* the vertical position counts after a horizontal step has moved b */
+  table_around(&table, 10, 4, 100, 200, 200, 130, 90);
+  table_set(&table, 11, 6, 85);
+  expect_half_steps("b moved to c + (1, 2)", &table, 10, 4, 11, 6, 11, 5, 11, 6);
+  table_around(&table, 10, 4, 100, 130, 90, 120, 110);
+  table_set(&table, 11, 4, 80);
+  expect_half_steps("b moved to c + (1, 0)", &table, 10, 4, 11, 4, 11, 5, 11, 4);
+
+  /* skipped integer steps count as 2^20 - 1 */
+  table_around(&table, -96, 0, 100, -1, 90, 200, 200);
+  expect_half_steps("L skipped at -96", &table, -96, 0, -95, 0, -94, 1, -94, 0);
+  table_around(&table, 96, 0, 100, 90, -1, 200, 200);
+  expect_half_steps("R skipped at +96", &table, 96, 0, 95, 0, 94, 1, 94, 0);
+  table_around(&table, 0, -48, 100, 200, 200, -1, 90);
+  expect_half_steps("U skipped at -48", &table, 0, -48, 1, -46, 0, -47, 0, -46);
+  table_around(&table, 0, 48, 100, 200, 200, 90, -1);
+  expect_half_steps("D skipped at +48", &table, 0, 48, 1, 46, 0, 47, 0, 46);
+  table_around(&table, 96, 48, 100, 120, -1, 130, -1);
+  expect_half_steps("R and D skipped at the corner", &table, 96, 48, 95, 48, 96, 47, 96, 48);
+
+  /* half steps that would leave the range are skipped */
+  table_around(&table, 94, 0, 100, 105, 90, 200, 200);
+  expect_half_steps("horizontal step to 97 skipped", &table, 94, 0, SKIP, 0, 96, 1, 96, 0);
+  table_around(&table, 0, 46, 100, 200, 200, 105, 90);
+  expect_half_steps("vertical step to 49 skipped", &table, 0, 46, 1, 48, SKIP, 0, 0, 48);
+}
+
 void case_merge(void)
 {
   tsh_candidates_t list;

@@ -181,7 +181,7 @@ void check_output(const char *what)
 /* registers */
 void reg_write(unsigned addr, uint32_t data)
 {
-  tsh_model_apb_write((int)addr, data);
+  tsh_model_apb_write((int)addr, data, 0xF);
 }
 
 uint32_t reg_read(unsigned addr)

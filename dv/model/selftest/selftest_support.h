@@ -51,6 +51,7 @@ uint32_t image_strb(uint64_t beat_addr);
 void case_prediction(void);
 void case_edge_clamp(void);
 void case_search_order(void);
+void case_half_steps(void);
 void case_merge(void);
 void case_predictor(void);
 void case_candidates(void);
@@ -64,5 +65,14 @@ void case_convex(void);
 void case_read_error_blocks(void);
 void case_error_table_full(void);
 void case_integer_pan(void);
+
+/* correlation, statistics and scene cut cases */
+void case_window_spectra(void);
+void case_aux_read_errors(void);
+void case_spec_write_error(void);
+void case_late_peaks(void);
+void case_statistics(void);
+void case_scene_cut(void);
+void case_strobes(void);
 
 #endif
