@@ -27,43 +27,46 @@ memory port.
 
    * - Unit
      - Module
-     - State
+     - Described in
    * - Ingress
      - ``tsh_ingress``
-     - built
+     - Ingress
    * - Pixel line buffer
      - ``tsh_linebuf``
-     - built
-   * - Writer
-     - ``tsh_writer``
-     - built
-   * - Control
-     - ``tsh_ctrl``
-     - built
-   * - AXI arbiter
-     - ``tsh_axi_arb``
-     - built
-   * - Reference tile cache
-     - ``tsh_cache``
-     - not built
+     - Pixel line buffer
    * - Candidate matcher
      - ``tsh_matcher``
-     - not built
+     - Candidate matcher
+   * - SAD search engine
+     - ``tsh_search``
+     - SAD search engine
+   * - Reference tile cache
+     - ``tsh_cache``
+     - Reference tile cache
    * - MC fetch
      - ``tsh_mcfetch``
-     - not built
+     - MC fetch
    * - Recursive filter
      - ``tsh_filter``
-     - not built
-   * - FFT engine
-     - ``tsh_fft``
-     - not built
-   * - Correlation and peak
-     - ``tsh_corr``
-     - not built
+     - Recursive filter
    * - Noise and scene statistics
      - ``tsh_stats``
-     - not built
+     - Noise and scene statistics
+   * - FFT engine
+     - ``tsh_fft``
+     - FFT engine
+   * - Correlation and peak
+     - ``tsh_corr``
+     - Correlation and peak unit
+   * - Writer
+     - ``tsh_writer``
+     - Writer
+   * - Control
+     - ``tsh_ctrl``
+     - Control
+   * - AXI arbiter
+     - ``tsh_axi_arb``
+     - AXI arbiter
 
 The shared widths, types and register offsets are in ``tsh_pkg``. The
 memory wrappers ``tsh_ram_sp`` and ``tsh_ram_1r1w`` hold every array.
@@ -128,9 +131,7 @@ released.
 from the line buffer. ``processed`` comes from the filter and counts the lines
 whose pixels are final, in whole block rows (and up to the end of a frame
 ended early). The writer reads no line at or beyond ``processed``.
-``release_line`` from the writer frees the oldest line. While the filter is
-not built, ``processed`` follows ``written``, so lines are final as soon as
-they arrive.
+``release_line`` from the writer frees the oldest line.
 
 Writer duties
 -------------
@@ -242,6 +243,9 @@ search travel as PASS jobs, which cost the units a clock or two each.
      - matcher and MC fetch to the cache
      - ``request`` with the tag of the frame about to read the reference and
        ``first_seq``, its first block number, held until ``done`` pulses.
+       It is raised only once every lookup of the older blocks has
+       completed, because a lookup left waiting would keep ``oldest`` from
+       ever reaching ``first_seq``.
        The cache waits until ``oldest`` reaches ``first_seq`` and no fill is
        outstanding, invalidates every line and serves the new frame.
        ``oldest`` is the number of the oldest block whose reads are not yet
