@@ -670,7 +670,8 @@ latency and beats interleaved across IDs, reads 20 x 5 regions at and beyond
 every frame edge and compares every sample and error mark with an independent
 computation of the reference sample rules, rotates four times (once with fills
 in flight), injects SLVERR on chosen tiles until the table overflows into
-pass-through, and places one oversized chroma footprint.
+pass-through, and looks up one chroma region of 127 x 31 pixels for a single
+block, more lines than any real footprint places in a set at 16 and 32 KiB.
 
 ========  =====================  ==========  ==========  ===========  ==============
 CACHE_KB  MAX_OUTSTANDING_READS  Responses   Fills       Six-beat     Result
@@ -678,15 +679,32 @@ CACHE_KB  MAX_OUTSTANDING_READS  Responses   Fills       Six-beat     Result
 16        8                      7,191       7,947       48           pass, 1 fallback
 32        24                     7,191       5,942       424          pass, 1 fallback
 64        8                      7,191       4,829       151          pass
-64        24                     7,191       4,049       996          pass
+64        24                     7,191       4,030       987          pass
 128       32                     7,191       3,751       1,000        pass
 ========  =====================  ==========  ==========  ===========  ==============
 
 Fills count read requests and six-beat counts whole-tile reads. At 16 and 32
-KiB the oversized chroma footprint fell back as described, and at 64 and 128
-KiB it was placed. The smoke simulation does not drive the matcher's real
+KiB that block fell back as described under Oversized footprints, and at 64
+and 128 KiB its region was placed. The smoke simulation does not drive the matcher's real
 traffic, so it measures neither reference traffic nor lookup throughput, and
 the directed tests listed under Counterexamples and directed tests are left
-to the unit testbench. The
-cover properties were not collected. No timing run of the cache has completed.
+to the unit testbench. The cover properties were not collected.
+
+The default build was synthesized alone with the project's synthesis
+configuration, behind a wrapper with flat ports, and timed before placement
+with wire-load estimates and an ideal clock, leaving out paths from ``rst_n``.
+
+==========================================  ==============================
+Result                                      Default build
+==========================================  ==============================
+cells                                       381,845
+cell area                                   47,200 um2
+macros                                      78, 23,566 um2
+worst setup slack, slow corner, internal    +874 ps (luma walker)
+worst setup slack, slow corner, ports       +587 ps (lookup ``ready``)
+==========================================  ==============================
+
+The luma tags (166,000 cells) and the two region assemblers (94,000 cells) are
+most of the logic. The cache was not placed or routed, so the slack does not
+yet include wires.
 
