@@ -244,10 +244,6 @@ A frame is restarted when any of these holds at its commit:
 A frame that follows a scene cut is also restarted, but when it is searched
 rather than at its commit (see Statistics and scene cuts).
 
-The correlation unit is not yet part of the block (see the Known issues
-section of the Topshell-TNR overview), so no window has valid peaks and
-every window admits the zero-vector fallback.
-
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1048,7 +1044,7 @@ written and never sends a read to memory that holds nothing.
      - frames with EN set
    * - SPEC
      - 0x400000
-     - frames with EN set, once the correlation unit is built
+     - frames with EN set
    * - VEC
      - 0x80000
      - frames with EN set
@@ -1169,7 +1165,10 @@ a frame have their responses, and the rule that no byte outside the layouts
 is written. A frame leaves the block, and its context is freed, only after
 every reference tile and vector-field write of that frame has its response.
 The decimated-luma writes of a window row are complete, responses included,
-before the correlation unit is told that the window row is ready.
+before the correlation unit is told that the window row is ready. The
+spectrum writes of a frame's last window row can follow after the frame has
+left the block, about 4,400 clocks per window of that row, with up to about
+3,400 clocks without AXI traffic in each window.
 
 Errors
 ------

@@ -376,10 +376,15 @@ module tsh_tb_tests #(
     end
   endtask
 
+  // The correlation unit keeps transforming the last window row after the
+  // frame has left, and is silent on the AXI port for about 3,400 clocks in
+  // each window, so the wait must outlast one window.
+  localparam int unsigned MEMORY_QUIET_CYCLES = 8192;
+
   task automatic wait_memory_quiet();
     int quiet_for = 0;
     longint start = longint'(cycle);
-    while (quiet_for < 512) begin
+    while (quiet_for < MEMORY_QUIET_CYCLES) begin
       tick();
       if (tsh_tb_top.u_ddr.quiet() && !tsh_tb_top.m_axi_awvalid && !tsh_tb_top.m_axi_wvalid &&
           !tsh_tb_top.m_axi_arvalid)
