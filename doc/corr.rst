@@ -264,6 +264,18 @@ the 1080p480 raster. The DEC and SPEC reads of a window need two IDs each at
 most, and with the two IDs reserved for the other class they are spread over
 more of the window time without slowing the engine much.
 
+The unit keeps working after the frame has left the block. A window row
+event arrives once the DEC writes of the row have their responses, which for
+the last row of a frame is about when its last line is received, and the
+spectrum of each window is written only after the two forward passes and the
+product. Between the last DEC read beat of a window and the first SPEC write
+of that window the unit makes no memory access for about 3,400 clocks when no
+other window is queued (3,360 clocks were seen for a 128 × 128 restarted
+frame in the top-level testbench). The last window of a row of *n* windows
+writes its spectrum about 4,400 × *n* clocks after the row event. A check
+that waits for a quiet memory port before it reads the SPEC slots must
+therefore wait longer than one window time.
+
 Memories
 --------
 
