@@ -338,18 +338,21 @@ module tsh_mcfetch_chk
   block_seq_t pred_block;
   logic [3:0] pred_next_row;
   logic pred_next_zero;
-  logic pred_first;
+  logic pred_recent;
 
+  // Forget the last predicted block once the jobs have moved half the
+  // sequence range past it, because a run of PASS frames longer than that
+  // would make the next predicted block look older than it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pred_open      <= 1'b0;
-      pred_first     <= 1'b1;
+      pred_recent    <= 1'b0;
       pred_block     <= '0;
       pred_next_row  <= '0;
       pred_next_zero <= 1'b0;
     end else if (pred_take) begin
-      pred_first <= 1'b0;
-      pred_block <= pred.seq;
+      pred_recent <= 1'b1;
+      pred_block  <= pred.seq;
       if (pred.last) begin
         pred_open      <= 1'b0;
         pred_next_row  <= '0;
@@ -359,12 +362,14 @@ module tsh_mcfetch_chk
         pred_next_row  <= (pred.row == LAST_PRED_ROW) ? '0 : pred.row + 1'b1;
         pred_next_zero <= pred.zero || pred.row == LAST_PRED_ROW;
       end
+    end else if (in_take && jobs_in.seq - pred_block == block_seq_t'(SEQS / 2)) begin
+      pred_recent <= 1'b0;
     end
   end
 
   pred_rows_in_order :
   assert property (pred_take |-> pred.row == pred_next_row && pred.zero == pred_next_zero
-      && (pred_open ? pred.seq == pred_block : (pred_first || !behind(
+      && (pred_open ? pred.seq == pred_block : (!pred_recent || !behind(
       pred_block, pred.seq - 1'b1
   ))))
   else $error("pred row %0d zero %0b of block %0d out of order", pred.row, pred.zero, pred.seq);
