@@ -56,9 +56,11 @@ for index in $(seq 1 "$count"); do
   cat "$result"
   line=$(head -n 1 "$result")
   name=$(echo "$line" | awk '{print $2}' | tr -d ':')
+  where=$(echo "$line" | sed -n 's/.*\[\([^ ]*\) seed \([0-9]*\)\]$/\1 \2/p')
   if [ "${line#PASS}" != "$line" ]; then
     passed=$((passed + 1))
-  elif awk '!/^[[:space:]]*#/ {print $1}' "$known_list" 2>/dev/null | grep -q -x -F "$name"; then
+  elif awk '!/^[[:space:]]*#/ && NF >= 3 {print $1, $2, $3}' "$known_list" 2>/dev/null |
+      grep -q -x -F "$name $where"; then
     known=$((known + 1))
   else
     failed=$((failed + 1))

@@ -22,14 +22,15 @@ through APB4.
          control (APB4, shadow registers, rotation, irq) reaches every unit
 ```
 
-The present state is the pixel path with zero vectors. The ingress, line
-buffer, writer, control and AXI arbiter are built and run at the top level.
-The motion path, the cache, the MC fetch, the filter and the statistics are
-not built yet, so the block passes every frame through unchanged while it
-writes the reference, the decimated luma and a zero vector field. The known
-issues below list every missing feature and target.
+Every unit of the plan is built and wired into `tsh_top`: the ingress, the
+pixel line buffer, the candidate matcher with its SAD search engine, the
+reference tile cache, the MC fetch, the recursive filter, the noise and
+scene statistics, the FFT engine, the correlation and peak unit, the writer,
+control and the AXI arbiter. The known issues below list what is not yet
+complete, every target that is missed or not measured, and every test that
+still fails.
 
-## Features that work
+## Features
 
 - Video input checking against the programmed format: short lines padded,
   long lines cut, short frames ended after their last line with the next
@@ -37,13 +38,37 @@ issues below list every missing feature and target.
 - A 20-line pixel buffer on single-port SRAM macros, written and read at
   four pixels per clock, with backpressure from the output reaching the
   input and no pixel lost.
-- Raster output at four pixels per clock under any backpressure.
+- Motion search per 16x8 block over up to eight candidates (zero vector,
+  the previous frame's vector, the window's phase-correlation peaks and the
+  best peaks of the nearest windows), a four-point integer refinement and
+  two half-pel steps, with a smoothness penalty to the median of the
+  vectors above. Two blocks are searched interleaved, 64 absolute
+  differences per clock.
+- A 64 KiB reference tile cache of half-tile lines in SRAM macros, with
+  region lookups of a whole footprint, pins kept as block numbers,
+  position-based victims, one MSHR per line, whole-tile reads, a fill
+  buffer into idle banks, a per-frame table of errored lines and
+  invalidation at every buffer rotation.
+- Motion-compensated prediction with bilinear half-pel luma and
+  quarter-sample chroma, clamping at the frame edges and two-pixel seams
+  blended from the vectors of the neighbours above and on the left, and a
+  static-background fallback.
+- The recursive filter out = mc + k(cur - mc), with k from the 3x3-smoothed
+  error normalized by the noise table, K_MIN, K_MAX, the block confidence
+  and the chroma gain, every output a convex combination of cur and mc.
+- A radix-2^2 single-delay-feedback FFT engine with a 32x32 transpose
+  buffer, raised-cosine window and block floating point, shared by the
+  forward and inverse transforms of every 32x32 window of decimated luma.
+- Window spectra normalized by a table-seeded reciprocal square root and
+  stored in DDR, the cross-power with the previous frame's spectra, four
+  phase-plane peaks per window refined by a parabolic fit on a serial
+  divider, and a double-buffered peak table.
+- A temporal-difference histogram of flat, still blocks and the frame's
+  confidence statistics, published atomically per frame.
 - The reference frame written to DDR as 16x8 luma and chroma tiles of packed
-  12-bit samples, rotating over three buffers, with each buffer read back
-  from the address at which it was written.
-- 4x4 luma decimation written window-tiled to DDR, with a window-row event
-  once the writes of a window row have their responses.
-- The vector field written to DDR (zero vectors for now).
+  12-bit samples, rotating over three buffers, each read back from the
+  address at which it was written; the decimated luma, the spectra and the
+  vector field in two slots each.
 - APB4 register file with every register shadowed and committed at the
   input start of frame, 40-bit bases entered as pairs, restart rules, sticky
   error flags and one interrupt line.
@@ -76,7 +101,7 @@ needs and calls it.
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the default build and the builds at the edges of every parameter range; every waiver in `rtl/lint/waivers.vlt` has its reason |
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
-| `test` | The C model's self-test, the RAM wrapper and FIFO tests, and the top-level tests against the C model (`dv/tests/tests.list`) |
+| `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model on three builds (`test-top`, `dv/tests/tests.list`) |
 | `formal` | SymbiYosys proof of the AXI arbiter's read ID pool and routing at 8 IDs (k-induction, depth 4), and its cover run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of the default build at 320 MHz, area per unit and worst setup paths at the slow corner (outside CI) |
@@ -88,90 +113,98 @@ CACHE_KB 64, 24 reads) by the make target named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | `s_axis_tready` never low over three frames, 518,400 beats per frame leaving at the input rate, 488 clocks from the first input beat to the first output beat (pass-through path) | `make test` (test `throughput`) |
-| Line buffer slots held at that raster | at most 20 | 11, so the slack is 9 lines (5,333 clocks) | `make test` (test `throughput`) |
-| Reference read traffic on global pans | at most 1.35 frame sizes | not measured in RTL, because no unit reads the reference yet. The cache trace model predicts 1.012 to 1.297 on nine pans and 1.748 on a (+40, -20) pan | `make model` |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | not measured in RTL. The trace model predicts 1.268 | `make model` |
-| PSNR gain after eight frames at sigma 32 | at least 6 dB | not measured, the filter is not built | none |
-| Vectors within half a pixel of the true motion | at least 95% | not measured, the motion path is not built | none |
-| FFT SQNR against double precision | at least 60 dB | not measured, the FFT engine is not built | none |
-| SRAM macro capacity | at most 1,835,008 bits | 991,232 bits so far (line buffer 983,040, decimation accumulator 8,192), without the cache, FFT, peak table and error row | `make synth` |
-| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | +1.78 ns, on the path from `s_axis_tvalid` through the start of frame into the frame counter of control | `make synth` |
-
-Standard-cell area after synthesis at the slow corner (`make synth`):
-
-| Unit | Cell area (um2) | Macro area (um2) | Macros |
-| --- | --- | --- | --- |
-| top level | 23.8 | 0.0 | 0 |
-| `tsh_axi_arb` | 1222.6 | 0.0 | 0 |
-| `tsh_ctrl` | 4832.9 | 0.0 | 0 |
-| `tsh_ingress` | 4127.9 | 280.9 | 1 |
-| `tsh_linebuf` | 7682.6 | 43338.2 | 120 |
-| `tsh_writer` | 3235.9 | 0.0 | 0 |
-| total | 21125.7 | 43619.1 |  |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | THROUGHPUT | `make test` (test `throughput`) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | TRAFFIC_PAN | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | TRAFFIC_OBJ | `make test` (test `traffic`, seed 54) |
+| PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
+| The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
+| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both pans above | `make test` (test `filter_pan`) |
+| FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
+| First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
+| SRAM macro capacity | at most 1,835,008 bits | not measured, see the known issues | `make synth` |
+| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | not measured, see the known issues | `make synth` |
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet met or measured, or
-a weakness found and left, with its reason.
+Each line is a feature not yet complete, a target not yet met or measured,
+or a weakness found and left, with its reason. The top-level tests that
+fail for these reasons are listed in `dv/tests/known_failures.list`, so they
+run in every `make test` and are reported as failures without failing it.
 
-- The FFT engine, the correlation and peak unit and the candidate matcher
-  are not built, so no motion is estimated and every vector is zero.
-- The reference tile cache is not built. Its protocol is model-checked and
-  its replacement policy traced (`make model`), and its RTL, unit testbench
-  and top-level wiring remain to be written.
-- The MC fetch and the recursive filter are not built, so no frame is
-  filtered. A frame with EN set leaves unchanged and is written as the
-  reference with a zero vector field, as a restarted frame is.
-- The noise and scene statistics unit is not built. CONFIDENCE, PEAK_LATE
-  and HIST read zero, and no scene cut is ever declared.
-- The PSNR, vector accuracy, FFT SQNR and RTL reference-traffic targets are
-  not measured, because the units that they measure are not built.
-- The cache trace model predicts 1.748 frame sizes of reference reads on a
-  (+40, -20) pan against the target of 1.35, because the zero-vector band and
-  the pan band lie 20 rows apart and do not fit the 512-line luma group
-  together (`make model`).
-- The trace model shows that at CACHE_KB 16 a worst-case chroma footprint
-  can place 20 lines in one 16-way set, so adversarial vectors could hang
-  that build. A fallback for a footprint that cannot be allocated is not yet
-  designed.
-- No unit reads memory yet, so the read half of the AXI arbiter, the DDR
-  model's read latency, reordering, interleaving and error injection, and
-  the REF_READ and AUX_READ error bits are not exercised by any top-level
-  test. The read half is proved by SymbiYosys at 8 IDs (`make formal`,
-  k-induction). The proof at 24 IDs passed once outside CI in about six
-  minutes and the one at 32 IDs did not finish in 25 minutes.
-- Write-error ranges in the testbench must cover whole 4 KiB pages,
-  because the DDR model refuses whole bursts and the block may split its
-  writes into bursts as it likes. Spectrum writes are not exercised, since no
-  unit writes spectra yet.
-- The tests `filter_pan`, `fast_pan`, `objects`, `read_error` and
-  `scene_cut` drive the stimulus of their features but can only check the
-  pass-through output, because those features are not built.
-- Status registers are compared with the model only at quiescent points,
-  and only with full-word APB strobes on write-1-to-clear registers.
-- The window-row event of the ingress carries the window column count in
-  five bits, so a 4096-pixel build reports 32 columns as 0, and it has no
-  end-of-frame signal for a short frame. The correlation unit, its only
-  consumer, is not built.
+- Scene-cut detection is built in the statistics unit but not enabled. The
+  matcher does not yet tell it which frames hold valid peaks, and does not
+  take its restart of the frame after a cut, so the top ties
+  `frame_has_peaks` low and no cut is ever declared. The tests `scene_cut`
+  (seeds 13 and 44) fail for this reason.
+- The specification does not say what a window's peaks give a
+  neighbouring block that asks for them before they are ready. The RTL
+  gives that block no candidate from the window and counts the window late
+  only when it is not ready at its own first block, while the model and
+  its peak monitor treat every not-ready answer as a late window for the
+  whole frame. The rule has to be settled in the specification and one side
+  changed. `pan` (seed 32, 512 x 256) and `pan_restart` fail for this
+  reason.
+- On a half-pel pan the PSNR gain after eight frames is 1.55 dB against
+  6 dB, although every vector is right. The bilinear half-pel prediction
+  blurs the recursively filtered reference, so the error grows and k rises.
+  `filter_pan` (seed 43) fails for this reason. On integer pans the gain is
+  7.03 dB.
+- `random` on the 640-pixel build (seed 201) ends with 427 bytes of the
+  memory image that differ from the model, the first at 0x1_0600_241C. Not
+  yet diagnosed.
+- `short_frames` (seed 16) hangs: after nine restarted short frames, the
+  filter takes the jobs of two FILTER blocks of the next searched frame but
+  never a prediction row, so the MC fetch waits for prediction space and
+  the input is held off until the watchdog fires. The cause in the filter's
+  fetch or row stages is not yet found. This is a hang and blocks a
+  release.
+- `truncated_long` (seed 7) holds the input off for 1,203 clocks in its
+  second frame, which the test does not allow. Not yet diagnosed.
+- `reset_traffic` (seeds 11 and 111) counts more read bursts accepted than
+  completed when reset meets reads in flight. Not yet diagnosed, so it is
+  not known whether the block or the DDR model's reset is at fault.
+- The zero vector is always the first candidate, so its region is always
+  looked up and read, although the plan prefetches it only where a window
+  admits the fallback. On vertical pans of 24 lines the two bands do not
+  fit the luma group (the second review's third case).
+- The cache's luma tags are flip-flops compared over every set of a lookup
+  window in one clock, about 166,000 cells in a synthesis of the cache
+  alone, and the two region assemblers about 94,000 more. Least area is the
+  point of the block, and banked tag SRAMs are the next step.
+- On its own stream of a pan with four moving objects and 128-clock fill
+  latency, the cache unit testbench reaches 61.8 clocks per block at 64 KiB
+  with 24 reads, against 39.5, at 0.40 fill beats per clock. Only 13 to 20%
+  of its fills are whole tiles, so the pixel-class read IDs limit the rate.
+  The RTL traffic and throughput tests at the 1080p480 raster give the
+  figures on the project's sequences.
+- The cache's victim ranks estimate the reach of the next block row from
+  the lookups it has seen, because no port carries the matcher's candidate
+  vectors, so they only approximate the traced policy.
+- At CACHE_KB 16 a footprint can need more ways of a set than it has. The
+  cache then completes the oldest block's lookup unplaced after three
+  clocks and that block passes through with an error mark, which avoids
+  the hang but degrades blocks on adversarial vectors.
+- `make synth` of the whole design was started and had not finished its
+  technology mapping after an hour, in the cache's luma tags. No area,
+  SRAM or timing figure of the full design is therefore reported, and the
+  figures of the earlier pixel-path synthesis no longer describe it.
+- The peak table holds 32 window rows of every window column (122,880
+  bits at 1920 pixels), more than the plan's 46,080, which brings the
+  estimated SRAM total to about 1.71 Mbit of the 1.75 Mbit budget. The MC
+  fetch's prediction store (28,672 bits) and the 12-bit error row
+  (32,768 bits) are not in the plan's table.
+- Frames of one or two windows arriving faster than the FFT engine can
+  process them can lose a late peak entry (Correlation and peak unit,
+  Throughput).
+- Status registers are compared with the model under traffic only where
+  the model passes through the value, and only the tests named in the
+  verification plan read them that way.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
-- A scene cut declared after the next frame has been committed restarts the
-  frame after that one.
 - If memory holds off the decimated-luma writes for hundreds of clocks,
-  the ingress write queue fills and the input stalls.
-- The `coverage` and `mutants` targets and `make pnr` are not yet part of
-  the build. A routed layout and a gate-level simulation have not been run.
-- The flow is not run past synthesis, and the setup figure above is from
-  synthesis with ideal clocks and wire-load estimates. The start-of-frame
-  enable reaches about 5,000 flip-flops in control (context ring and noise
-  table banks) and has no buffer tree yet, so that path will lose slack in
-  layout.
-- A probe of 30 deliberate one-line RTL faults, each applied to a copy of
-  the RTL and run against the top-level tests (table in `dv/mutants/`),
-  caught 22 and left eight. Three are test weaknesses: two in the read half
-  of the AXI arbiter, which no unit drives yet, and one that turns DECERR
-  into EXOKAY, which `write_error` misses because it injects SLVERR and
-  DECERR in the same frames. Five are argued equivalent, without an eqy or
-  mcy proof. The probe is not yet a make target.
+  the ingress write queue fills and the input stalls. The longest write
+  stall the block absorbs is not yet stated.
+- The `coverage` and `mutants` targets and `make pnr` are not part of the
+  build. The mutation probe in the test mutants document covers the
+  pixel path of an earlier state only.
