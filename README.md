@@ -143,7 +143,9 @@ run in every `make test` and are reported as failures without failing it.
   its peak monitor treat every not-ready answer as a late window for the
   whole frame. The rule has to be settled in the specification and one side
   changed. `pan` (seed 32, 512 x 256) and `pan_restart` fail for this
-  reason.
+  reason. `pan` on the 4096-pixel build (seed 40, 32 windows in a row that
+  take longer to correlate than the frame lasts) also fails on an output
+  pixel, most likely for the same reason, which is not yet confirmed.
 - On a half-pel pan the PSNR gain after eight frames is 1.55 dB against
   6 dB, although every vector is right. The bilinear half-pel prediction
   blurs the recursively filtered reference, so the error grows and k rises.
@@ -193,6 +195,9 @@ run in every `make test` and are reported as failures without failing it.
   estimated SRAM total to about 1.71 Mbit of the 1.75 Mbit budget. The MC
   fetch's prediction store (28,672 bits) and the 12-bit error row
   (32,768 bits) are not in the plan's table.
+- The Memories document still gives the planned array shapes of the
+  cache, the FFT buffers, the peak table and the error row. The unit
+  documents give the arrays as built.
 - Frames of one or two windows arriving faster than the FFT engine can
   process them can lose a late peak entry (Correlation and peak unit,
   Throughput).
