@@ -113,9 +113,9 @@ CACHE_KB 64, 24 reads) by the make target named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | THROUGHPUT | `make test` (test `throughput`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | TRAFFIC_PAN | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | TRAFFIC_OBJ | `make test` (test `traffic`, seed 54) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | missed: `s_axis_tready` low for 1,116 clocks in frame 0 and 332 clocks in frame 2 of three, the line buffer full (20 of 20 slots, no slack), 5,196 to 10,243 clocks from a frame's first input beat to its first output beat, 10.2 reads in flight on average and 24 at most | `make test` (test `throughput`) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.259, 1.230, 1.226 and 1.334 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.434 frame sizes | `make test` (test `traffic`, seed 54) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both pans above | `make test` (test `filter_pan`) |
@@ -154,6 +154,13 @@ run in every `make test` and are reported as failures without failing it.
 - `random` on the 640-pixel build (seed 201) ends with 427 bytes of the
   memory image that differ from the model, the first at 0x1_0600_241C. Not
   yet diagnosed.
+- The throughput target is missed at the 1080p480 raster. The pipeline
+  from a line's arrival to the end of its block row's filtering is too long
+  for the 20-line buffer, which fills, so the input is held off for 1,116
+  clocks in the first frame and 332 in the third (`throughput`, a known
+  failure). The first frame is a restarted one, so the delay is in the
+  block pipeline's handling of rows and not only in the search. Where the
+  time goes is not yet measured per unit.
 - `short_frames` (seed 16) hangs: after nine restarted short frames, the
   filter takes the jobs of two FILTER blocks of the next searched frame but
   never a prediction row, so the MC fetch waits for prediction space and
