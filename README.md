@@ -115,6 +115,7 @@ CACHE_KB 64, 24 reads) by the make target named in its row.
 | --- | --- | --- | --- |
 | Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | missed: `s_axis_tready` low for 1,116 clocks in frame 0 and 332 clocks in frame 2 of three, the line buffer full (20 of 20 slots, no slack), 5,196 to 10,243 clocks from a frame's first input beat to its first output beat, 10.2 reads in flight on average and 24 at most | `make test` (test `throughput`) |
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.259, 1.230, 1.226 and 1.334 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.724 on a (0, +24) pixel pan, missed (see the known issues) | `make test` (test `traffic`, seed 55) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.434 frame sizes | `make test` (test `traffic`, seed 54) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
@@ -175,7 +176,10 @@ run in every `make test` and are reported as failures without failing it.
 - The zero vector is always the first candidate, so its region is always
   looked up and read, although the plan prefetches it only where a window
   admits the fallback. On vertical pans of 24 lines the two bands do not
-  fit the luma group (the second review's third case).
+  fit the luma group (the second review's third case), and a (0, +24) pixel
+  pan reads 1.724 frame sizes against 1.35. The `traffic` tests of seeds 55
+  to 58 (vertical and diagonal pans of 24 lines) are known failures for
+  this reason.
 - The cache's luma tags are flip-flops compared over every set of a lookup
   window in one clock, about 166,000 cells in a synthesis of the cache
   alone, and the two region assemblers about 94,000 more. Least area is the
