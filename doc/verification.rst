@@ -252,7 +252,8 @@ the same line again, for example::
 
    build/tb/default/Vtsh_tb_top +TEST=random +SEED=101 +verilator+seed+101 +verilator+rand+reset+2
 
-A test in ``dv/tests/known_failures.list`` still runs and is reported as a
+A line of ``dv/tests/known_failures.list`` names a test, a build and a seed.
+That test still runs and is reported as a
 failure, but it does not fail ``make test``.
 
 Runs
