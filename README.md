@@ -206,6 +206,10 @@ run in every `make test` and are reported as failures without failing it.
   estimated SRAM total to about 1.71 Mbit of the 1.75 Mbit budget. The MC
   fetch's prediction store (28,672 bits) and the 12-bit error row
   (32,768 bits) are not in the plan's table.
+- The specification judges a previous vector record by the 32-byte read
+  beat that carries it, as the matcher does, while the model still judges
+  each 4-byte record. The tests use beat-aligned error ranges, so they do
+  not see the difference.
 - The Memories document still gives the planned array shapes of the
   cache, the FFT buffers, the peak table and the error row. The unit
   documents give the arrays as built.
