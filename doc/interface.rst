@@ -323,7 +323,8 @@ and otherwise by the zero vector. Blocks of block row 0 use the zero vector.
 
 The candidate list holds up to eight vectors in this order:
 
-#. the zero vector;
+#. the zero vector, when the block's window admits the zero-vector fallback
+   (see Confidence and block mode);
 #. the temporal candidate, which is the previous frame's vector record of the
    same block when the previous frame had EN set, the 32-byte beat that
    holds the record was read without error and its VALID bit is set;
@@ -367,7 +368,8 @@ that the three costs of a V-shaped cost curve point to.
 A vector already evaluated for the block may be evaluated again, which
 changes nothing. The block's final vector is the best vector after the
 vertical step, its SAD and cost are those at that vector, and ZERO_SAD is
-the SAD at the zero vector, which is always the first candidate.
+the SAD at the zero vector when the zero vector is a candidate or the final
+vector, and 65535 otherwise.
 
 Confidence and block mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,8 +492,17 @@ vector with a height, in descending order of height, and a zero test. Frame
 at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, where *h*\ :sub:`1` is the
 height of the window's first peak. A window has no valid peak for a frame
 when its predecessor was restarted, when a DEC or SPEC read of the window
-returned an error, or when its peaks were not ready when the first block of
-the window was searched, which the PEAK_LATE register counts.
+returned an error, or when the window is late.
+
+Each block asks for the entries of its own window and of its two nearest
+windows, and every answer is taken from the entry as it stands. A window is
+late for a frame when its entry is not complete at the request of the
+window's first block in block order. A late window gives no candidate to any
+block of the frame from then on, admits the zero-vector fallback for its own
+blocks, and is counted once in PEAK_LATE. A block that asks for the entry of
+a neighbouring window before that window's first block has asked, and finds
+it not complete, gets no candidate from that window, and the window does not
+become late by it.
 
 The peaks come from phase correlation of the decimated luma (see Decimated
 luma), one window of 32 × 32 samples at a time. Every frame with EN set
@@ -792,7 +803,9 @@ CUT_FRAC is not zero. Every later block of the frame is a PASS block with a
 zero record. SCENE_CUTS counts the cut and IRQ_STATUS sets SCENE_CUT. The next
 frame in input order is restarted when it is searched, however late in the
 cut frame the cut was declared, so it leaves unchanged, writes a zero vector
-field, stores its spectrum and correlates nothing. STATUS shows RESTARTED for
+field and stores its spectrum. Its windows may already have been correlated
+with the cut frame, but those peaks are never used, because the frame after
+it has a restarted predecessor and searches without peaks. STATUS shows RESTARTED for
 such a frame only when its commit also restarted it.
 
 Vector records
