@@ -244,13 +244,21 @@ quotient bits per clock, starting from remainder 16 (σ ≤ 16 gives 65535
 directly), so an entry takes eight clocks and a table 514 clocks. The next
 entry's σ is read while the current one divides.
 
-There are two tables. The table of tag *t* is table *t* mod 2, and it is
-written only after the frame with tag *t* − 2 has retired in the filter, so
-a table is never rewritten while a block still reads it. Tables are computed
-in commit order. A frame commits at least eight lines before its first
-block row can start, about 4,700 clocks at the 1080p480 raster, so the gate
-waits for a table only with very short lines or frames. If a tag commits
-again while its table is being computed, the computation starts over.
+There are two tables. The table of tag *t* is table *t* mod 2. Tables are
+computed one frame at a time in commit order, and a table is written only
+after the frame it was last computed for has retired in the filter, so a
+table is never rewritten while a block still reads it. A frame that has
+retired before its turn comes is passed over, and a computation is
+abandoned when its frame retires or its tag commits again, because no block
+can read that table any more. The divider therefore waits only for frames
+older than the one it serves. Waiting for the retirement of tag *t* − 2
+instead would be wrong after a run of frames that are not filtered: that
+tag can then already belong to a younger frame, which waits for its own
+table, and the filter hangs.
+
+A frame commits at least eight lines before its first block row can start,
+about 4,700 clocks at the 1080p480 raster, so the gate waits for a table
+only with very short lines or frames.
 
 Decisions
 ---------
@@ -359,6 +367,10 @@ clocks later and the luma and chroma gains.
    * - ``pred_for_its_block``
      - Prediction rows arrive only for blocks that read, in block and row
        order, with ``last`` on the final row
+   * - ``table_progress``
+     - Once every older frame has retired in the filter, a filtered block
+       waits at the gate for its noise scale table for fewer than 1,028
+       clocks, which is two table computations
 
 The line buffer checker covers the port rules: reads and writes only of
 held lines, no write to a released slot, and responses two clocks after

@@ -29,5 +29,10 @@ bind tsh_filter tsh_filter_chk #(
       u_out.g_lane[2].u_lane.chroma_k,
       u_out.g_lane[1].u_lane.chroma_k,
       u_out.g_lane[0].u_lane.chroma_k
-    })
+    }),
+    .table_wait(!u_gate.head_empty && u_gate.filterable
+        && !u_gate.table_ready[u_gate.head.record.tag]),
+    .table_wait_tag(u_gate.head.record.tag),
+    .release_valid(release_valid),
+    .release_tag(release_tag)
 );

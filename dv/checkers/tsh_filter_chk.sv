@@ -26,7 +26,14 @@ module tsh_filter_chk
     input logic               luma_gain_valid,
     input logic [LANES*8-1:0] luma_gain,
     input logic               chroma_gain_valid,
-    input logic [LANES*8-1:0] chroma_gain
+    input logic [LANES*8-1:0] chroma_gain,
+
+    // gate held by a filtered block without its noise scale table, and
+    // frames leaving the filter
+    input logic     table_wait,
+    input ctx_tag_t table_wait_tag,
+    input logic     release_valid,
+    input ctx_tag_t release_tag
 );
 
   localparam int unsigned LANE_STAGES = 10;
@@ -34,6 +41,9 @@ module tsh_filter_chk
   localparam int unsigned JOB_RING_BITS = $clog2(JOB_RING);
   localparam logic [3:0] LAST_PRED_ROW = 4'(PRED_ROWS - 1);
   localparam logic [7:0] GAIN_ONE = 8'd128;
+  localparam int unsigned TABLE_CLOCKS = 2 + NOISE_LUT_ENTRIES * 8;
+  localparam int unsigned TABLE_WAIT_LIMIT = 2 * TABLE_CLOCKS;
+  localparam int unsigned COMMIT_BITS = 8;
 
   default clocking @(posedge clk);
   endclocking
@@ -279,5 +289,68 @@ module tsh_filter_chk
       && pred.last == (pred.row == LAST_PRED_ROW && (pred_zero
       || !fallback_ring[JOB_RING_BITS'(pred_read)])))
   else $error("pred row %0d zero %0b of block %0d not expected", pred.row, pred.zero, pred.seq);
+
+  // once every older frame has left the filter, nothing but the divider itself
+  // may delay the table of the frame at the gate
+  logic [CTX_DEPTH-1:0] live_seen;
+  logic [CTX_DEPTH-1:0] in_filter;
+  logic [COMMIT_BITS-1:0] commit_count;
+  logic [COMMIT_BITS-1:0] commit_order[CTX_DEPTH];
+  logic older_in_filter;
+  logic [$clog2(TABLE_WAIT_LIMIT + 1)-1:0] table_wait_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_seen    <= '0;
+      in_filter    <= '0;
+      commit_count <= '0;
+    end else begin
+      live_seen <= ctx.live;
+      for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+        if (ctx.live[tag] && !live_seen[tag]) begin
+          in_filter[tag]    <= 1'b1;
+          commit_order[tag] <= commit_count;
+        end else if (release_valid && release_tag == ctx_tag_t'(tag)) begin
+          in_filter[tag] <= 1'b0;
+        end
+      end
+      if ((ctx.live & ~live_seen) != '0) begin
+        commit_count <= commit_count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    older_in_filter = 1'b0;
+    for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+      logic [COMMIT_BITS-1:0] age;
+      age = commit_order[table_wait_tag] - commit_order[tag];
+      if (in_filter[tag] && ctx_tag_t'(tag) != table_wait_tag && age != '0
+          && !age[COMMIT_BITS-1]) begin
+        older_in_filter = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_wait_clocks <= '0;
+    end else if (table_wait && !older_in_filter) begin
+      if (32'(table_wait_clocks) < TABLE_WAIT_LIMIT) begin
+        table_wait_clocks <= table_wait_clocks + 1'b1;
+      end
+    end else begin
+      table_wait_clocks <= '0;
+    end
+  end
+
+  table_progress :
+  assert property (32'(table_wait_clocks) < TABLE_WAIT_LIMIT)
+  else
+    $error(
+        "frame of tag %0d waited %0d clocks for its noise scale table",
+        table_wait_tag,
+        TABLE_WAIT_LIMIT
+    );
 
 endmodule

@@ -44,11 +44,17 @@ module tsh_filter_recip
   logic [CTX_DEPTH-1:0] rise;
   logic [CTX_DEPTH-1:0] fresh;
   logic [CTX_DEPTH-1:0] finished;
+  logic [CTX_DEPTH-1:0] leaving;
 
   assign rise = live & ~live_seen;
 
-  // the divider works through the commits in tag order, and a table is
-  // reused only once the frame two commits earlier has left the filter
+  always_comb begin
+    for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+      leaving[tag] = release_valid && release_tag == ctx_tag_t'(tag);
+    end
+  end
+
+  // the divider works through the commits in commit order
   typedef enum logic [1:0] {
     RECIP_IDLE,
     RECIP_ADDRESS,
@@ -58,7 +64,6 @@ module tsh_filter_recip
 
   recip_state_e state;
   ctx_tag_t compute_tag;
-  ctx_tag_t shared_tag;
   logic [RHO_INDEX_BITS-1:0] index;
   logic [$clog2(STEP_CLOCKS)-1:0] step;
   remainder_t remainder;
@@ -66,50 +71,98 @@ module tsh_filter_recip
   sigma_t divisor;
   logic saturate;
   logic start;
+  logic skip;
   logic abort;
   logic entry_done;
+  logic table_done;
+  logic consume;
   sigma_t sigma_in;
   logic [REMAINDER_BITS:0] first_step;
   logic [REMAINDER_BITS:0] second_step;
 
-  assign shared_tag = compute_tag ^ ctx_tag_t'(2);
-  assign start = state == RECIP_IDLE && fresh[compute_tag] && finished[shared_tag];
-  assign abort = state != RECIP_IDLE && rise[compute_tag];
+  // a table is rewritten only once the frame it was last computed for has
+  // left the filter
+  logic [RHO_TABLES-1:0] table_held;
+  ctx_tag_t table_owner[RHO_TABLES];
+  logic compute_table;
+
+  assign compute_table = compute_tag[0];
+
+  // a frame that has left the filter needs no table and is passed over,
+  // because waiting for it could stall the divider behind a younger frame
+  // that waits for its own table
+  assign skip = state == RECIP_IDLE && fresh[compute_tag] && finished[compute_tag];
+  assign start = state == RECIP_IDLE && fresh[compute_tag] && !finished[compute_tag]
+      && !table_held[compute_table];
+  assign abort = state != RECIP_IDLE && (rise[compute_tag] || leaving[compute_tag]);
   assign entry_done = state == RECIP_DIVIDE && step == '1;
+  assign table_done = entry_done && index == LAST_INDEX && !abort;
+  assign consume = skip || abort || table_done;
   assign sigma_in = (lut.sigma == '0) ? sigma_t'(1) : lut.sigma;
   assign first_step = divide_step(remainder, divisor);
   assign second_step = divide_step(first_step[REMAINDER_BITS-1:0], divisor);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live_seen   <= '0;
-      fresh       <= '0;
-      ready       <= '0;
-      finished    <= '1;
+      live_seen <= '0;
+      fresh     <= '0;
+      ready     <= '0;
+      finished  <= '1;
+    end else begin
+      live_seen <= live;
+      for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+        if (rise[tag]) begin
+          fresh[tag]    <= 1'b1;
+          ready[tag]    <= 1'b0;
+          finished[tag] <= 1'b0;
+        end else begin
+          if (consume && compute_tag == ctx_tag_t'(tag)) begin
+            fresh[tag] <= 1'b0;
+          end
+          if (table_done && compute_tag == ctx_tag_t'(tag)) begin
+            ready[tag] <= 1'b1;
+          end
+          if (leaving[tag]) begin
+            finished[tag] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int table_index = 0; table_index < RHO_TABLES; table_index++) begin
+        table_held[table_index]  <= 1'b0;
+        table_owner[table_index] <= '0;
+      end
+    end else begin
+      for (int table_index = 0; table_index < RHO_TABLES; table_index++) begin
+        if (table_done && compute_table == 1'(table_index)) begin
+          table_held[table_index]  <= 1'b1;
+          table_owner[table_index] <= compute_tag;
+        end else if (release_valid && release_tag == table_owner[table_index]) begin
+          table_held[table_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // sigma of an entry is read one clock after its index and held, so the
+  // next index is presented while the current entry divides
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       state       <= RECIP_IDLE;
       compute_tag <= '0;
       index       <= '0;
       step        <= '0;
       lut.index   <= '0;
     end else begin
-      live_seen <= live;
-
-      for (int tag = 0; tag < CTX_DEPTH; tag++) begin
-        if (rise[tag]) begin
-          fresh[tag]    <= 1'b1;
-          ready[tag]    <= 1'b0;
-          finished[tag] <= 1'b0;
-        end else if (release_valid && release_tag == ctx_tag_t'(tag)) begin
-          finished[tag] <= 1'b1;
-        end
+      if (consume) begin
+        compute_tag <= compute_tag + 1'b1;
       end
-
-      // sigma of an entry is read one clock after its index and held, so the
-      // next index is presented while the current entry divides
       if (abort) begin
-        state     <= RECIP_ADDRESS;
-        index     <= '0;
-        lut.index <= '0;
+        state <= RECIP_IDLE;
       end else begin
         unique case (state)
           RECIP_IDLE: begin
@@ -131,10 +184,7 @@ module tsh_filter_recip
               index <= index + 1'b1;
               step  <= '0;
               if (index == LAST_INDEX) begin
-                state              <= RECIP_IDLE;
-                fresh[compute_tag] <= 1'b0;
-                ready[compute_tag] <= 1'b1;
-                compute_tag        <= compute_tag + 1'b1;
+                state <= RECIP_IDLE;
               end else begin
                 lut.index <= index + RHO_INDEX_BITS'(2);
               end
@@ -175,7 +225,7 @@ module tsh_filter_recip
 
   always_ff @(posedge clk) begin
     if (entry_done) begin
-      table_rho[compute_tag[0]][index] <= result;
+      table_rho[compute_table][index] <= result;
     end
   end
 
