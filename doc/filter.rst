@@ -252,9 +252,9 @@ retired before its turn comes is passed over, and a computation is
 abandoned when its frame retires or its tag commits again, because no block
 can read that table any more. The divider therefore waits only for frames
 older than the one it serves. Waiting for the retirement of tag *t* − 2
-instead would be wrong after a run of frames that are not filtered: that
-tag can then already belong to a younger frame, which waits for its own
-table, and the filter hangs.
+instead is not safe, because after a run of frames that are not filtered
+that tag can already belong to a younger frame, which waits for its own
+table.
 
 A frame commits at least eight lines before its first block row can start,
 about 4,700 clocks at the 1080p480 raster, so the gate waits for a table
