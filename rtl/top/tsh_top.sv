@@ -150,6 +150,7 @@ module tsh_top
   logic peak_late;
   logic table_full_seen;
   events_t corr_events;
+  events_t top_events;
   tsh_fft_if fft_bus ();
 
   // a full error table is a level for the frame, reported once
@@ -161,16 +162,18 @@ module tsh_top
     end
   end
 
+  // Units drive zero on the fields they do not own, so the buses merge by OR.
   always_comb begin
-    events = ingress_events | writer_events | corr_events;
-    events.ref_read_error = ref_read_error;
-    events.aux_read_error = aux_read_error | corr_events.aux_read_error;
-    events.peak_late = peak_late;
-    events.scene_cut = scene_cut;
-    events.error_table_full = rotate.error_table_full && !table_full_seen;
-    events.write_error = ingress_events.write_error | writer_events.write_error |
-        corr_events.write_error | dec_write_error;
+    top_events                  = '0;
+    top_events.scene_cut        = scene_cut;
+    top_events.error_table_full = rotate.error_table_full && !table_full_seen;
+    top_events.peak_late        = peak_late;
+    top_events.write_error      = dec_write_error;
+    top_events.aux_read_error   = aux_read_error;
+    top_events.ref_read_error   = ref_read_error;
   end
+
+  assign events = ingress_events | writer_events | corr_events | top_events;
 
   // control
   tsh_ctrl #(
