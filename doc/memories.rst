@@ -188,6 +188,13 @@ flip-flops and are not counted as SRAM.
      - 16,384 (100%)
      - 2 fakeregfile_128x64
      - 16,384 (100%)
+   * - Decimated luma sample queue
+     - 128 x 256
+     - 32,768
+     - 2 fakeram7_64x256
+     - 32,768 (100%)
+     - 4 fakeregfile_128x64
+     - 32,768 (100%)
    * - Cache data bank
      - 16 x 96 and 32 x 96
      - 1,536 and 3,072

@@ -42,3 +42,20 @@ bind tsh_ingress tsh_ingress_chk #(
     .dec_write_error(dec_write_error),
     .input_active(input_active)
 );
+
+bind tsh_dec_writer tsh_ingress_queue_chk #(
+    .SAMPLE_DEPTH(SAMPLE_DEPTH)
+) u_queue_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sample_push (sample_push),
+    .sample_data (sample_data),
+    .sample_pop  (sample_pop),
+    .sample_head (sample_head),
+    .sample_empty(sample_empty),
+    .sample_count(sample_count),
+    .stored      (stored),
+    .read_pending(read_pending),
+    .ram_read    (ram_read),
+    .room        (room)
+);

@@ -1,7 +1,7 @@
 module tsh_dec_writer
   import tsh_pkg::*;
 #(
-    parameter int unsigned SAMPLE_DEPTH = 16,
+    parameter int unsigned SAMPLE_DEPTH = 128,
     parameter int unsigned MAX_WRITES   = 32
 ) (
     input  logic                                         clk,
@@ -24,14 +24,18 @@ module tsh_dec_writer
 );
 
   localparam int unsigned BURST_BEATS = DEC_ROW_BYTES / AXI_BEAT_BYTES;
-  localparam int unsigned BURST_DEPTH = SAMPLE_DEPTH / BURST_BEATS;
+  localparam int unsigned BURST_DEPTH = SAMPLE_DEPTH / BURST_BEATS + CTX_DEPTH;
   localparam int unsigned EVENT_DEPTH = 2;
+  localparam int unsigned STAGE_DEPTH = 3;
+  localparam int unsigned SAMPLE_ADDR_BITS = $clog2(SAMPLE_DEPTH);
   localparam int unsigned SAMPLE_COUNT_BITS = $clog2(SAMPLE_DEPTH + 1);
+  localparam int unsigned STAGE_COUNT_BITS = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned BURST_COUNT_BITS = $clog2(BURST_DEPTH + 1);
   localparam int unsigned EVENT_COUNT_BITS = $clog2(EVENT_DEPTH + 1);
   localparam int unsigned WRITE_COUNT_BITS = $clog2(MAX_WRITES) + 1;
   localparam int unsigned PENDING_BITS = $clog2(BURST_DEPTH + 1);
   localparam logic [SAMPLE_COUNT_BITS-1:0] ROOM_LIMIT = SAMPLE_COUNT_BITS'(SAMPLE_DEPTH - 2);
+  localparam logic [SAMPLE_ADDR_BITS-1:0] LAST_SAMPLE = SAMPLE_ADDR_BITS'(SAMPLE_DEPTH - 1);
   localparam axi_len_t BURST_LEN = axi_len_t'(BURST_BEATS - 1);
 
   typedef logic [WRITE_COUNT_BITS-1:0] write_count_t;
@@ -59,6 +63,13 @@ module tsh_dec_writer
   logic         [SAMPLE_COUNT_BITS-1:0] sample_count;
   axi_data_t                            sample_head;
   logic                                 sample_pop;
+  logic         [ SAMPLE_ADDR_BITS-1:0] sample_write;
+  logic         [ SAMPLE_ADDR_BITS-1:0] sample_read;
+  logic         [SAMPLE_COUNT_BITS-1:0] stored;
+  logic                                 ram_read;
+  logic                                 read_pending;
+  axi_data_t                            ram_data;
+  logic         [ STAGE_COUNT_BITS-1:0] stage_count;
   burst_t                               burst_in;
   burst_t                               burst_head;
   logic                                 burst_empty;
@@ -76,10 +87,10 @@ module tsh_dec_writer
   logic                                 burst_queue_push;
   logic                                 burst_pop;
 
-  // Room and the address gate keep the queues from filling, so their full
-  // flags and counts are left unread.
+  // Room, the refill gate and the address gate keep the queues from filling,
+  // so their full flags and counts are left unread.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                 sample_full;
+  logic                                 stage_full;
   logic                                 burst_full;
   logic         [ BURST_COUNT_BITS-1:0] burst_count;
   logic         [ EVENT_COUNT_BITS-1:0] event_count;
@@ -94,20 +105,67 @@ module tsh_dec_writer
   logic                                 w_fire;
   logic                                 w_done;
 
-  // queues
-  tsh_fifo #(
+  // sample queue
+  // Samples wait in the RAM and move to a three-entry stage that feeds the
+  // data channel. The stage is refilled from registered counts only, which
+  // keeps w_ready out of the RAM enable and still passes a beat per clock.
+  assign ram_read = stored != '0 &&
+      {1'b0, stage_count} + {STAGE_COUNT_BITS'(0), read_pending} < (STAGE_COUNT_BITS + 1)'(STAGE_DEPTH);
+
+  tsh_ram_1r1w #(
       .DEPTH(SAMPLE_DEPTH),
       .WIDTH(AXI_DATA_BITS)
-  ) u_samples (
+  ) u_sample_ram (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(sample_read),
+      .rdata(ram_data),
+      .we   (sample_push),
+      .waddr(sample_write),
+      .wdata(sample_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_write <= '0;
+      sample_read <= '0;
+      stored <= '0;
+      read_pending <= 1'b0;
+      sample_count <= '0;
+    end else begin
+      if (sample_push) begin
+        sample_write <= (sample_write == LAST_SAMPLE) ? '0 : sample_write + 1'b1;
+      end
+      if (ram_read) begin
+        sample_read <= (sample_read == LAST_SAMPLE) ? '0 : sample_read + 1'b1;
+      end
+      if (sample_push && !ram_read) begin
+        stored <= stored + 1'b1;
+      end else if (ram_read && !sample_push) begin
+        stored <= stored - 1'b1;
+      end
+      read_pending <= ram_read;
+      if (sample_push && !sample_pop) begin
+        sample_count <= sample_count + 1'b1;
+      end else if (sample_pop && !sample_push) begin
+        sample_count <= sample_count - 1'b1;
+      end
+    end
+  end
+
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(AXI_DATA_BITS)
+  ) u_sample_stage (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (sample_push),
-      .push_data(sample_data),
-      .full     (sample_full),
+      .push     (read_pending),
+      .push_data(ram_data),
+      .full     (stage_full),
       .pop      (sample_pop),
       .pop_data (sample_head),
       .empty    (sample_empty),
-      .count    (sample_count)
+      .count    (stage_count)
   );
 
   // The end of a short frame is queued behind the frame's bursts. It is

@@ -1,0 +1,91 @@
+module tsh_ingress_queue_chk
+  import tsh_pkg::*;
+#(
+    parameter  int unsigned SAMPLE_DEPTH      = 128,
+    localparam int unsigned SAMPLE_COUNT_BITS = $clog2(SAMPLE_DEPTH + 1)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              sample_push,
+    input axi_data_t                         sample_data,
+    input logic                              sample_pop,
+    input axi_data_t                         sample_head,
+    input logic                              sample_empty,
+    input logic      [SAMPLE_COUNT_BITS-1:0] sample_count,
+    input logic      [SAMPLE_COUNT_BITS-1:0] stored,
+    input logic                              read_pending,
+    input logic                              ram_read,
+    input logic                              room
+);
+
+  localparam int unsigned MODEL_DEPTH = SAMPLE_DEPTH + 4;
+  localparam int unsigned MODEL_INDEX_BITS = $clog2(MODEL_DEPTH);
+  localparam int unsigned MODEL_COUNT_BITS = $clog2(MODEL_DEPTH + 1);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // occupancy
+  count_within_depth :
+  assert property (32'(sample_count) <= SAMPLE_DEPTH)
+  else $error("%0d decimated luma beats queued, depth %0d", sample_count, SAMPLE_DEPTH);
+
+  no_push_into_full_ram :
+  assert property (sample_push |-> 32'(stored) < SAMPLE_DEPTH || ram_read)
+  else $error("decimated luma beat pushed into a full sample RAM");
+
+  no_read_of_empty_ram :
+  assert property (ram_read |-> stored != '0)
+  else $error("sample RAM read while empty");
+
+  count_is_ram_and_stage :
+  assert property (32'(sample_count) >= 32'(stored) + 32'(read_pending))
+  else $error("sample count %0d below the %0d beats in the RAM", sample_count, stored);
+
+  room_follows_count :
+  assert property (##1 room == ($past(32'(sample_count)) <= SAMPLE_DEPTH - 2))
+  else $error("room disagrees with the sample count");
+
+  // reference queue, so that every beat leaves once and in order
+  axi_data_t                        model       [MODEL_DEPTH];
+  logic      [MODEL_INDEX_BITS-1:0] model_head;
+  logic      [MODEL_INDEX_BITS-1:0] model_tail;
+  logic      [MODEL_COUNT_BITS-1:0] model_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_head  <= '0;
+      model_tail  <= '0;
+      model_count <= '0;
+    end else begin
+      if (sample_push && 32'(model_count) < MODEL_DEPTH) begin
+        model[model_tail] <= sample_data;
+        model_tail <= (32'(model_tail) == MODEL_DEPTH - 1) ? '0 : model_tail + 1'b1;
+      end
+      if (sample_pop && model_count != '0) begin
+        model_head <= (32'(model_head) == MODEL_DEPTH - 1) ? '0 : model_head + 1'b1;
+      end
+      model_count <= model_count + MODEL_COUNT_BITS'(sample_push && 32'(model_count) < MODEL_DEPTH) -
+          MODEL_COUNT_BITS'(sample_pop && model_count != '0);
+    end
+  end
+
+  count_matches_model :
+  assert property (32'(sample_count) == 32'(model_count))
+  else $error("sample count %0d, %0d beats pushed and not popped", sample_count, model_count);
+
+  pop_matches_model :
+  assert property (sample_pop |-> !sample_empty && model_count != '0 &&
+      sample_head == model[model_head])
+  else $error("decimated luma beat lost, repeated or reordered");
+
+  // stall depth
+  queue_half_full :
+  cover property (32'(sample_count) > SAMPLE_DEPTH / 2);
+
+  queue_at_room_limit :
+  cover property (!room);
+
+endmodule
