@@ -1212,6 +1212,8 @@ Reset
 
 ``rst_n`` resets the whole block, including the register file, the frame
 contexts and any AXI transaction in flight. The memory system and the
-stream peers must be reset with it. After reset ``m_axis_tvalid``,
+stream peers must be reset with it. A read or write that is in flight when
+reset is asserted is abandoned, so the memory must not return a data beat or
+a write response for it after reset. After reset ``m_axis_tvalid``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid`` and ``irq`` are low, and
 the input drops beats until the first start of frame.

@@ -95,12 +95,14 @@ module tsh_tb_ddr (
   // measurements
   longint reads_accepted = 0;
   longint reads_completed = 0;
+  longint reads_cancelled = 0;
   longint read_beats = 0;
   longint error_beats = 0;
   longint unwritten_read_beats = 0;
   longint writes_accepted = 0;
   longint writes_completed = 0;
   longint responses_sent = 0;
+  longint writes_cancelled = 0;
   longint write_beats = 0;
   longint refused_bursts = 0;
   longint error_responses = 0;
@@ -328,6 +330,10 @@ module tsh_tb_ddr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      // The memory is reset with the block, so a transaction in flight is
+      // cancelled and owes no response.
+      reads_cancelled += reads.size();
+      writes_cancelled += writes.size() + bqueue.size();
       reads.delete();
       writes.delete();
       wbuffer.delete();

@@ -398,18 +398,22 @@ module tsh_tb_tests #(
     string reason;
     reason = tsh_tb_top.u_ddr.check_image();
     if (reason != "") tb_fail(reason);
-    if (tsh_tb_top.u_ddr.reads_accepted != tsh_tb_top.u_ddr.reads_completed) begin
+    if (tsh_tb_top.u_ddr.reads_accepted !=
+        tsh_tb_top.u_ddr.reads_completed + tsh_tb_top.u_ddr.reads_cancelled) begin
       tb_fail($sformatf(
-              "%0d reads accepted, %0d completed",
+              "%0d reads accepted, %0d completed, %0d cancelled by reset",
               tsh_tb_top.u_ddr.reads_accepted,
-              tsh_tb_top.u_ddr.reads_completed
+              tsh_tb_top.u_ddr.reads_completed,
+              tsh_tb_top.u_ddr.reads_cancelled
               ));
     end
-    if (tsh_tb_top.u_ddr.writes_accepted != tsh_tb_top.u_ddr.responses_sent) begin
+    if (tsh_tb_top.u_ddr.writes_accepted !=
+        tsh_tb_top.u_ddr.responses_sent + tsh_tb_top.u_ddr.writes_cancelled) begin
       tb_fail($sformatf(
-              "%0d writes accepted, %0d responses taken",
+              "%0d writes accepted, %0d responses taken, %0d cancelled by reset",
               tsh_tb_top.u_ddr.writes_accepted,
-              tsh_tb_top.u_ddr.responses_sent
+              tsh_tb_top.u_ddr.responses_sent,
+              tsh_tb_top.u_ddr.writes_cancelled
               ));
     end
   endtask
