@@ -1065,6 +1065,85 @@ task automatic check_write_error();
            tsh_tb_top.u_ddr.refused_bursts, tsh_tb_top.u_ddr.error_responses, irq_rises);
 endtask
 
+// A write stall at the 1080p480 raster that begins with the first decimated
+// luma beat of a line group, the worst phase for the decimated luma queue.
+// The list gives the stall length, and +OVER marks a stall longer than the
+// block absorbs.
+int stall_length;
+int stall_line;
+bit stall_over;
+int stall_queue_max;
+longint stall_room_low;
+longint stall_ready_low_cycle;
+int stall_ready_low_line;
+
+task automatic stall_monitor();
+  forever begin
+    @(posedge clk);
+    if (!rst_n) continue;
+    if (int'(tsh_tb_top.u_dut.u_ingress.u_dec_writer.sample_count) > stall_queue_max) begin
+      stall_queue_max = int'(tsh_tb_top.u_dut.u_ingress.u_dec_writer.sample_count);
+    end
+    if (tsh_tb_top.u_src.in_frame) begin
+      if (!tsh_tb_top.u_dut.u_ingress.u_dec_writer.room) stall_room_low++;
+      if (!tsh_tb_top.s_axis_tready && stall_ready_low_cycle < 0) begin
+        stall_ready_low_cycle = longint'(cycle);
+        stall_ready_low_line  = tsh_tb_top.u_src.frame_line;
+      end
+    end
+  end
+endtask
+
+task automatic test_write_stall();
+  if (!$value$plusargs("STALL_LINE=%d", stall_line)) stall_line = 515;
+  stall_over = $test$plusargs("OVER");
+  if (!$value$plusargs("STALL_CYCLES=%d", stall_length)) begin
+    tb_fail("write_stall needs +STALL_CYCLES");
+  end
+  stall_queue_max = 0;
+  stall_room_low = 0;
+  stall_ready_low_cycle = -1;
+  stall_ready_low_line = -1;
+  configure(1920, 1080, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  drain_cycles = 1_000_000;
+  fork
+    stall_monitor();
+  join_none
+  send(textured(0, 4, 2, 32));
+  wait_line(0, stall_line);
+  do @(negedge clk); while (!tsh_tb_top.u_dut.u_ingress.u_dec_writer.sample_push);
+
+  // ready is registered in the model, so it is low for exactly the clocks counted here
+  tsh_tb_top.u_ddr.aw_ready_percent = 0;
+  tsh_tb_top.u_ddr.w_ready_percent  = 0;
+  repeat (stall_length) @(negedge clk);
+  tsh_tb_top.u_ddr.aw_ready_percent = 100;
+  tsh_tb_top.u_ddr.w_ready_percent  = 100;
+endtask
+
+task automatic check_write_stall();
+  $display(
+      "measure write stall: %0d clocks from line %0d, at most %0d of %0d decimated luma beats queued, room low %0d clocks",
+      stall_length, stall_line, stall_queue_max,
+      tsh_tb_top.u_dut.u_ingress.u_dec_writer.SAMPLE_DEPTH, stall_room_low);
+  $display(
+      "measure write stall: s_axis_tready low %0d clocks with a beat offered, %0d clocks in all, first at line %0d, line buffer at most %0d of %0d slots",
+      tsh_tb_top.u_src.frame_stall[0], tsh_tb_top.u_src.frame_ready_low[0], stall_ready_low_line,
+      tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES);
+  // a longer stall may hold the input off, and the scoreboard and memory checks still apply
+  if (!stall_over && tsh_tb_top.u_src.frame_ready_low[0] != 0) begin
+    tb_fail($sformatf(
+            "s_axis_tready low for %0d clocks, first at line %0d, with a %0d-clock write stall",
+            tsh_tb_top.u_src.frame_ready_low[0],
+            stall_ready_low_line,
+            stall_length
+            ));
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "en_clear": test_en_clear();
@@ -1096,6 +1175,7 @@ task automatic run_test(input string name);
     "peak_late": test_peak_late();
     "aux_errors": test_aux_errors();
     "status_traffic": test_status_traffic();
+    "write_stall": test_write_stall();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1119,6 +1199,7 @@ task automatic check_test(input string name);
     "histogram": check_histogram();
     "peak_late": check_peak_late();
     "aux_errors": check_aux_errors();
+    "write_stall": check_write_stall();
     default: ;
   endcase
 endtask
