@@ -244,10 +244,10 @@ Decimated luma writes
      - Depth
      - Entry
    * - Samples
-     - 16 beats
+     - 128 beats in a ``tsh_ram_1r1w``, then a stage of 3
      - 256-bit data beat
    * - Bursts
-     - 8
+     - 68
      - Address, tag, window row, window count, last-row and row-final flags,
        or the end of a short frame
    * - Row events
@@ -288,17 +288,46 @@ meaningful. A frame that ends with line HEIGHT − 1 gets no
 ``frame_end``, because its last window row carries ``last_row``. A short
 frame that ends after line 128 × floor(HEIGHT/128) − 1 gets both.
 
-At full rate the sample queue fills by two beats every 32 clocks on the
-fourth line of each line group and takes nothing on the other three lines. If
-the memory holds the writes off until fewer than two entries are free, the
-framer stops emitting beats until there is room again. No sample is dropped,
-and the hold-off lowers ``s_axis_tready`` like any other stall.
+Data beats are written into the sample RAM as they arrive. The stage is a
+three-entry flip-flop queue whose head drives ``w_data``. A RAM read is
+started while the RAM holds a beat and the stage, counting the read in
+flight, has a free entry. The decision uses registered counts only, so
+``w_ready`` does not reach the RAM enable, and the stage still passes one
+beat per clock. The burst queue holds one entry for every two sample beats
+and one frame end for each frame context, so it cannot fill before the
+sample queue does.
+
+Room is registered and falls once more than 126 beats are queued (RAM, read
+in flight and stage). The margin of two covers the beat that can still leave
+the decimator after the framer sees room fall. While room is low the framer
+emits no beat. No sample is dropped, and the hold-off lowers
+``s_axis_tready`` like any other stall.
+
+At full rate the queue fills by two beats every 32 clocks on the fourth line
+of each line group and takes nothing on the other three lines, 30 beats per
+group at a width of 1920. At the 1080p480 raster a group lasts 2,370.4
+clocks, so the 127th beat after the first beat of a group arrives 9,577
+clocks after it. A write stall (AWREADY or WREADY low at the port) is
+absorbed by the queue as long as its writes start to drain before that
+beat. After the stall the arbiter serves up to four pixel-path bursts before
+each decimated luma burst, so the queue alone absorbs a stall of somewhat
+less than 9,577 clocks, about 16 line times.
+
+The block as a whole absorbs less, because the reference tiles of a block row
+are written from the line buffer and its lines are held while the tile
+writes wait. At the 1080p480 raster the block absorbs a write stall of 4,480
+clocks (7.5 line times) without holding off the input, measured with the
+stall beginning at the first decimated beat of line 515 of a restarted frame
+(``make test``, test ``write_stall``). A longer stall holds the input off
+until the line buffer has a free slot again. The queue held at most 90 beats
+in the stalls measured, up to 9,560 clocks long, so room stayed high.
 
 Checker
 -------
 
-``tsh_ingress_chk`` is bound to every ``tsh_ingress``. The FIFO checker is
-bound to the queues as well.
+``tsh_ingress_chk`` is bound to every ``tsh_ingress`` and
+``tsh_ingress_queue_chk`` to every ``tsh_dec_writer``. The FIFO checker is
+bound to the flip-flop queues as well.
 
 .. list-table::
    :header-rows: 1
@@ -325,6 +354,10 @@ bound to the queues as well.
      - Held addresses and data are stable, ``aw_len`` is 1, addresses are
        64-byte aligned and inside the frame's slot, data never runs ahead of
        its address, ``w_last`` is on every second beat and strobes are full
+   * - Sample queue
+     - Every beat leaves once and in order, the RAM is never written while
+       full or read while empty, the count stays within 128 and room follows
+       it
    * - Responses
      - The response count never passes the address count, and
        ``row_ready`` and ``dec_write_error`` follow a response

@@ -1183,6 +1183,15 @@ spectrum writes of a frame's last window row can follow after the frame has
 left the block, about 4,400 clocks per window of that row, with up to about
 3,400 clocks without AXI traffic in each window.
 
+The block absorbs a write stall (``m_axi_awready`` or ``m_axi_wready`` low)
+of 4,480 clocks at the 1080p480 raster (2200 × 1125 samples, 480 beats in
+every line of 592.6 clocks) without lowering ``s_axis_tready``. The figure
+was measured by ``make test`` (test ``write_stall``) on a restarted frame,
+with the stall beginning at the first decimated-luma beat of line 515. The
+line buffer sets the limit, because the reference tiles of a block row are
+written from it. A longer stall holds the input off, and no pixel or memory
+write is lost.
+
 Errors
 ------
 
