@@ -191,9 +191,24 @@ module tsh_axi_arb_chk
   )))
   else $error("arb: id pool count does not follow grants and last beats");
 
+  // pixel-class reads counted from the client grants and their last beats
+  int pixel_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pixel_held <= 0;
+    end else begin
+      pixel_held <= pixel_held + int'(|ar_take[1:0]) - int'(release_seen && beat_client <= 2'd1);
+    end
+  end
+
+  pixel_count_agrees :
+  assert property (int'(pixel_count) == pixel_held)
+  else $error("arb: pixel class count %0d, %0d pixel reads held", pixel_count, pixel_held);
+
   pixel_within_limit :
-  assert property (pixel_count <= PIXEL_LIMIT)
-  else $error("arb: pixel class holds %0d ids", pixel_count);
+  assert property (pixel_held <= int'(PIXEL_LIMIT))
+  else $error("arb: pixel class holds %0d ids", pixel_held);
 
   pool_holds_port_reads :
   assert property ((issued[IDS-1:0] & ~busy) == '0)
