@@ -143,7 +143,9 @@ following.
   a beat otherwise.
 * The busy count changes by the grants minus the last beats of the previous
   clock, so every last beat frees exactly one ID.
-* The pixel class holds at most ``MAX_OUTSTANDING_READS`` − 2 IDs.
+* The pixel-class count of the pool equals the checker's own count of
+  cache and vector reads granted and not yet ended by their last beat, and it
+  is at most ``MAX_OUTSTANDING_READS`` − 2.
 * A waiting other-class request is passed over at most ``ARB_WAIT_LIMIT``
   times, and a waiting client at most once by its class peer, for reads and
   writes.
@@ -160,8 +162,7 @@ following.
 Formal proof
 ------------
 
-No unit issues reads yet, so the read half is also proved with SymbiYosys
-(``dv/formal``). The wrapper ``tsh_axi_arb_formal`` drives the four read
+The read half is also proved with SymbiYosys (``dv/formal``). The wrapper ``tsh_axi_arb_formal`` drives the four read
 clients and the read channels from free inputs and idles the write half.
 Clients hold a request until it is taken, and the memory returns beats only
 for IDs on the port. Every property is a one-expression immediate assertion.
