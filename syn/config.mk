@@ -25,6 +25,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
+# A unit synthesized as its own top keeps its interface ports.
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 # Without -noabc the coarse pass maps adders to slow ripple chains.
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

@@ -8,42 +8,51 @@ proc value_or_zero {table args} {
   return 0
 }
 
+proc pin_name {pin} {
+  return [string map {\\ ""} [get_full_name $pin]]
+}
+
 set block [ord::get_db_block]
 set units_per_micron [$block getDefUnits]
+set flop_masters [dict create]
+foreach register [all_registers -cells -edge_triggered] {
+  dict set flop_masters [get_property $register ref_name] 1
+}
 
-# area per top-level instance
-set area [dict create]
-set macros [dict create]
+# area, cells, flip-flops and macros per child instance
+set children [dict create]
+set totals [dict create]
 foreach inst [$block getInsts] {
-  set path [split [string map {\\ ""} [$inst getName]] /.]
-  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "(top level)"}]
+  set name [string map {\\ ""} [$inst getName]]
+  set path [split $name /.]
+  set child [expr {[llength $path] > 1 ? [lindex $path 0] : "(own logic)"}]
   set master [$inst getMaster]
-  set cell_area [expr {double([$master getWidth]) * [$master getHeight] / $units_per_micron / $units_per_micron}]
-  set kind [expr {[$master isBlock] ? "macro" : "cell"}]
-  dict set area $unit $kind [expr {[value_or_zero $area $unit $kind] + $cell_area}]
-  if {$kind == "macro"} {
-    dict incr macros $unit
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $units_per_micron / $units_per_micron}]
+  if {[$master isBlock]} {
+    # macro names give words x bits
+    if {![regexp {^fake(?:ram|regfile)7?_([0-9]+)x([0-9]+)$} [$master getName] -> words width]} {
+      error "report: macro [$master getName] has no size in its name"
+    }
+    set counts [list macros 1 macro_area $area macro_bits [expr {$words * $width}]]
+  } else {
+    set flop [expr {[dict exists $flop_masters [$master getName]] ? 1 : 0}]
+    set counts [list cells 1 cell_area $area flops $flop]
+  }
+  foreach {key amount} $counts {
+    dict set children $child $key [expr {[value_or_zero $children $child $key] + $amount}]
+    dict set totals $key [expr {[value_or_zero $totals $key] + $amount}]
   }
 }
 
-set report [open $::env(REPORTS_DIR)/synth_unit_area.txt w]
-set line [format "%-32s %16s %16s %8s" instance "cell area (um2)" "macro area (um2)" macros]
-puts $line
-puts $report $line
-set total_cells 0.0
-set total_macros 0.0
-foreach unit [lsort [dict keys $area]] {
-  set cells [value_or_zero $area $unit cell]
-  set macro_area [value_or_zero $area $unit macro]
-  set line [format "%-32s %16.1f %16.1f %8d" $unit $cells $macro_area [value_or_zero $macros $unit]]
-  puts $line
-  puts $report $line
-  set total_cells [expr {$total_cells + $cells}]
-  set total_macros [expr {$total_macros + $macro_area}]
+set area_report $::env(REPORTS_DIR)/synth_unit_area.txt
+set report [open $area_report w]
+puts $report [format "%-40s %14s %9s %8s %7s %10s" instance "cell area um2" cells flops macros "macro bits"]
+foreach child [lsort [dict keys $children]] {
+  puts $report [format "%-40s %14.1f %9d %8d %7d %10d" $child \
+    [value_or_zero $children $child cell_area] [value_or_zero $children $child cells] \
+    [value_or_zero $children $child flops] [value_or_zero $children $child macros] \
+    [value_or_zero $children $child macro_bits]]
 }
-set line [format "%-32s %16.1f %16.1f" total $total_cells $total_macros]
-puts $line
-puts $report $line
 close $report
 
 # Synthesis leaves high-fanout nets unbuffered, so buffers are inserted
@@ -54,10 +63,38 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 set setup_report $::env(REPORTS_DIR)/synth_setup_wc.txt
-report_checks -corner WC -path_delay max -group_path_count 10 -format end
-report_checks -corner WC -path_delay max -group_path_count 10 -format end > $setup_report
-report_checks -corner WC -path_delay max -group_path_count 3 -fields {fanout cap slew} >> $setup_report
+report_checks -corner WC -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -format end > $setup_report
+report_checks -corner WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} >> $setup_report
+
+# worst path and its logic levels
+set worst [find_timing_paths -corner WC -path_delay max -group_path_count 1 -sort_by_slack]
+if {[llength $worst] != 1} {
+  error "report: no constrained setup path"
+}
+set worst [lindex $worst 0]
+set start [get_property $worst startpoint]
+set levels [expr {[get_property $start is_port] ? 0 : -1}]
+foreach point [get_property $worst points] {
+  set pin [get_property $point pin]
+  if {![get_property $pin is_port] && [get_property $pin direction] == "output"} {
+    incr levels
+  }
+}
+
+set summary [open $::env(REPORTS_DIR)/synth_unit.txt w]
+puts $summary "design $::env(DESIGN_NAME)"
+foreach key {cell_area cells flops macros macro_bits} {
+  puts $summary "$key [value_or_zero $totals $key]"
+}
+puts $summary "setup_slack_wc [format %.1f [get_property $worst slack]]"
+puts $summary "worst_start [pin_name $start]"
+puts $summary "worst_end [pin_name [get_property $worst endpoint]]"
+puts $summary "worst_levels $levels"
+puts $summary "setup_tns_wc [format %.1f [sta::total_negative_slack_cmd max]]"
+close $summary
+
 report_worst_slack -max
-report_tns
-puts "unit area: $::env(REPORTS_DIR)/synth_unit_area.txt"
+puts "area per instance: $area_report"
 puts "setup paths at the slow corner: $setup_report"

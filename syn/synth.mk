@@ -1,13 +1,39 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_BUILD ?= $(SYN_ROOT)/build/syn
 SYN_CONFIG ?= $(SYN_ROOT)/syn/config.mk
-SYN_FLOW = TMPDIR=/tmp $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD) NUM_CORES=$(shell nproc)
+SYNTH_CORES ?= 2
+SYNTH_TIMEOUT ?= 3h
 
-.PHONY: synth
-synth:
+# units in the order they are synthesized, the cache last because it is the slowest
+SYNTH_ALL_UNITS := tsh_ctrl tsh_ingress tsh_linebuf tsh_writer tsh_axi_arb tsh_stats \
+  tsh_search tsh_matcher tsh_mcfetch tsh_filter tsh_fft tsh_corr tsh_cache
+SYNTH_UNITS ?= $(SYNTH_ALL_UNITS)
+
+syn_flow = TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) $(MAKE) --no-print-directory -C $(SYN_BUILD)/$1 \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD)/$1 \
+  NUM_CORES=$(SYNTH_CORES) DESIGN_NAME=$1
+syn_reports = $(SYN_BUILD)/$1/reports/asap7/$1/base
+
+.PHONY: synth synth-top synth-summary synth-check-flow
+synth-check-flow:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
 	  { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
-	@mkdir -p $(SYN_BUILD)
-	$(SYN_FLOW) synth
-	$(SYN_FLOW) RUN_SCRIPT=$(SYN_ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report run
+
+# One unit's run never stops the others, so the summary can name every
+# unit that failed. The summary fails for a failed or missing unit.
+synth-run-%: synth-check-flow
+	@mkdir -p $(SYN_BUILD)/$*
+	@rm -f $(call syn_reports,$*)/synth_unit.txt
+	@echo "synth: $* started, log $(SYN_BUILD)/$*/synth.log"
+	@{ $(call syn_flow,$*) synth && \
+	  $(call syn_flow,$*) RUN_SCRIPT=$(SYN_ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report run; \
+	} > $(SYN_BUILD)/$*/synth.log 2>&1 || echo "synth: $* failed, see $(SYN_BUILD)/$*/synth.log"
+
+synth: $(addprefix synth-run-,$(SYNTH_UNITS))
+	@python3 $(SYN_ROOT)/syn/summary.py $(SYN_BUILD) $(SYNTH_ALL_UNITS)
+
+synth-summary:
+	@python3 $(SYN_ROOT)/syn/summary.py $(SYN_BUILD) $(SYNTH_ALL_UNITS)
+
+synth-top: synth-run-tsh_top
+	@python3 $(SYN_ROOT)/syn/summary.py --instances $(SYN_BUILD) tsh_top

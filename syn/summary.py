@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SRAM_BUDGET_BITS = 1835008
+NUMBERS = ["cell_area", "cells", "flops", "macros", "macro_bits", "setup_slack_wc",
+           "setup_tns_wc", "worst_levels"]
+TEXTS = ["design", "worst_start", "worst_end"]
+
+
+def newest_source():
+    files = [path for folder in ("rtl", "syn") for path in (ROOT / folder).rglob("*")
+             if path.is_file()]
+    return max(path.stat().st_mtime for path in files)
+
+
+def top_units():
+    text = (ROOT / "rtl/top/tsh_top.sv").read_text()
+    return set(re.findall(r"^\s*(tsh_\w+)\s*(?:#\s*\(|u_\w+\s*\()", text, re.M))
+
+
+def read_report(path):
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key not in NUMBERS + TEXTS or not value:
+            raise ValueError(f"unexpected line '{line}'")
+        fields[key] = value if key in TEXTS else float(value)
+    missing = [key for key in NUMBERS + TEXTS if key not in fields]
+    if missing:
+        raise ValueError("no " + ", ".join(missing))
+    return fields
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--instances", action="store_true")
+    parser.add_argument("build")
+    parser.add_argument("designs", nargs="+")
+    args = parser.parse_args()
+    build = pathlib.Path(args.build)
+    sources = newest_source()
+
+    results = {}
+    problems = []
+    for design in args.designs:
+        base = build / design / "reports/asap7" / design / "base"
+        report = base / "synth_unit.txt"
+        if not report.exists():
+            ran = (build / design / "synth.log").exists()
+            problems.append(f"{design}: {'failed' if ran else 'not run'}")
+            continue
+        if report.stat().st_mtime < sources:
+            problems.append(f"{design}: stale, older than the sources")
+            continue
+        try:
+            results[design] = read_report(report)
+        except ValueError as error:
+            problems.append(f"{design}: report {report}: {error}")
+    if not args.instances:
+        for unit in sorted(top_units() - set(args.designs)):
+            problems.append(f"{unit}: not in the unit list")
+
+    header = f"{'design':<14} {'cell um2':>10} {'cells':>8} {'flops':>7} {'macros':>6} " \
+             f"{'macro bits':>10} {'WNS ps':>8} {'levels':>6}  worst path"
+    print(header)
+    for design, fields in results.items():
+        print(f"{design:<14} {fields['cell_area']:>10.1f} {fields['cells']:>8.0f} "
+              f"{fields['flops']:>7.0f} {fields['macros']:>6.0f} {fields['macro_bits']:>10.0f} "
+              f"{fields['setup_slack_wc']:>8.1f} {fields['worst_levels']:>6.0f}  "
+              f"{fields['worst_start']} -> {fields['worst_end']}")
+    if args.instances:
+        for design in results:
+            print()
+            print((build / design / "reports/asap7" / design / "base"
+                   / "synth_unit_area.txt").read_text(), end="")
+
+    totals = {key: sum(fields[key] for fields in results.values())
+              for key in ("cell_area", "cells", "flops", "macros", "macro_bits")}
+    print(f"{'total':<14} {totals['cell_area']:>10.1f} {totals['cells']:>8.0f} "
+          f"{totals['flops']:>7.0f} {totals['macros']:>6.0f} {totals['macro_bits']:>10.0f}")
+    print()
+
+    print("synthesized: " + (" ".join(results) or "none"))
+    for problem in problems:
+        print("not synthesized: " + problem)
+
+    missed = []
+    failing = [design for design, fields in results.items() if fields["setup_slack_wc"] < 0]
+    if failing:
+        missed.append("negative setup slack at the slow corner in " + " ".join(failing))
+    if totals["macro_bits"] > SRAM_BUDGET_BITS:
+        missed.append(f"SRAM macro bits {totals['macro_bits']:.0f} above the budget of "
+                      f"{SRAM_BUDGET_BITS}")
+    for line in missed:
+        print("missed: " + line)
+    if problems:
+        print("synth: FAILED, not every design was synthesized and reported")
+        return 1
+    if missed:
+        print("synth: FAILED, targets missed")
+        return 1
+    print(f"synth: every design met 320 MHz at the slow corner, SRAM macro bits "
+          f"{totals['macro_bits']:.0f} within {SRAM_BUDGET_BITS}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
