@@ -7,7 +7,14 @@ TSH_FILE_LIST ?= $(TSH_ROOT)/rtl/tsh.f
 TSH_FILE_ENTRIES := $(shell sed -e 's|//.*||' $(TSH_FILE_LIST))
 
 # sources
-export VERILOG_FILES = $(addprefix $(TSH_ROOT)/,$(filter-out +%,$(TSH_FILE_ENTRIES)))
+# A unit reads the packages, interfaces and common blocks and its own folder,
+# so a change elsewhere leaves its netlist current.
+TSH_SOURCES := $(filter-out +%,$(TSH_FILE_ENTRIES))
+TSH_UNIT_FOLDER := $(dir $(filter %/$(DESIGN_NAME).sv,$(TSH_SOURCES)))
+TSH_SHARED := $(filter rtl/pkg/% rtl/if/% rtl/common/% %_pkg.sv,$(TSH_SOURCES))
+TSH_UNIT_SOURCES := $(if $(filter tsh_top,$(DESIGN_NAME)),$(TSH_SOURCES),\
+  $(filter $(TSH_SHARED) $(TSH_UNIT_FOLDER)%,$(TSH_SOURCES)))
+export VERILOG_FILES = $(addprefix $(TSH_ROOT)/,$(TSH_UNIT_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(TSH_ROOT)/,$(subst +, ,$(patsubst +incdir+%,%,\
   $(filter +incdir+%,$(TSH_FILE_ENTRIES)))))
 export VERILOG_TOP_PARAMS ?=

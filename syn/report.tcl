@@ -24,7 +24,7 @@ set children [dict create]
 set totals [dict create]
 foreach inst [$block getInsts] {
   set name [string map {\\ ""} [$inst getName]]
-  set path [split $name /.]
+  set path [split $name /]
   set child [expr {[llength $path] > 1 ? [lindex $path 0] : "(own logic)"}]
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / $units_per_micron / $units_per_micron}]
@@ -83,8 +83,16 @@ foreach point [get_property $worst points] {
   }
 }
 
+# mapping script as the synthesis log names it
+set log [open $::env(LOG_DIR)/1_2_yosys.log]
+if {![regexp {Using ABC (area|speed) script} [read $log] -> abc_script]} {
+  error "report: the synthesis log names no ABC script"
+}
+close $log
+
 set summary [open $::env(REPORTS_DIR)/synth_unit.txt w]
 puts $summary "design $::env(DESIGN_NAME)"
+puts $summary "abc_script $abc_script"
 foreach key {cell_area cells flops macros macro_bits} {
   puts $summary "$key [value_or_zero $totals $key]"
 }

@@ -8,13 +8,20 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SRAM_BUDGET_BITS = 1835008
 NUMBERS = ["cell_area", "cells", "flops", "macros", "macro_bits", "setup_slack_wc",
            "setup_tns_wc", "worst_levels"]
-TEXTS = ["design", "worst_start", "worst_end"]
+TEXTS = ["design", "abc_script", "worst_start", "worst_end"]
 
 
-def newest_source():
-    files = [path for folder in ("rtl", "syn") for path in (ROOT / folder).rglob("*")
-             if path.is_file()]
-    return max(path.stat().st_mtime for path in files)
+def unit_sources(design):
+    entries = [re.sub(r"//.*", "", line).strip() for line in (ROOT / "rtl/tsh.f").read_text().splitlines()]
+    sources = [entry for entry in entries if entry and not entry.startswith("+")]
+    folders = [str(pathlib.PurePath(entry).parent) for entry in sources
+               if pathlib.PurePath(entry).name == design + ".sv"]
+    shared = ("rtl/pkg/", "rtl/if/", "rtl/common/")
+    if design != "tsh_top":
+        sources = [entry for entry in sources if entry.startswith(shared)
+                   or entry.endswith("_pkg.sv") or str(pathlib.PurePath(entry).parent) in folders]
+    return [ROOT / entry for entry in sources] + \
+        [ROOT / "syn" / name for name in ("config.mk", "constraint.sdc", "report.tcl")]
 
 
 def top_units():
@@ -42,7 +49,6 @@ def main():
     parser.add_argument("designs", nargs="+")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
-    sources = newest_source()
 
     results = {}
     problems = []
@@ -53,7 +59,7 @@ def main():
             ran = (build / design / "synth.log").exists()
             problems.append(f"{design}: {'failed' if ran else 'not run'}")
             continue
-        if report.stat().st_mtime < sources:
+        if report.stat().st_mtime < max(path.stat().st_mtime for path in unit_sources(design)):
             problems.append(f"{design}: stale, older than the sources")
             continue
         try:
@@ -85,6 +91,9 @@ def main():
     print()
 
     print("synthesized: " + (" ".join(results) or "none"))
+    area_mapped = [design for design, fields in results.items() if fields["abc_script"] == "area"]
+    if area_mapped:
+        print("mapped with the ABC area script: " + " ".join(area_mapped))
     for problem in problems:
         print("not synthesized: " + problem)
 

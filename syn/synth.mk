@@ -9,9 +9,13 @@ SYNTH_ALL_UNITS := tsh_ctrl tsh_ingress tsh_linebuf tsh_writer tsh_axi_arb tsh_s
   tsh_search tsh_matcher tsh_mcfetch tsh_filter tsh_fft tsh_corr tsh_cache
 SYNTH_UNITS ?= $(SYNTH_ALL_UNITS)
 
+# The speed script of ABC does not finish within hours on the cache's
+# flip-flop tag array, so the cache is mapped with the area script.
+SYNTH_AREA_UNITS ?= tsh_cache
+
 syn_flow = TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) $(MAKE) --no-print-directory -C $(SYN_BUILD)/$1 \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_BUILD)/$1 \
-  NUM_CORES=$(SYNTH_CORES) DESIGN_NAME=$1
+  NUM_CORES=$(SYNTH_CORES) DESIGN_NAME=$1 ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS)),1,0)
 syn_reports = $(SYN_BUILD)/$1/reports/asap7/$1/base
 
 .PHONY: synth synth-top synth-summary synth-check-flow
