@@ -55,9 +55,12 @@ def main():
     for design in args.designs:
         base = build / design / "reports/asap7" / design / "base"
         report = base / "synth_unit.txt"
-        if not report.exists():
-            ran = (build / design / "synth.log").exists()
-            problems.append(f"{design}: {'failed' if ran else 'not run'}")
+        status = build / design / "status"
+        status = status.read_text().strip() if status.exists() else "not run"
+        if status == "started":
+            status = "still running or stopped"
+        if status != "finished" or not report.exists():
+            problems.append(f"{design}: {status if status != 'finished' else 'no report'}")
             continue
         if report.stat().st_mtime < max(path.stat().st_mtime for path in unit_sources(design)):
             problems.append(f"{design}: stale, older than the sources")
@@ -91,6 +94,8 @@ def main():
     print()
 
     print("synthesized: " + (" ".join(results) or "none"))
+    if not args.instances:
+        print("not in the unit figures: the own logic of tsh_top, a few flip-flops")
     area_mapped = [design for design, fields in results.items() if fields["abc_script"] == "area"]
     if area_mapped:
         print("mapped with the ABC area script: " + " ".join(area_mapped))
