@@ -55,13 +55,18 @@ foreach child [lsort [dict keys $children]] {
 }
 close $report
 
-# Synthesis leaves high-fanout nets unbuffered, so buffers are inserted
-# before timing. The reset net is still one net with the fanout of every
-# control flop until placement, so paths from rst_n are left out.
-repair_design
-if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_false_path -from [get_ports rst_n]
+# untimed endpoints, loops or unclocked flip-flops would hide paths
+with_output_to_variable setup_issues {
+  check_setup -verbose -unconstrained_endpoints -no_clock -loops -multiple_clock
 }
+if {[string trim $setup_issues] != ""} {
+  puts $setup_issues
+  error "report: the timing setup is incomplete"
+}
+
+# Synthesis leaves high-fanout nets unbuffered, reset among them, so
+# buffers are inserted before timing.
+repair_design
 set setup_report $::env(REPORTS_DIR)/synth_setup_wc.txt
 report_checks -corner WC -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end > $setup_report
