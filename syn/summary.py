@@ -12,7 +12,8 @@ TEXTS = ["design", "abc_script", "worst_start", "worst_end"]
 
 
 def unit_sources(design):
-    entries = [re.sub(r"//.*", "", line).strip() for line in (ROOT / "rtl/tsh.f").read_text().splitlines()]
+    lines = (ROOT / "rtl/tsh.f").read_text().splitlines()
+    entries = [re.sub(r"//.*", "", line).strip() for line in lines]
     sources = [entry for entry in entries if entry and not entry.startswith("+")]
     folders = [str(pathlib.PurePath(entry).parent) for entry in sources
                if pathlib.PurePath(entry).name == design + ".sv"]
@@ -106,7 +107,8 @@ def main():
     failing = [design for design, fields in results.items() if fields["setup_slack_wc"] < 0]
     if failing:
         missed.append("negative setup slack at the slow corner in " + " ".join(failing))
-    if totals["macro_bits"] > SRAM_BUDGET_BITS:
+    whole = args.designs == ["tsh_top"] or not args.instances
+    if whole and totals["macro_bits"] > SRAM_BUDGET_BITS:
         missed.append(f"SRAM macro bits {totals['macro_bits']:.0f} above the budget of "
                       f"{SRAM_BUDGET_BITS}")
     for line in missed:
@@ -117,8 +119,9 @@ def main():
     if missed:
         print("synth: FAILED, targets missed")
         return 1
-    print(f"synth: every design met 320 MHz at the slow corner, SRAM macro bits "
-          f"{totals['macro_bits']:.0f} within {SRAM_BUDGET_BITS}")
+    print("synth: every design met 320 MHz at the slow corner" +
+          (f", SRAM macro bits {totals['macro_bits']:.0f} within {SRAM_BUDGET_BITS}"
+           if whole else ""))
     return 0
 
 

@@ -44,6 +44,9 @@ synth-run-%: synth-check-flow
 synth: $(addprefix synth-run-,$(SYNTH_UNITS))
 	@python3 $(SYN_ROOT)/syn/summary.py $(SYN_BUILD) $(SYNTH_ALL_UNITS)
 
+synth-unit-%: synth-run-%
+	@python3 $(SYN_ROOT)/syn/summary.py --instances $(SYN_BUILD) $*
+
 synth-summary:
 	@python3 $(SYN_ROOT)/syn/summary.py $(SYN_BUILD) $(SYNTH_ALL_UNITS)
 
