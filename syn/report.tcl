@@ -64,8 +64,9 @@ if {[string trim $setup_issues] != ""} {
   error "report: the timing setup is incomplete"
 }
 
-# Synthesis leaves high-fanout nets unbuffered, reset among them, so
-# buffers are inserted before timing.
+# Synthesis leaves overloaded nets, reset among them, so their drivers are
+# sized up first. Without placement no buffer is inserted, so a high-fanout
+# net stays slower here than it will be after layout.
 repair_design
 set setup_report $::env(REPORTS_DIR)/synth_setup_wc.txt
 report_checks -corner WC -path_delay max -group_path_count 20 -endpoint_path_count 1 \
