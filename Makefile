@@ -40,6 +40,7 @@ include dv/unit/fft/fft.mk
 include dv/unit/cache/cache.mk
 include dv/numpy/numpy.mk
 include dv/tb/tb.mk
+include dv/coverage/coverage.mk
 include dv/protocol/model.mk
 include syn/synth.mk
 

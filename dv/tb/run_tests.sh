@@ -17,17 +17,27 @@ run_one() {
   local tag="${name}_${build}_${seed}"
   local log="$log_dir/$tag.log"
   local bin="$build_root/$build/Vtsh_tb_top"
-  local line rc
+  local line rc arg limit=$test_timeout
+  # a long test names its own wall-clock limit
+  for arg in "$@"; do
+    case $arg in
+      +WALL_SECONDS=*) limit=${arg#+WALL_SECONDS=} ;;
+    esac
+  done
   if [ ! -x "$bin" ]; then
     echo "FAIL $name: no testbench build $build" > "$log_dir/$index.result"
     return
   fi
-  timeout "$test_timeout" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+error+limit+100 "$@" > "$log" 2>&1
+  local coverage=()
+  if [ -n "${TB_COVERAGE_DIR:-}" ]; then
+    coverage=(+verilator+coverage+file+"$TB_COVERAGE_DIR/$tag.dat")
+  fi
+  timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+error+limit+100 "${coverage[@]}" "$@" > "$log" 2>&1
   rc=$?
   line=$(grep -m1 -E "^(PASS $name\$|FAIL $name:)" "$log")
   if [ "$rc" -eq 124 ]; then
-    line="FAIL $name: killed after ${test_timeout} s"
+    line="FAIL $name: killed after ${limit} s"
   elif [ -z "$line" ]; then
     line="FAIL $name: no result line, exit $rc, $(grep -m1 '%Error' "$log" | cut -c1-160)"
   elif [ "$rc" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then

@@ -28,6 +28,7 @@ TB_SRCS := \
 	$(TSH_ROOT)/dv/tb/tsh_tb_scoreboard.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_peak_monitor.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_watchdog.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_fft_monitor.sv \
 	$(TSH_ROOT)/dv/tests/tsh_tb_tests.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_top.sv
 TB_CHECKERS := $(wildcard $(TSH_ROOT)/dv/checkers/*.sv)
@@ -41,7 +42,7 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
 	-I$(TSH_ROOT)/dv/tests \
-	-CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+	-CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
 
 # the model is C, so it is compiled as C and linked in
 vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))

@@ -85,6 +85,11 @@ module tsh_tb_ddr (
   logic [1:0] write_error_resp[$];
   int refused[longint];
 
+  // last write of each beat, for the mismatch report
+  longint written_cycle[longint];
+  int written_frame[longint];
+  int report_limit = 0;
+
   // traffic accounting per named region
   string region_name[$];
   longint region_lo[$];
@@ -232,6 +237,8 @@ module tsh_tb_ddr (
     for (int k = 0; k < AXI_STRB_BITS; k++) if (strb[k]) line[8*k+:8] = data[8*k+:8];
     mem[index] = line;
     written[index] = (written.exists(index) ? written[index] : '0) | strb;
+    written_cycle[index] = longint'(cycle);
+    written_frame[index] = tsh_tb_top.u_sb.frames_in;
     count_region(addr, longint'($countones(strb)), 1'b0);
   endfunction
 
@@ -277,6 +284,19 @@ module tsh_tb_ddr (
     return -1;
   endfunction
 
+  function automatic string last_write(input longint index);
+    if (!written_cycle.exists(index)) return "never written";
+    return $sformatf("last written in clock %0d with %0d frames in", written_cycle[index],
+                     written_frame[index]);
+  endfunction
+
+  // one line per mismatching byte, up to +MEM_REPORT of them
+  function automatic void report_byte(input longint addr, input string what, input longint index);
+    if (report_limit <= 0) return;
+    report_limit--;
+    $display("ddr mismatch: byte 0x%0h %s, %s", addr, what, last_write(index));
+  endfunction
+
   // compare with the model's image of the memory
   function automatic string check_image();
     logic [AXI_STRB_BITS-1:0] expected[longint];
@@ -284,6 +304,7 @@ module tsh_tb_ddr (
     int mismatches;
     string first;
     count = tsh_model_mem_count();
+    if (!$value$plusargs("MEM_REPORT=%d", report_limit)) report_limit = 0;
     mismatches = 0;
     first = "";
     for (int k = 0; k < count; k++) begin
@@ -298,8 +319,11 @@ module tsh_tb_ddr (
       for (int b = 0; b < AXI_STRB_BITS; b++) begin
         if (!strb[b]) continue;
         if (!written.exists(index) || !written[index][b]) begin
+          report_byte(addr + b, $sformatf("not written, model 0x%02h", data[8*b+:8]), index);
           if (mismatches++ == 0) first = $sformatf("byte 0x%0h never written", addr + b);
         end else if (mem[index][8*b+:8] != data[8*b+:8]) begin
+          report_byte(addr + b, $sformatf(
+                      "is 0x%02h, model 0x%02h", mem[index][8*b+:8], data[8*b+:8]), index);
           if (mismatches++ == 0) begin
             first = $sformatf("byte 0x%0h is 0x%02h, model 0x%02h", addr + b, mem[index][8*b+:8],
                               data[8*b+:8]);
@@ -311,6 +335,8 @@ module tsh_tb_ddr (
       logic [AXI_STRB_BITS-1:0] extra;
       extra = written[index] & ~(expected.exists(index) ? expected[index] : '0);
       if (extra != 0) begin
+        report_byte(index << BEAT_SHIFT, $sformatf("beat written outside the model image (strobe %08h)", extra),
+                    index);
         if (mismatches++ == 0) begin
           first = $sformatf(
               "bytes outside the model image written in beat 0x%0h (strobe %08h)",

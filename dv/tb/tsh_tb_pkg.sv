@@ -87,6 +87,12 @@ package tsh_tb_pkg;
   bit test_passed = 1'b0;
   longint unsigned cycle = 0;
 
+  // FFT engine windows at its interface, from the first sample to the last phase-plane point
+  longint fft_window_first[$];
+  longint fft_window_done[$];
+  longint fft_out_held = 0;
+  longint fft_products = 0;
+
   function automatic void tb_fail(input string reason);
     if (test_failed || test_passed) return;
     test_failed = 1'b1;

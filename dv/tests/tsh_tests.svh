@@ -986,6 +986,8 @@ longint write_error_hi[3];
 int write_error_frames[3];
 
 task automatic test_write_error();
+  int resp;
+  if (!$value$plusargs("RESP=%d", resp)) resp = int'(AXI_RESP_SLVERR);
   configure(512, 128, 1'b1);
   write(REG_IRQ_ENABLE, 32'(1) << IRQ_MEMORY_ERROR);
   random_traffic();
@@ -995,8 +997,8 @@ task automatic test_write_error();
   write_error_lo[2] = vec_base + VEC_SLOT_BYTES + 4096;
   foreach (write_error_lo[k]) write_error_hi[k] = write_error_lo[k] + 4096;
   write_error_frames = '{2, 1, 3};
-  tsh_tb_top.u_ddr.add_write_error(write_error_lo[0], write_error_hi[0], AXI_RESP_SLVERR);
-  tsh_tb_top.u_ddr.add_write_error(write_error_lo[2], write_error_hi[2], AXI_RESP_SLVERR);
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[0], write_error_hi[0], 2'(resp));
+  tsh_tb_top.u_ddr.add_write_error(write_error_lo[2], write_error_hi[2], 2'(resp));
 
   // frames 0 to 2, then a check and a clear at a quiet point
   for (int k = 0; k < 3; k++) send(textured(k));
@@ -1065,6 +1067,208 @@ task automatic check_write_error();
            tsh_tb_top.u_ddr.refused_bursts, tsh_tb_top.u_ddr.error_responses, irq_rises);
 endtask
 
+// FFT engine occupancy per frame at a full raster, 1080p480 by default and 2160p120 with +WIDTH
+// and +HEIGHT, the blanking scaled as 45 lines in 1,125
+int fft_frames;
+int fft_blank;
+
+task automatic test_fft_busy();
+  int width;
+  int height;
+  require_correlation();
+  if (!$value$plusargs("WIDTH=%d", width)) width = 1920;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
+  if (!$value$plusargs("FRAMES=%d", fft_frames)) fft_frames = 3;
+  fft_blank = (height * 45) / 1080;
+  configure(width, height, 1'b1);
+  scaled_raster(width, fft_blank);
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  drain_cycles = 1_000_000;
+  for (int k = 0; k < fft_frames; k++) send(textured(k, 4, 2, 32));
+endtask
+
+// a window is busy from its first sample to its last phase-plane point, and the next window's
+// load overlaps the inverse row pass, so the busy clocks of a frame are the union of its windows
+task automatic check_fft_busy();
+  int windows;
+  real line_period;
+  real frame_clocks;
+  windows = (frame_width / WINDOW_PIXELS) * (frame_height / WINDOW_PIXELS);
+  line_period = real'(tsh_tb_top.u_src.line_period_num) / real'(tsh_tb_top.u_src.line_period_den);
+  frame_clocks = real'(frame_height + fft_blank) * line_period;
+  $display("measure fft: %0d windows started, %0d finished, %0d per frame, %0d clocks out held",
+           fft_window_first.size(), fft_window_done.size(), windows, fft_out_held);
+  if (fft_window_first.size() != windows * fft_frames ||
+      fft_window_done.size() != windows * fft_frames) begin
+    tb_fail($sformatf(
+            "%0d windows started and %0d finished, %0d frames of %0d windows expected",
+            fft_window_first.size(),
+            fft_window_done.size(),
+            fft_frames,
+            windows
+            ));
+  end
+  for (int frame = 0; frame < fft_frames; frame++) begin
+    longint busy;
+    longint covered;
+    longint longest;
+    longint input_end;
+    int first;
+    int last;
+    real share;
+    busy = 0;
+    covered = 0;
+    longest = 0;
+    first = frame * windows;
+    last = first + windows - 1;
+    for (int w = first; w <= last; w++) begin
+      longint start;
+      longint stop;
+      start = fft_window_first[w];
+      stop  = fft_window_done[w] + 1;
+      if (stop - start > longest) longest = stop - start;
+      if (start < covered) start = covered;
+      if (stop > start) busy += stop - start;
+      if (stop > covered) covered = stop;
+    end
+    share = 100.0 * real'(busy) / frame_clocks;
+    input_end = tsh_tb_top.u_src.frame_end_cycle[frame];
+    $display(
+        "measure fft frame %0d: %0d windows busy %0d of %0.0f clocks (%0.1f%%), margin %0.0f clocks, %0.0f clocks per window, longest %0d, last window done %0d clocks after the input frame",
+        frame, windows, busy, frame_clocks, share, frame_clocks - real'(busy),
+        real'(busy) / real'(windows), longest, fft_window_done[last] - input_end);
+    if (real'(busy) > frame_clocks) begin
+      tb_fail($sformatf(
+              "the FFT engine is busy %0d clocks in frame %0d, which lasts %0.0f clocks",
+              busy,
+              frame,
+              frame_clocks
+              ));
+    end
+  end
+endtask
+
+// status registers read at random times while frames stream, and ERROR and IRQ_STATUS cleared
+// under traffic with random strobes
+localparam int STATUS_CLEAR_FRAMES = 6;
+
+longint status_error_lo;
+int status_partial_clears = 0;
+int status_bits_cleared = 0;
+
+task automatic poll_random(input int gap_max);
+  logic [11:0] every[$];
+  every = '{
+      REG_STATUS,
+      REG_ERROR,
+      REG_IRQ_STATUS,
+      REG_FRAME_IN,
+      REG_FRAME_OUT,
+      REG_SCENE_CUTS,
+      REG_CONFIDENCE,
+      REG_PEAK_LATE,
+      REG_HIST + 12'(4 * urandom_between(0, 255)),
+      REG_HIST + 12'(4 * urandom_between(0, 255)),
+      REG_HIST + 12'(4 * urandom_between(0, 255))
+  };
+  polling = 1'b1;
+  while (polling) begin
+    logic [31:0] data;
+    traffic_read(every[$urandom%every.size()], data);
+    tick(urandom_between(0, gap_max));
+  end
+endtask
+
+function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+  logic [31:0] mask;
+  for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+  return mask;
+endfunction
+
+// a bit outside the strobed bytes never clears, and a strobed bit reads clear after the write
+// or after a second full clear, unless memory responses can set it again at any clock
+task automatic clear_under_traffic(input logic [11:0] addr);
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  logic [31:0] last_value;
+  logic [31:0] kept;
+  logic [31:0] recurring;
+  logic [ 3:0] strb;
+  string name;
+  name = addr == REG_ERROR ? "ERROR" : "IRQ_STATUS";
+  recurring = addr == REG_ERROR ? 32'h0000_0170 : 32'(1) << IRQ_MEMORY_ERROR;
+  strb = 4'($urandom);
+  read(addr, old_value);
+  write(addr, 32'hFFFF_FFFF, strb);
+  read(addr, new_value);
+  status_partial_clears++;
+  kept = old_value & ~strobe_mask(strb);
+  if ((kept & ~new_value) != 0) begin
+    tb_fail($sformatf(
+            "%s 0x%03h after a clear with strobes %04b under traffic, was 0x%03h",
+            name,
+            new_value,
+            strb,
+            old_value
+            ));
+  end
+  status_bits_cleared += $countones(old_value & strobe_mask(strb) & ~new_value);
+  if ((old_value & new_value & strobe_mask(strb) & ~recurring) == 0) return;
+  write(addr, 32'hFFFF_FFFF);
+  read(addr, last_value);
+  if ((old_value & new_value & last_value & strobe_mask(strb) & ~recurring) != 0) begin
+    tb_fail($sformatf(
+            "%s bits 0x%03h still set after two clears under traffic",
+            name,
+            old_value & new_value & last_value & ~recurring
+            ));
+  end
+endtask
+
+task automatic test_status_random();
+  tsh_frame frame;
+  configure(256, 128, 1'b1);
+  random_traffic();
+  busy_memory();
+
+  // two tile rows of buffer 0 fail, so that frames 1 and 4 lose more lines than the error table holds
+  status_error_lo = ref_base[0] + 4 * 8192;
+  tsh_tb_top.u_ddr.add_read_error(status_error_lo, status_error_lo + 2 * 8192, AXI_RESP_SLVERR);
+  fork
+    poll_random(120);
+  join_none
+  for (int k = 0; k < STATUS_CLEAR_FRAMES; k++) begin
+    frame = textured(k);
+    if (k == 2) frame.set_line(30, 12);
+    if (k == 3) frame.extend(8);
+    if (k == 5) frame.truncate(90);
+    send(frame);
+  end
+  while (tsh_tb_top.u_sb.frames_completed() < STATUS_CLEAR_FRAMES) begin
+    tick(urandom_between(200, 3000));
+    clear_under_traffic(($urandom % 2) ? REG_ERROR : REG_IRQ_STATUS);
+  end
+
+  // a full clear at a quiet point, so that the model and the block agree again
+  drain();
+  wait_memory_quiet();
+  write(REG_ERROR, 32'hFFFF_FFFF);
+  write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  check_registers();
+  for (int k = STATUS_CLEAR_FRAMES; k < STATUS_CLEAR_FRAMES + 3; k++) send(textured(k));
+endtask
+
+task automatic check_status_random();
+  logic [31:0] seen;
+  read(REG_ERROR, seen);
+  $display(
+      "measure status: %0d reads under traffic, %0d clears with random strobes, %0d bits cleared, ERROR 0x%03h at the end",
+      status_reads.size(), status_partial_clears, status_bits_cleared, seen);
+  if (status_bits_cleared == 0) tb_fail("no status bit was cleared under traffic");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "en_clear": test_en_clear();
@@ -1096,6 +1300,8 @@ task automatic run_test(input string name);
     "peak_late": test_peak_late();
     "aux_errors": test_aux_errors();
     "status_traffic": test_status_traffic();
+    "fft_busy": test_fft_busy();
+    "status_random": test_status_random();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1119,6 +1325,8 @@ task automatic check_test(input string name);
     "histogram": check_histogram();
     "peak_late": check_peak_late();
     "aux_errors": check_aux_errors();
+    "fft_busy": check_fft_busy();
+    "status_random": check_status_random();
     default: ;
   endcase
 endtask
