@@ -6,8 +6,8 @@ COV_MINIMUM ?= 90
 .PHONY: coverage coverage-build
 
 coverage-build:
-	$(MAKE) -f dv/tb/tb.mk TB_BUILD_ROOT=$(COV_ROOT)/tb TB_JOBS=$(COV_JOBS) \
-		TB_EXTRA_VFLAGS="--coverage-line --coverage-user $(COV_DIR)/tsh_coverage.vlt" \
+	$(MAKE) -f dv/tb/tb.mk TB_BUILD_ROOT=$(COV_ROOT)/tb TB_JOBS=$(COV_JOBS) TB_CFLAGS= \
+		TB_EXTRA_VFLAGS="--coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 $(COV_DIR)/tsh_coverage.vlt" \
 		tb-build-default
 
 coverage: coverage-build

@@ -8,6 +8,7 @@ TB_TEST_LIST ?= $(TSH_ROOT)/dv/tests/tests.list
 TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
 TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+TB_CFLAGS ?= -CFLAGS -O2
 
 # the peak table monitor needs the correlation unit in the top, which its file list shows
 TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,0)
@@ -42,7 +43,7 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
 	-I$(TSH_ROOT)/dv/tests \
-	-CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
+	$(TB_CFLAGS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
 
 # the model is C, so it is compiled as C and linked in
 vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))

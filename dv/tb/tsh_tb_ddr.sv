@@ -305,6 +305,10 @@ module tsh_tb_ddr (
     string first;
     count = tsh_model_mem_count();
     if (!$value$plusargs("MEM_REPORT=%d", report_limit)) report_limit = 0;
+    if (report_limit > 0) begin
+      $display("ddr report: the model counts %0d scene cuts",
+               tsh_model_reg_read(int'(REG_SCENE_CUTS)));
+    end
     mismatches = 0;
     first = "";
     for (int k = 0; k < count; k++) begin

@@ -1243,7 +1243,7 @@ task automatic test_status_random();
     frame = textured(k);
     if (k == 2) frame.set_line(30, 12);
     if (k == 3) frame.extend(8);
-    if (k == 5) frame.truncate(90);
+    if (k == 4) frame.truncate(90);
     send(frame);
   end
   while (tsh_tb_top.u_sb.frames_completed() < STATUS_CLEAR_FRAMES) begin
