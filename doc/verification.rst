@@ -61,6 +61,17 @@ unit (``TB_CORRELATION``). Without it the model runs without the correlation
 unit, as the interface specification describes the block until that unit
 is built, and every test that needs the peaks fails at its start.
 
+FFT engine monitor
+~~~~~~~~~~~~~~~~~~
+
+``tsh_tb_fft_monitor`` is bound to ``tsh_fft`` and watches its ``fft``
+interface port, the handshakes of ``tsh_fft_if`` only. A window starts at its
+first accepted sample and ends at the accepted phase-plane point with
+``out_last``. The monitor keeps both clocks of every window since the last
+reset and counts the clocks in which a result is held by ``out_ready``.
+Because the next window loads during the inverse row pass, the busy clocks
+of a frame are the union of its windows' intervals.
+
 Bus models
 ~~~~~~~~~~
 
@@ -109,7 +120,10 @@ Bus models
        counted. Unwritten memory reads as a
        hash of its address, so a use of it shows. Bytes read and written
        are counted per named region (ref, dec, spec, vec), and reads in flight
-       are averaged over the clocks in which a test measures.
+       are averaged over the clocks in which a test measures. With
+       ``+MEM_REPORT=``\ *N* the memory check at the end of a test prints its
+       first *N* mismatching bytes, each with the clock of its last write
+       and the number of frames started by then.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -200,8 +214,9 @@ Cover properties are written in the line buffer checker (``ring_full``,
 ``shared_ports_collide``, ``refused_for_stream``) and the writer checker
 (``c_axis_backpressure``, ``c_frame_closed_late``, ``c_tile_waits``,
 ``c_incomplete_row``, ``c_write_error``, ``c_retire_waits_for_response``).
-The testbench is built without coverage collection, so whether they are
-reached is not yet reported.
+The cache checker has nine more (``cover_luma_set_pinned`` to
+``cover_luma_fill_full``). ``make coverage`` reports whether each is reached
+(see Coverage).
 
 Watchdog
 ~~~~~~~~
@@ -209,7 +224,8 @@ Watchdog
 ``tsh_tb_watchdog`` fails a test that runs past 4,000,000 clocks
 (``+TIMEOUT_CYCLES``) or whose input is held off for 200,000 clocks without an
 output beat (``+STALL_CYCLES``). The test runner kills a test after 900 s of
-wall-clock time (``TB_TEST_TIMEOUT``). A test passes only on its ``PASS``
+wall-clock time (``TB_TEST_TIMEOUT``), or after the seconds that its line
+in the test list gives with ``+WALL_SECONDS``. A test passes only on its ``PASS``
 line with exit code zero. A kill, a crash, a missing result line, a missing
 build or a non-zero exit after ``PASS`` is a failure.
 
@@ -293,6 +309,113 @@ Runs
    * - ``make synth``
      - no
      - Synthesis of the default build with cell and macro area per unit
+   * - ``make coverage``
+     - no
+     - The default testbench build with line, branch and user coverage, the
+       runs of ``dv/coverage/tests.list``, and the figures of rtl/ against
+       90% (see Coverage)
+
+Coverage
+--------
+
+``make coverage`` builds the default testbench into ``build/coverage`` with
+``--coverage-line --coverage-user``, which gives line, branch and cover
+property points. The testbench and test files are left out of the
+instrumentation by ``dv/coverage/tsh_coverage.vlt``, and the model is C, so
+only the RTL and the checkers are measured. The slow (initialization) code of
+this build is compiled with ``-O0``, because its coverage tables take far
+longer to compile with optimization than the rest of the build.
+
+The target runs every line of ``dv/coverage/tests.list``, a part of the
+top-level list chosen to finish within ten minutes at two jobs, through the
+test runner. Each run writes its own data file, and only the runs that pass
+are merged with ``verilator_coverage``. ``coverage_report.py`` reads the
+merged file and counts a point as hit when any instance of its module hit
+it. It reports line and branch coverage of rtl/ per directory and the worst
+files, and fails the target when either is below 90% (``COV_MINIMUM``), when
+a cover point of ``dv/coverage/cover_points.list`` is missed in any instance,
+when no point of rtl/ is found, or when a test of the list fails. Points can
+be excluded only by a line of ``dv/coverage/exclusions.list`` with its
+reason. The list holds no exclusion.
+
+The cover points are the cover properties of the line buffer, writer and
+cache checkers. Each is listed by checker module and label.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Directory
+     - Lines
+     - Branches
+   * - rtl/axi/
+     - 100.0% of 28
+     - 100.0% of 32
+   * - rtl/cache/
+     - 97.8% of 135
+     - 91.7% of 312
+   * - rtl/common/
+     - 66.7% of 21
+     - 84.2% of 38
+   * - rtl/corr/
+     - 97.0% of 100
+     - 89.9% of 238
+   * - rtl/ctrl/
+     - 98.2% of 57
+     - 93.8% of 80
+   * - rtl/fft/
+     - 98.9% of 87
+     - 98.5% of 134
+   * - rtl/filter/
+     - 100.0% of 121
+     - 98.3% of 230
+   * - rtl/ingress/
+     - 100.0% of 41
+     - 98.9% of 92
+   * - rtl/linebuf/
+     - 100.0% of 22
+     - 100.0% of 34
+   * - rtl/matcher/
+     - 97.4% of 195
+     - 98.4% of 366
+   * - rtl/mcfetch/
+     - 83.1% of 65
+     - 100.0% of 98
+   * - rtl/stats/
+     - 95.7% of 23
+     - 96.3% of 82
+   * - rtl/top/
+     - 100.0% of 4
+     - 100.0% of 4
+   * - rtl/writer/
+     - 97.6% of 84
+     - 100.0% of 162
+   * - All of rtl/
+     - 96.5% of 983
+     - 96.0% of 1,902
+
+Verilator counts a line point for each block of statements and a branch
+point for each arm of an ``if`` or ``case``. The table gives the figures of
+the ten runs of the coverage list, which all passed and took 11 minutes
+25 seconds at two jobs on a machine shared with other builds. They were taken
+with ``dv/coverage/run_coverage.sh``, the run half of the target, on an
+instrumented build whose slow code was compiled with ``-O0`` by hand. The
+build half of ``make coverage`` with its present compiler flags has not been
+run. Line and branch coverage are above 90% in every directory except
+rtl/common (the RAM wrappers), the lines of rtl/mcfetch and the branches of
+rtl/corr. The worst files are ``tsh_ram_1r1w`` (20% of lines), ``tsh_ram_sp``
+(25%), ``tsh_mcfetch`` (73.1%), ``tsh_cache_walk`` (83.3%) and
+``tsh_stats_stage`` (83.3%), and for branches ``tsh_corr_product`` (70.8%)
+and ``tsh_cache`` (81.2%).
+
+Of the 17 listed cover points, ``shared_ports_collide``,
+``c_retire_waits_for_response``, ``cover_luma_set_pinned``,
+``cover_chroma_set_pinned``, ``cover_error_table_full`` and
+``cover_rotation_with_fills`` were not reached, so the target fails.
+``cover_fallback`` is not listed, because an oversized footprint can occur
+only at ``CACHE_KB`` 16 (Reference tile cache document, section Oversized
+footprints) and the coverage build has 64. ``status_random``, which drives
+more errored reference lines than the error table holds, is not in the
+coverage list.
 
 The formal properties are also written as concurrent assertions in the
 arbiter checker, so they run in every top-level test. The protocol models,
@@ -550,11 +673,12 @@ width by height in pixels.
      - none
      - Input checks, shadow commit and restart rules under random traffic
    * - ``write_error``
-     - default 25
+     - default 25 (SLVERR), 26 (DECERR, ``+RESP=3``)
      - 512 x 128, six frames with EN set, random timing, busy memory,
-       IRQ_ENABLE with MEMORY_ERROR only. SLVERR on tiles 8 to 15 of tile
-       row 3 in reference buffer 1, DECERR on windows 2 and 3 of DEC slot 0,
-       SLVERR on block rows 4 to 7 of VEC slot 1, each range one 4 KiB page.
+       IRQ_ENABLE with MEMORY_ERROR only. The response of ``+RESP`` on tiles
+       8 to 15 of tile row 3 in reference buffer 1 and on block rows 4 to 7
+       of VEC slot 1, DECERR on windows 2 and 3 of DEC slot 0, each range
+       one 4 KiB page.
        The DEC range is programmed at the quiet point after frame 2, where
        ERROR and IRQ_STATUS are checked and cleared, so that frame 4
        correlates the data that frame 2 left. RESTART is written during
@@ -565,6 +689,34 @@ width by height in pixels.
        was offered once per frame that writes its range, so no burst is
        retried.
      - WRITE and MEMORY_ERROR, no retry after an error response
+   * - ``status_random``
+     - default 60
+     - 256 x 128, nine frames with EN set, random timing, busy memory,
+       SLVERR on tile rows 4 and 5 of reference buffer 0, a short line in
+       frame 2, a long frame 3 and a short frame 4. Every status register
+       is read at random gaps of up to 120 clocks. During the first six
+       frames ERROR or IRQ_STATUS is cleared every 200 to 3,000 clocks with
+       random strobes, then both are cleared at a quiet point before three
+       more frames.
+     - A bit outside the strobed bytes never clears. A strobed bit reads
+       clear after the write or after a second full clear, except REF_READ,
+       AUX_READ, WRITE, ERROR_TABLE_FULL and MEMORY_ERROR, which memory
+       responses can set in any clock. At least one bit is cleared under
+       traffic (``measure status``).
+     - Status registers read at random times, write-1-to-clear with
+       partial strobes under traffic, more errored reference lines than
+       the error table holds
+   * - ``fft_busy``
+     - default 61 (1920 x 1080, three frames), max 62 (3840 x 2160, two
+       frames, ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``)
+     - The raster of 1080p480 or 2160p120 (45 blank lines for every 1,080
+       active ones), a (4, 2) pixel pan with noise of sigma 32 codes, read
+       latency 128, output always ready
+     - Every window of every frame starts and ends at the FFT interface,
+       and the busy clocks of each frame do not exceed its frame time. The
+       busy share, the margin, the clocks per window and the end of the
+       last window after the input frame are reported (``measure fft``).
+     - FFT engine share of the frame time
 
 Cover points
 ------------
