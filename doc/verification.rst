@@ -690,7 +690,7 @@ width by height in pixels.
        retried.
      - WRITE and MEMORY_ERROR, no retry after an error response
    * - ``status_random``
-     - default 60
+     - default 60, min 60
      - 256 x 128, nine frames with EN set, random timing, busy memory,
        SLVERR on tile rows 4 and 5 of reference buffer 0, a short line in
        frame 2, a long frame 3 and a short frame 4. Every status register
@@ -708,10 +708,12 @@ width by height in pixels.
        the error table holds
    * - ``fft_busy``
      - default 61 (1920 x 1080, three frames), max 62 (3840 x 2160, two
-       frames, ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``)
+       frames, ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``), min 63
+       (640 x 1080, three frames)
      - The raster of 1080p480 or 2160p120 (45 blank lines for every 1,080
-       active ones), a (4, 2) pixel pan with noise of sigma 32 codes, read
-       latency 128, output always ready
+       active ones), or the 1080p480 line ratio on a narrower frame, a
+       (4, 2) pixel pan with noise of sigma 32 codes, read latency 128,
+       output always ready
      - Every window of every frame starts and ends at the FFT interface,
        and the busy clocks of each frame do not exceed its frame time. The
        busy share, the margin, the clocks per window and the end of the
