@@ -122,8 +122,9 @@ Bus models
        are counted per named region (ref, dec, spec, vec), and reads in flight
        are averaged over the clocks in which a test measures. With
        ``+MEM_REPORT=``\ *N* the memory check at the end of a test prints its
-       first *N* mismatching bytes, each with the clock of its last write
-       and the number of frames started by then.
+       first *N* mismatching bytes, each with the clock of the last write
+       to its beat and the number of frames started by then, and the scene
+       cuts that the model counts.
 
 Scoreboards
 ~~~~~~~~~~~

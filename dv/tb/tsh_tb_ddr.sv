@@ -286,7 +286,7 @@ module tsh_tb_ddr (
 
   function automatic string last_write(input longint index);
     if (!written_cycle.exists(index)) return "never written";
-    return $sformatf("last written in clock %0d with %0d frames in", written_cycle[index],
+    return $sformatf("its beat last written in clock %0d with %0d frames in", written_cycle[index],
                      written_frame[index]);
   endfunction
 
