@@ -8,6 +8,7 @@ TB_TEST_LIST ?= $(TSH_ROOT)/dv/tests/tests.list
 TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
 TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+TB_CFLAGS ?= -CFLAGS -O2
 
 # the peak table monitor needs the correlation unit in the top, which its file list shows
 TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,0)
@@ -28,6 +29,7 @@ TB_SRCS := \
 	$(TSH_ROOT)/dv/tb/tsh_tb_scoreboard.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_peak_monitor.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_watchdog.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_fft_monitor.sv \
 	$(TSH_ROOT)/dv/tests/tsh_tb_tests.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_top.sv
 TB_CHECKERS := $(wildcard $(TSH_ROOT)/dv/checkers/*.sv)
@@ -41,7 +43,7 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
 	-I$(TSH_ROOT)/dv/tests \
-	-CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+	$(TB_CFLAGS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
 
 # the model is C, so it is compiled as C and linked in
 vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))
@@ -50,7 +52,7 @@ $(TB_BUILD_ROOT)/model/%.o: %.c $(wildcard $(TSH_ROOT)/dv/model/*.h)
 	mkdir -p $(dir $@)
 	$(TB_CC) -O2 -std=c11 -I$(TSH_ROOT)/dv/model -I$(TB_VERILATOR_ROOT)/include/vltstd -c $< -o $@
 
-.PHONY: tb-build test-top $(addprefix tb-build-,$(TB_BUILDS))
+.PHONY: tb-build test-top test-long $(addprefix tb-build-,$(TB_BUILDS))
 
 tb-build: $(addprefix tb-build-,$(TB_BUILDS))
 
@@ -74,3 +76,8 @@ $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_
 test-top: tb-build
 	$(TSH_ROOT)/dv/tb/run_tests.sh $(TB_BUILD_ROOT) $(TB_TEST_LIST) $(TB_KNOWN_FAILURES) \
 		$(TB_LOG_DIR) $(TB_JOBS)
+
+# the long list runs outside make ci
+test-long: tb-build
+	$(TSH_ROOT)/dv/tb/run_tests.sh $(TB_BUILD_ROOT) $(TSH_ROOT)/dv/tests/long.list \
+		$(TB_KNOWN_FAILURES) $(TB_LOG_DIR)/long $(TB_JOBS)
