@@ -205,20 +205,19 @@ module tsh_cache_luma_port
   logic                              errored;
   logic                              fire;
 
-  always_comb begin
-    pending = 1'b0;
-    errored = 1'b0;
-    for (int k = 0; k < LINES; k++) begin
-      if (bank_present[k]) begin
-        if (line_state[bank_set[k]][bank_way[k]] == LINE_PENDING) pending = 1'b1;
-        if (line_state[bank_set[k]][bank_way[k]] == LINE_INVALID) errored = 1'b1;
-        if (line_state[bank_set[k]][bank_way[k]] == LINE_VALID &&
-            line_errored[bank_set[k]][bank_way[k]]) begin
-          errored = 1'b1;
-        end
-      end
-    end
-  end
+  tsh_cache_line_scan #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .LINES(LINES)
+  ) u_scan (
+      .present     (bank_present),
+      .set         (bank_set),
+      .way         (bank_way),
+      .line_state  (line_state),
+      .line_errored(line_errored),
+      .pending     (pending),
+      .errored     (errored)
+  );
 
   assign fire      = bank_valid && !fill_full && (bank_short || !pending);
   assign bank_load = !bank_valid || fire;
