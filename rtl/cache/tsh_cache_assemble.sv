@@ -20,27 +20,34 @@ module tsh_cache_assemble
   typedef sample_t [READ_SAMPLES-1:0] samples_t;
   typedef logic [SPAN_BITS-1:0] span_t;
 
-  // row r reads frame row y + r clamped. The window holds every frame row
-  // at its row mod 8, and the frame height is a multiple of 8.
+  // row r reads frame row y + r clamped. The window holds every frame row at
+  // its row mod 8, and the frame height is a multiple of 8. A frame is taller
+  // than a region, so one edge row serves every row outside the frame.
+  typedef samples_t [READ_ROWS-1:0] row_set_t;
+
+  row_set_t [ ROW_INDEX_BITS:0] rotated;
+  samples_t                     edge_row;
+  logic     [REGION_HEIGHT-1:0] outside;
   samples_t [REGION_HEIGHT-1:0] picked;
 
+  assign rotated[0] = rows;
+
+  for (genvar level = 0; level < ROW_INDEX_BITS; level++) begin : g_rotate
+    localparam int unsigned STEP = 1 << (ROW_INDEX_BITS - 1 - level);
+    for (genvar row = 0; row < READ_ROWS; row++) begin : g_row
+      assign rotated[level+1][row] = y[ROW_INDEX_BITS-1-level] ?
+          rotated[level][(row+STEP)%READ_ROWS] : rotated[level][row];
+    end
+  end
+
+  assign edge_row = y[COORD_BITS-1] ? rows[0] : rows[READ_ROWS-1];
+
   for (genvar row = 0; row < REGION_HEIGHT; row++) begin : g_row
-    wide_t                      source;
-    logic  [ROW_INDEX_BITS-1:0] index;
+    wide_t source;
 
     assign source = wide_t'(y) + wide_t'(row);
-
-    always_comb begin
-      if (source < 0) begin
-        index = '0;
-      end else if (source >= wide_t'({1'b0, height})) begin
-        index = '1;
-      end else begin
-        index = source[ROW_INDEX_BITS-1:0];
-      end
-    end
-
-    assign picked[row] = rows[index];
+    assign outside[row] = source < 0 || source >= wide_t'({1'b0, height});
+    assign picked[row] = outside[row] ? edge_row : rotated[ROW_INDEX_BITS][row];
   end
 
   // columns inside the frame come from a rotation by x mod 32. Columns past
@@ -78,10 +85,13 @@ module tsh_cache_assemble
 
     assign stage[0] = picked[row];
 
+    // the widest step goes first, so the later stages only form the samples
+    // that the region still needs
     for (genvar level = 0; level < SHIFT_STAGES; level++) begin : g_level
+      localparam int unsigned STEP = 1 << (SHIFT_STAGES - 1 - level);
       for (genvar sample = 0; sample < READ_SAMPLES; sample ++) begin : g_sample
-        assign stage[level+1][sample] = x[level] ?
-            stage[level][(sample+(1<<level))%READ_SAMPLES] : stage[level][sample];
+        assign stage[level+1][sample] = x[SHIFT_STAGES-1-level] ?
+            stage[level][(sample+STEP)%READ_SAMPLES] : stage[level][sample];
       end
     end
 
