@@ -101,6 +101,39 @@ module tsh_cache_tags
     return set;
   endfunction
 
+  // the evictable way of the highest rank, the lowest way between equals
+  typedef struct packed {
+    logic                 found;
+    logic [RANK_BITS-1:0] rank;
+    way_t                 way;
+  } choice_t;
+
+  typedef struct packed {
+    logic found;
+    way_t way;
+  } victim_t;
+
+  function automatic choice_t better(choice_t low, choice_t high);
+    if (high.found && (!low.found || high.rank > low.rank)) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  function automatic victim_t victim_of(logic [WAYS-1:0] evictable,
+                                        logic [WAYS-1:0][RANK_BITS-1:0] level);
+    choice_t [WAYS-1:0] node;
+    for (int way = 0; way < WAYS; way++) begin
+      node[way] = '{found: evictable[way], rank: level[way], way: way_t'(way)};
+    end
+    for (int span = WAYS / 2; span >= 1; span = span / 2) begin
+      for (int k = 0; k < span; k++) begin
+        node[k] = better(node[2*k], node[2*k+1]);
+      end
+    end
+    return '{found: node[0].found, way: node[0].way};
+  endfunction
+
   // tile partner in the other half-tile row, for a window aligned to an even row
   function automatic set_t partner_set(set_t set, logic odd_row);
     set_t index_mask;
@@ -234,32 +267,22 @@ module tsh_cache_tags
   logic [SETS-1:0] all_pinned;
 
   for (genvar set = 0; set < SETS; set++) begin : g_victim
-    logic [WAYS-1:0] evictable;
-    logic [WAYS-1:0] held;
-    logic [WAYS-1:0] best;
+    logic    [WAYS-1:0]                evictable;
+    logic    [WAYS-1:0]                held;
+    logic    [WAYS-1:0][RANK_BITS-1:0] level;
+    victim_t                           best;
 
     for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic written;
       assign written = write_select[set] && write_way[set] == way_t'(way);
       assign evictable[way] = state[set][way] != LINE_PENDING && !pinned[set][way] && !written;
       assign held[way] = pinned[set][way] || written;
+      assign level[way] = state[set][way] == LINE_INVALID ? RANK_INVALID : rank[set][way];
     end
 
-    always_comb begin
-      best = '0;
-      for (int level = (1 << RANK_BITS) - 1; level >= 0; level--) begin
-        if (best == '0) begin
-          for (int way = 0; way < WAYS; way++) begin
-            best[way] = evictable[way] &&
-                (state[set][way] == LINE_INVALID ? RANK_INVALID : rank[set][way]) ==
-                RANK_BITS'(level);
-          end
-        end
-      end
-    end
-
-    assign victim_found[set] = |best;
-    assign victim_way[set]   = first_way(best);
+    assign best              = victim_of(evictable, level);
+    assign victim_found[set] = best.found;
+    assign victim_way[set]   = best.way;
     assign all_pinned[set]   = &held;
   end
 
