@@ -17,18 +17,28 @@ module tsh_cache_line_scan
     output logic                                  errored
 );
 
+  // The lines are decoded onto the entries. Only the OR over the lines is
+  // needed, and that is cheaper than a multiplexer for every line.
+  logic [SETS-1:0][WAYS-1:0] selected;
+  logic [SETS-1:0][WAYS-1:0] filling;
+  logic [SETS-1:0][WAYS-1:0] unusable;
+
   always_comb begin
-    pending = 1'b0;
-    errored = 1'b0;
+    selected = '0;
     for (int k = 0; k < LINES; k++) begin
-      if (present[k]) begin
-        case (line_state[set[k]][way[k]])
-          LINE_PENDING: pending = 1'b1;
-          LINE_VALID:   if (line_errored[set[k]][way[k]]) errored = 1'b1;
-          default:      errored = 1'b1;
-        endcase
-      end
+      if (present[k]) selected[set[k]][way[k]] = 1'b1;
     end
   end
+
+  for (genvar s = 0; s < SETS; s++) begin : g_set
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      assign filling[s][w] = selected[s][w] && line_state[s][w] == LINE_PENDING;
+      assign unusable[s][w] = selected[s][w] && (line_state[s][w] == LINE_INVALID ||
+          (line_state[s][w] == LINE_VALID && line_errored[s][w]));
+    end
+  end
+
+  assign pending = |filling;
+  assign errored = |unusable;
 
 endmodule
