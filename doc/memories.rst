@@ -188,34 +188,69 @@ flip-flops and are not counted as SRAM.
      - 16,384 (100%)
      - 2 fakeregfile_128x64
      - 16,384 (100%)
-   * - Cache data bank
-     - 16 x 96 and 32 x 96
-     - 1,536 and 3,072
-     - flip-flops
-     - none
-     - flip-flops
-     - none
-   * - Cache data bank
-     - 48 x 96
-     - 4,608
-     - 4 fakeram7_64x25
-     - 6,400 (72%)
-     - 2 fakeregfile_64x64
-     - 8,192 (56%)
-   * - Cache data bank
-     - 64 x 96
+   * - Cache luma bank, CACHE_KB 16
+     - 32 x 192
      - 6,144
-     - 4 fakeram7_64x25
-     - 6,400 (96%)
-     - 2 fakeregfile_64x64
-     - 8,192 (75%)
-   * - Cache data bank
-     - 128 x 96
+     - 5 fakeram_32x46
+     - 7,360 (83%)
+     - 5 fakeregfile_32x46
+     - 7,360 (83%)
+   * - Cache luma bank, CACHE_KB 64
+     - 128 x 192
+     - 24,576
+     - 3 fakeram7_128x64
+     - 24,576 (100%)
+     - 3 fakeregfile_128x64
+     - 24,576 (100%)
+   * - Cache luma bank, CACHE_KB 128
+     - 256 x 192
+     - 49,152
+     - 3 fakeram_256x64
+     - 49,152 (100%)
+     - 6 fakeregfile_128x64
+     - 49,152 (100%)
+   * - Cache chroma bank, CACHE_KB 16
+     - 16 x 192
+     - 3,072
+     - flip-flops
+     - none
+     - flip-flops
+     - none
+   * - Cache chroma bank, CACHE_KB 64
+     - 64 x 192
      - 12,288
-     - 8 fakeram7_64x25
-     - 12,800 (96%)
-     - 2 fakeregfile_128x64
-     - 16,384 (75%)
+     - 7 fakeram7_64x28
+     - 12,544 (98%)
+     - 3 fakeregfile_64x64
+     - 12,288 (100%)
+   * - Cache chroma bank, CACHE_KB 128
+     - 128 x 192
+     - 24,576
+     - 3 fakeram7_128x64
+     - 24,576 (100%)
+     - 3 fakeregfile_128x64
+     - 24,576 (100%)
+   * - Cache partial rows, MAX_OUTSTANDING_READS 8
+     - 8 x 256
+     - 2,048
+     - flip-flops
+     - none
+     - flip-flops
+     - none
+   * - Cache partial rows, MAX_OUTSTANDING_READS 24
+     - 24 x 256
+     - 6,144
+     - 6 fakeram_32x46
+     - 8,832 (70%)
+     - 6 fakeregfile_32x46
+     - 8,832 (70%)
+   * - Cache partial rows, MAX_OUTSTANDING_READS 32
+     - 32 x 256
+     - 8,192
+     - 6 fakeram_32x46
+     - 8,832 (93%)
+     - 6 fakeregfile_32x46
+     - 8,832 (93%)
    * - FFT transpose buffer
      - 1024 x 36
      - 36,864

@@ -6,7 +6,7 @@ module tsh_ram_tb;
   } shape_t;
 
   // product shapes first, then odd ones that exercise the tiling
-  localparam int unsigned SHAPE_COUNT = 21;
+  localparam int unsigned SHAPE_COUNT = 24;
   localparam shape_t SHAPES[SHAPE_COUNT] = '{
       '{120, 384},
       '{40, 384},
@@ -15,11 +15,14 @@ module tsh_ram_tb;
       '{120, 64},
       '{40, 64},
       '{256, 64},
-      '{16, 96},
-      '{32, 96},
-      '{48, 96},
-      '{64, 96},
-      '{128, 96},
+      '{16, 192},
+      '{32, 192},
+      '{64, 192},
+      '{128, 192},
+      '{256, 192},
+      '{8, 256},
+      '{24, 256},
+      '{32, 256},
       '{1024, 36},
       '{1024, 32},
       '{256, 48},
