@@ -50,3 +50,24 @@ $(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
 
 test-cache: cache-build
 	$(CACHE_ROOT)/dv/unit/cache/run_cache_tests.sh $(CACHE_BUILD) $(CACHE_TESTS)
+
+# Generic gate counts of the default build, one line per module instance. The
+# macros are black boxes, as in the flow.
+CACHE_SYNTH := $(CACHE_ROOT)/build/cache_synth
+CACHE_MACROS := $(basename $(notdir $(wildcard $(CACHE_ROOT)/rtl/common/macros/*.sv)))
+
+.PHONY: synth-cache
+
+synth-cache: $(CACHE_RTL)
+	@mkdir -p $(CACHE_SYNTH)
+	TMPDIR=/tmp yosys -q -l $(CACHE_SYNTH)/yosys.log -p "read_slang -D SYNTHESIS \
+	  --ignore-assertions --keep-hierarchy --allow-toplevel-iface-ports --top tsh_cache \
+	  $(addprefix --blackboxed-module ,$(CACHE_MACROS)) $(CACHE_RTL); \
+	  hierarchy -check -top tsh_cache; synth -top tsh_cache; \
+	  tee -q -o $(CACHE_SYNTH)/cells.txt stat -top tsh_cache"
+	@awk '/^=== design hierarchy/ { tree = 1 } \
+	  !tree && /^=== / { module = $$2 } \
+	  !tree && /^ +[0-9]+ cells$$/ && module !~ /_macro|^fake/ { print $$1, module } \
+	  tree && $$2 == "tsh_cache" { print $$1, "total"; found = 1; exit } \
+	  END { exit !found }' $(CACHE_SYNTH)/cells.txt > $(CACHE_SYNTH)/summary.txt
+	@sort -n -r $(CACHE_SYNTH)/summary.txt
