@@ -293,6 +293,7 @@ Module                      Contents
 ``tsh_cache_banks``         data banks through the RAM wrappers (per group)
 ``tsh_cache_luma_port``     luma read port for the search engine and the MC fetch
 ``tsh_cache_chroma_port``   chroma read port for the MC fetch
+``tsh_cache_line_scan``     pending and error state of the lines of a read (per port)
 ``tsh_cache_assemble``      20 x 5 region from the bank rows, with edge clamping
 ``tsh_cache_pkg``           line, window and set mapping types and functions
 ==========================  =====================================================
@@ -323,6 +324,10 @@ CACHE_KB      Luma window          Chroma window
 
 A 20 x 10 luma region therefore takes one or two windows in the default build,
 and a lookup of up to 127 x 31 pixels at most six.
+
+A window holds one line of every set of its group at every size. A tag SRAM
+that delivered one window per clock would therefore need a single-word bank for
+every set, which no macro fits, so the tags stay in flip-flops.
 
 The walker clamps the region and takes the first window in the clock in which
 ``valid`` is seen, the tag read stage compares the window in the next clock and
@@ -690,21 +695,30 @@ traffic, so it measures neither reference traffic nor lookup throughput, and
 the directed tests listed under Counterexamples and directed tests are left
 to the unit testbench. The cover properties were not collected.
 
-The default build was synthesized alone with the project's synthesis
-configuration, behind a wrapper with flat ports, and timed before placement
-with wire-load estimates and an ideal clock, leaving out paths from ``rst_n``.
+``make synth-cache`` synthesizes the default build alone into the generic
+gates of Yosys, with the macros as black boxes, and lists the cells of every
+module instance. The count is not mapped to ASAP7 cells, and the design is not
+timed.
 
-==========================================  ==============================
-Result                                      Default build
-==========================================  ==============================
-cells                                       381,845
-cell area                                   47,200 um2
-macros                                      78, 23,566 um2
-worst setup slack, slow corner, internal    +874 ps (luma walker)
-worst setup slack, slow corner, ports       +587 ps (lookup ``ready``)
-==========================================  ==============================
+============================  =========================  =======
+Instance                      Module                     Cells
+============================  =========================  =======
+``u_luma_tags``               ``tsh_cache_tags``         164,717
+``u_chroma_tags``             ``tsh_cache_tags``         51,134
+``u_chroma_port.u_assemble``  ``tsh_cache_assemble``     27,539
+``u_luma_port.u_assemble``    ``tsh_cache_assemble``     26,998
+``u_luma_port.u_scan``        ``tsh_cache_line_scan``    9,658
+``u_mshr``                    ``tsh_cache_mshr``         8,685
+``u_luma_port``               ``tsh_cache_luma_port``    6,288
+``u_chroma_port``             ``tsh_cache_chroma_port``  4,994
+``u_luma_fill``               ``tsh_cache_fill_buffer``  4,099
+``u_mshr.u_requests``         ``tsh_fifo``               4,096
+every other instance                                     8,922
+total                                                    317,208
+============================  =========================  =======
 
-The luma tags (166,000 cells) and the two region assemblers (94,000 cells) are
-most of the logic. The cache was not placed or routed, so the slack does not
-yet include wires.
+The tags are most of the logic, because every lookup window and every read
+probe compares the tags of all sets of a group in one clock (see Lookup
+windows). The cache alone has not been synthesized to ASAP7 cells, placed or
+timed.
 
