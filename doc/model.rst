@@ -56,10 +56,10 @@ clear. The restart rule alone decides the RESTARTED bit.
        The window's peak entry and zero test go into the peak table of the
        frame, together with its DEC and SPEC read errors and SPEC write error.
    * - Peaks
-     - ``tsh_model_window_peaks``
-     - The four peaks and the zero test of a window for the frame being
-       searched, from the table that the frame before it filled. A window
-       reported late has no valid peak.
+     - ``tsh_peaks_block``
+     - The entries that a block gets for its own window and its two nearest
+       windows, from the table that the frame before it filled, after the
+       late-window rule has been applied to the readiness of each answer
    * - Candidate matcher
      - ``match_block_row``
      - Current luma and mean, candidate list with clamping and merge,
@@ -174,14 +174,20 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
        the setting.
    * - ``tsh_model_output_count``
      - Number of expected ``m_axis`` beats not yet popped
-   * - ``tsh_model_peak_late``
-     - Reports that the block searched frame *f* (counted from 0 at reset)
-       without the peaks of window (*x*, *y*). The report may come before the
-       model reaches the frame.
-   * - ``tsh_model_bad_late_reports``
-     - Number of reports that the model could not apply: for a frame it has
-       passed, for a window outside the frame, or for a window whose peaks
-       it had already given to a block
+   * - ``tsh_model_peak_answer``
+     - One answer of the peak table, in request order: frame *f* (counted
+       from 0 at reset), window (*x*, *y*) and whether the entry was complete.
+       Answers may come before the model reaches the frame.
+   * - ``tsh_model_peak_reporting``
+     - With 1, the testbench reports every answer and the model takes the
+       readiness of each request from the reports. With 0, every entry is
+       taken as complete. A reset keeps the setting.
+   * - ``tsh_model_bad_peak_answers``
+     - Number of answers that the model could not apply: an answer for
+       another window than the block asks for, a missing answer, an answer
+       for a frame already searched, an answer that no searched block asked
+       for, and a not-ready answer for a window whose first block found it
+       complete
    * - ``tsh_model_publications``, ``tsh_model_published``,
        ``tsh_model_published_frame``
      - The statistics published since reset, in order, the reset values
@@ -213,16 +219,19 @@ has been handled, every expected output beat has left and every write has
 its response. The model sets the ERROR and IRQ_STATUS bits of a frame while
 it handles the beats that cause them, and FRAME_DONE when the frame's last
 line is complete. REF_READ, ERROR_TABLE_FULL and PEAK_LATE are set while
-the block row that makes the errored read or first uses the late window is
-processed, and AUX_READ for DEC and SPEC reads and WRITE for SPEC writes
+the block row that makes the errored read or holds the late window's first
+block is processed, and AUX_READ for DEC and SPEC reads and WRITE for SPEC writes
 while the window row is correlated. A scene cut is counted at the block that
 declares it. HIST, CONFIDENCE and PEAK_LATE change when the frame ends.
 
-The model cannot know whether a window's peaks were ready in time, so the
-testbench reports every window that the block searched without its peaks
-before the model searches the block rows that use it. Readiness only grows
-during a frame, so a window found late once was late at its first request,
-and the model gives it no valid peak for the whole frame.
+The model cannot know whether a window's entry was complete when a block
+asked for it, so the testbench reports the answer to every peak request,
+and the model searches a block row only after the block has had every
+answer of that row. Each searched block takes the next three answers of its
+frame, which must be for its own window, the horizontally nearest and the
+vertically nearest, and the model applies the late-window rule to them. A
+frame whose predecessor was restarted has no valid peak, so its answers are
+checked for their windows but make no window late.
 
 Memory image
 ------------
@@ -341,20 +350,26 @@ choice shown, and each one is also noted beside the code.
        ERROR_TABLE_FULL is set. Tests keep every error range within 16
        lines, because the block also counts lines that its prefetch fetches
        and no read touches.
-   * - An errored read of the previous vector field
-     - Decided per four-byte record. Every searched block whose own record
-       touches a read error range sets AUX_READ and has no temporal
-       candidate.
+   * - An errored read beat of the previous vector field
+     - Every searched block whose record lies in the beat sets AUX_READ and
+       has no temporal candidate. A beat that holds only records of blocks
+       that are not searched sets nothing.
    * - The first peak of the horizontally or vertically nearest window
      - It is taken when it is valid, with no height test.
    * - A block whose previous record was never written
      - The record reads as zero, so it gives no temporal candidate, and the
        bytes are counted as undefined.
-   * - When a window's peaks count as not ready
-     - When any peak request of the frame for the window found it not
-       ready. The window then has no valid peak for every block of the
-       frame, neighbours included, and PEAK_LATE counts it once, at its
-       first use in block order.
+   * - A window whose first block is not searched, after a scene cut or
+       once the error table is full
+     - The window is not late. Answers to blocks that are not searched are
+       not used, whatever the block asked.
+   * - A block with no neighbouring window on either side (one window
+       column or one window row)
+     - The block asks for its own window in that place, and the answer
+       gives no candidate.
+   * - ZERO_SAD when a later candidate, such as the temporal candidate,
+       is the zero vector
+     - The zero vector is then a candidate, so ZERO_SAD is its SAD.
    * - A scene cut in a frame whose windows hold valid peaks that no block
        has been given yet
      - A cut is declared only once a block of the frame, at or before the
@@ -526,24 +541,39 @@ sample from the image bit by bit.
        wrote it stand, the next frame's entry for the window has no peak, and
        no refused byte is read
    * - Late peaks
-     - A report before the frame starts, a window without peaks and counted
-       once, ERROR and IRQ_STATUS, publication at the end of the frame, and
-       reports after use, for a past frame and outside the window grid
+     - Answers before the frame starts, a neighbour not ready before its
+       first block that gives nothing and is not late, a window late at its
+       first block that gives nothing from then on, also as a neighbour,
+       counted once, ERROR and IRQ_STATUS, no late window after a restarted
+       frame, publication at the end of the frame, and answers for another
+       window, missing, for a past frame, left over, or not ready after
+       the window was found complete
+   * - Zero-vector candidate
+     - The zero vector first where the window has no peak, no zero
+       candidate where a pan fails the zero test, the temporal candidate or
+       the first peak first instead, a zero temporal candidate, and ZERO_SAD
+       of 65535 where the zero vector is not a candidate, also when an
+       integer step evaluates it, and the SAD of a final zero vector
    * - Statistics
      - Histogram entries of flat still blocks at two differences, the mean
        confidence at a noise sigma of 1/16, low-confidence blocks that
        declare no cut without a valid peak, zero statistics of a restarted
        frame and none of a frame with EN clear
+   * - Previous records per read beat
+     - An error range on one four-byte record makes all eight records of
+       its beat unusable and leaves the next beat and row usable, with
+       AUX_READ
    * - Scene cut
      - A new scene during a pan with CUT_FRAC 64: the cut at block 63, zero
        records after it, SCENE_CUTS and SCENE_CUT, the next frame restarted
        with RESTARTED clear, its spectrum stored, and no cut in the frame
-       after it, which has no peak
+       after it, which has no peak and, with a window not ready everywhere,
+       no late window
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 40 cases. It was also run
+The self-test was run with gcc 12 and passed all 42 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

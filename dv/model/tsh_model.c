@@ -156,14 +156,19 @@ unsigned tsh_model_reg_read(int addr)
 }
 
 /* frame counts commits since reset from 0 */
-void tsh_model_peak_late(int frame, int window_x, int window_y)
+void tsh_model_peak_answer(int frame, int window_x, int window_y, int ready)
 {
-  tsh_peaks_late(frame, window_x, window_y);
+  tsh_peaks_answer(frame, window_x, window_y, ready);
 }
 
-int tsh_model_bad_late_reports(void)
+void tsh_model_peak_reporting(int reported)
 {
-  return tsh_peaks_bad_reports();
+  tsh_peaks_reported(reported);
+}
+
+int tsh_model_bad_peak_answers(void)
+{
+  return tsh_peaks_bad_answers();
 }
 
 int tsh_model_publications(void)

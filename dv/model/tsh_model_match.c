@@ -10,7 +10,7 @@ tsh_motion_t tsh_motion;
 #define PLANE_ERRORED 0x1u
 #define HALF_ERRORED 0x2u
 
-/* previous_state bits per vector record */
+/* previous_state bits per vector record, set for every record of an errored read beat */
 #define RECORD_READ_ERROR 0x1u
 
 #define RECORD_MV_MASK 0xFFu
@@ -186,6 +186,7 @@ typedef struct {
   void *context;
   tsh_search_result_t *result;
   int have_best;
+  unsigned sad_at_zero;
 } search_state_t;
 
 static unsigned evaluate(search_state_t *state, int vx, int vy)
@@ -201,7 +202,7 @@ static unsigned evaluate(search_state_t *state, int vx, int vy)
   }
   result->evaluations++;
   if (vx == 0 && vy == 0)
-    result->zero_sad = sad;
+    state->sad_at_zero = sad;
   if (!state->have_best || cost < result->cost) {
     state->have_best = 1;
     result->vx = vx;
@@ -247,9 +248,15 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   state.context = context;
   state.result = result;
   state.have_best = 0;
+  state.sad_at_zero = TSH_ZERO_SAD_UNKNOWN;
 
-  for (index = 0; index < candidates->count; index++)
+  /* ZERO_SAD is known only where the zero vector is a candidate or the final vector */
+  result->zero_sad = TSH_ZERO_SAD_UNKNOWN;
+  for (index = 0; index < candidates->count; index++) {
     evaluate(&state, candidates->vx[index], candidates->vy[index]);
+    if (candidates->vx[index] == 0 && candidates->vy[index] == 0)
+      result->zero_sad = state.sad_at_zero;
+  }
   cx = result->vx;
   cy = result->vy;
   centre = (long)result->cost;
@@ -268,6 +275,8 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
+  if (result->vx == 0 && result->vy == 0)
+    result->zero_sad = result->sad;
 }
 
 /* confidence and mode */
@@ -427,7 +436,9 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
                                 (tsh_vec_record_t)bytes[2] << 16 |
                                 (tsh_vec_record_t)bytes[3] << 24;
       motion->previous_state[index] =
-          tsh_mem_read_response(addr, TSH_VEC_RECORD_BYTES) != 0 ? RECORD_READ_ERROR : 0;
+          tsh_mem_read_response(addr & ~(tsh_addr_t)(TSH_BEAT_BYTES - 1), TSH_BEAT_BYTES) != 0
+              ? RECORD_READ_ERROR
+              : 0;
     }
   }
 }
@@ -531,18 +542,7 @@ static int nearest_window(int index, int count, int position)
   return index + side;
 }
 
-static void add_first_peak(const tsh_context_t *ctx, int wx, int wy, tsh_candidates_t *list)
-{
-  tsh_window_peaks_t peaks;
-
-  if (wx < 0 || wy < 0)
-    return;
-  tsh_model_window_peaks(ctx, wx, wy, &peaks);
-  if (peaks.peak[0].valid)
-    tsh_add_candidate(list, peaks.peak[0].x, peaks.peak[0].y);
-}
-
-/* zero, temporal, window peaks, then the first peaks of the nearest windows */
+/* zero when admitted, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback)
 {
@@ -550,25 +550,42 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   int windows_y = ctx->height / TSH_WINDOW_PIXELS;
   int wx = x0 / TSH_WINDOW_PIXELS < windows_x - 1 ? x0 / TSH_WINDOW_PIXELS : windows_x - 1;
   int wy = y0 / TSH_WINDOW_PIXELS < windows_y - 1 ? y0 / TSH_WINDOW_PIXELS : windows_y - 1;
-  tsh_window_peaks_t peaks;
+  int near_x = nearest_window(wx, windows_x, x0 + TSH_BLOCK_WIDTH / 2);
+  int near_y = nearest_window(wy, windows_y, y0 + TSH_BLOCK_HEIGHT / 2);
+  tsh_peak_request_t request[3];
+  tsh_window_peaks_t answer[3];
+  const tsh_window_peaks_t *peaks = &answer[0];
   int n;
 
-  tsh_model_window_peaks(ctx, wx, wy, &peaks);
-  *admits_fallback = !window_has_peak(&peaks) || peaks.zero_pass;
+  /* a missing neighbour is asked for as the own window again and gives nothing */
+  request[0].wx = wx;
+  request[0].wy = wy;
+  request[0].candidate = 1;
+  request[1].wx = near_x < 0 ? wx : near_x;
+  request[1].wy = wy;
+  request[1].candidate = near_x >= 0;
+  request[2].wx = wx;
+  request[2].wy = near_y < 0 ? wy : near_y;
+  request[2].candidate = near_y >= 0;
+  tsh_peaks_block(ctx, x0 / TSH_BLOCK_WIDTH, y0 / TSH_BLOCK_HEIGHT, request, answer);
+  *admits_fallback = !window_has_peak(peaks) || peaks->zero_pass;
 
   list->count = 0;
-  tsh_add_candidate(list, 0, 0);
+  if (*admits_fallback)
+    tsh_add_candidate(list, 0, 0);
   if (previous_error)
     tsh_regs_error(TSH_ERROR_AUX_READ);
   else if (previous & RECORD_VALID)
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
   for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
-    const tsh_peak_t *peak = &peaks.peak[n];
-    if (peak->valid && peak->height >= ((unsigned)ctx->peak_frac * peaks.peak[0].height) >> 8)
+    const tsh_peak_t *peak = &peaks->peak[n];
+    if (peak->valid && peak->height >= ((unsigned)ctx->peak_frac * peaks->peak[0].height) >> 8)
       tsh_add_candidate(list, peak->x, peak->y);
   }
-  add_first_peak(ctx, nearest_window(wx, windows_x, x0 + TSH_BLOCK_WIDTH / 2), wy, list);
-  add_first_peak(ctx, wx, nearest_window(wy, windows_y, y0 + TSH_BLOCK_HEIGHT / 2), list);
+  for (n = 1; n < 3; n++) {
+    if (answer[n].peak[0].valid)
+      tsh_add_candidate(list, answer[n].peak[0].x, answer[n].peak[0].y);
+  }
 }
 
 void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, size_t stride)
@@ -607,6 +624,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     /* after a scene cut every block passes with a zero record */
     if (tsh_stats_cut()) {
+      tsh_peaks_skip_rest();
       result->mode = TSH_MODE_PASS;
       tsh_stats_block(ctx, 0, 0, 0, 0, 0);
       continue;
@@ -614,6 +632,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     /* the rest of the frame passes through once the error table is full */
     if (motion->table_full) {
+      tsh_peaks_skip_rest();
       result->mode = TSH_MODE_PASS;
       result->record = RECORD_ERROR;
       tsh_stats_block(ctx, 0, 0, 0, 0, 0);

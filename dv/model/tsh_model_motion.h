@@ -16,6 +16,7 @@ extern "C" {
 #define TSH_PEAKS_PER_WINDOW 4
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
+#define TSH_ZERO_SAD_UNKNOWN 65535u
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20
@@ -48,8 +49,15 @@ typedef struct {
   tsh_peak_t peak[TSH_PEAKS_PER_WINDOW];
 } tsh_window_peaks_t;
 
-/* the peaks that the frame with context ctx may take from window (wx, wy), in table order */
+/* the entry of window (wx, wy) in the table that the frame with context ctx searches with */
 void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *peaks);
+
+/* one peak request of a block, and whether its answer can give candidates */
+typedef struct {
+  int wx;
+  int wy;
+  int candidate;
+} tsh_peak_request_t;
 
 /* correlation of the frame at the input and the peak tables */
 #define TSH_WINDOW_COLUMNS_MAX 32
@@ -60,8 +68,12 @@ void tsh_peaks_reset(void);
 void tsh_peaks_enable(int enabled);
 void tsh_peaks_begin_frame(const tsh_context_t *ctx);
 void tsh_peaks_window_row(const tsh_context_t *ctx, int wy);
-void tsh_peaks_late(int commit, int wx, int wy);
-int tsh_peaks_bad_reports(void);
+void tsh_peaks_reported(int reported);
+void tsh_peaks_answer(int commit, int wx, int wy, int ready);
+void tsh_peaks_block(const tsh_context_t *ctx, int bx, int by, const tsh_peak_request_t request[3],
+                     tsh_window_peaks_t out[3]);
+void tsh_peaks_skip_rest(void);
+int tsh_peaks_bad_answers(void);
 int tsh_peaks_gave_peak(void);
 int tsh_peaks_late_count(void);
 

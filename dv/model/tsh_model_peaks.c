@@ -19,29 +19,33 @@ typedef struct {
   uint8_t spectrum_bad[TSH_WINDOWS_MAX];
 } peak_table_t;
 
+/* one answer of the peak table, in request order */
 typedef struct {
   int commit;
   int wx;
   int wy;
-} late_report_t;
+  int ready;
+} peak_answer_t;
 
 typedef struct {
   int disabled;
+  int reported;
   peak_table_t table[2];
   peak_table_t *building;
   peak_table_t *searching;
   int commit;
   int windows_x;
   int windows_y;
+  uint8_t asked[TSH_WINDOWS_MAX];
   uint8_t late[TSH_WINDOWS_MAX];
-  uint8_t counted[TSH_WINDOWS_MAX];
-  uint8_t used[TSH_WINDOWS_MAX];
   int late_count;
   int gave_peak;
-  late_report_t *pending;
-  size_t pending_count;
-  size_t pending_capacity;
-  int bad_reports;
+  int every_block;
+  peak_answer_t *answers;
+  size_t answer_head;
+  size_t answer_count;
+  size_t answer_capacity;
+  int bad_answers;
 } peaks_state_t;
 
 static peaks_state_t peaks;
@@ -56,7 +60,12 @@ void tsh_peaks_enable(int enabled)
   peaks.disabled = !enabled;
 }
 
-/* the enable is a property of the build, so a reset keeps it */
+void tsh_peaks_reported(int reported)
+{
+  peaks.reported = reported;
+}
+
+/* the enable and the reporting are properties of the build, so a reset keeps them */
 void tsh_peaks_reset(void)
 {
   memset(peaks.table, 0, sizeof(peaks.table));
@@ -65,35 +74,44 @@ void tsh_peaks_reset(void)
   peaks.commit = -1;
   peaks.windows_x = 0;
   peaks.windows_y = 0;
+  memset(peaks.asked, 0, sizeof(peaks.asked));
   memset(peaks.late, 0, sizeof(peaks.late));
-  memset(peaks.counted, 0, sizeof(peaks.counted));
-  memset(peaks.used, 0, sizeof(peaks.used));
   peaks.late_count = 0;
   peaks.gave_peak = 0;
-  peaks.pending_count = 0;
-  peaks.bad_reports = 0;
+  peaks.every_block = 0;
+  peaks.answer_head = 0;
+  peaks.answer_count = 0;
+  peaks.bad_answers = 0;
 }
 
-static void mark_late(int wx, int wy)
+static void bad_answer(const char *what, int commit, int wx, int wy)
 {
-  int index = window_index(wx, wy);
+  if (peaks.bad_answers < 8)
+    fprintf(stderr, "tsh_model: peak answer of frame %d window (%d, %d): %s\n", commit, wx, wy,
+            what);
+  peaks.bad_answers++;
+}
 
-  /* a late report after the window gave its peaks cannot be modelled */
-  if (wx < 0 || wy < 0 || wx >= peaks.windows_x || wy >= peaks.windows_y ||
-      (peaks.used[index] && !peaks.late[index])) {
-    peaks.bad_reports++;
-    return;
+/* answers left over from a frame whose every block the model searched were never asked for */
+static void drop_answers_before(int commit)
+{
+  while (peaks.answer_count > 0 && peaks.answers[peaks.answer_head].commit < commit) {
+    const peak_answer_t *answer = &peaks.answers[peaks.answer_head];
+    if (peaks.every_block && answer->commit == peaks.commit)
+      bad_answer("no searched block asked for it", answer->commit, answer->wx, answer->wy);
+    peaks.answer_head++;
+    peaks.answer_count--;
   }
-  peaks.late[index] = 1;
+  if (peaks.answer_count == 0)
+    peaks.answer_head = 0;
 }
 
 /* the frame at the input searches with the table of the frame before it */
 void tsh_peaks_begin_frame(const tsh_context_t *ctx)
 {
   peak_table_t *table = peaks.searching;
-  size_t kept = 0;
-  size_t n;
 
+  drop_answers_before(ctx->commit);
   peaks.searching = peaks.building;
   peaks.building = table;
   memset(table, 0, sizeof(*table));
@@ -104,57 +122,54 @@ void tsh_peaks_begin_frame(const tsh_context_t *ctx)
   peaks.commit = ctx->commit;
   peaks.windows_x = table->windows_x;
   peaks.windows_y = table->windows_y;
+  memset(peaks.asked, 0, sizeof(peaks.asked));
   memset(peaks.late, 0, sizeof(peaks.late));
-  memset(peaks.counted, 0, sizeof(peaks.counted));
-  memset(peaks.used, 0, sizeof(peaks.used));
   peaks.late_count = 0;
   peaks.gave_peak = 0;
-
-  /* reports that came in before the model reached the frame */
-  for (n = 0; n < peaks.pending_count; n++) {
-    const late_report_t *report = &peaks.pending[n];
-    if (report->commit == ctx->commit)
-      mark_late(report->wx, report->wy);
-    else if (report->commit > ctx->commit)
-      peaks.pending[kept++] = *report;
-    else
-      peaks.bad_reports++;
-  }
-  peaks.pending_count = kept;
+  peaks.every_block = ctx->process == TSH_PROCESS_SEARCH && peaks.reported && !peaks.disabled;
 }
 
-void tsh_peaks_late(int commit, int wx, int wy)
+/* blocks that the model does not search may still have asked in the block */
+void tsh_peaks_skip_rest(void)
 {
-  late_report_t *report;
+  peaks.every_block = 0;
+}
 
-  if (commit == peaks.commit) {
-    mark_late(wx, wy);
-    return;
-  }
+void tsh_peaks_answer(int commit, int wx, int wy, int ready)
+{
+  peak_answer_t *answer;
+
   if (commit < peaks.commit) {
-    peaks.bad_reports++;
+    bad_answer("its frame has already been searched", commit, wx, wy);
     return;
   }
-  if (peaks.pending_count == peaks.pending_capacity) {
-    size_t capacity = peaks.pending_capacity ? 2 * peaks.pending_capacity : 64;
-    late_report_t *grown =
-        (late_report_t *)realloc(peaks.pending, capacity * sizeof(late_report_t));
-    if (grown == NULL) {
-      fprintf(stderr, "tsh_model: out of memory\n");
-      exit(1);
+  if (peaks.answer_head + peaks.answer_count == peaks.answer_capacity) {
+    if (peaks.answer_head > 0) {
+      memmove(peaks.answers, &peaks.answers[peaks.answer_head],
+              peaks.answer_count * sizeof(peak_answer_t));
+      peaks.answer_head = 0;
+    } else {
+      size_t capacity = peaks.answer_capacity ? 2 * peaks.answer_capacity : 1024;
+      peak_answer_t *grown =
+          (peak_answer_t *)realloc(peaks.answers, capacity * sizeof(peak_answer_t));
+      if (grown == NULL) {
+        fprintf(stderr, "tsh_model: out of memory\n");
+        exit(1);
+      }
+      peaks.answers = grown;
+      peaks.answer_capacity = capacity;
     }
-    peaks.pending = grown;
-    peaks.pending_capacity = capacity;
   }
-  report = &peaks.pending[peaks.pending_count++];
-  report->commit = commit;
-  report->wx = wx;
-  report->wy = wy;
+  answer = &peaks.answers[peaks.answer_head + peaks.answer_count++];
+  answer->commit = commit;
+  answer->wx = wx;
+  answer->wy = wy;
+  answer->ready = ready;
 }
 
-int tsh_peaks_bad_reports(void)
+int tsh_peaks_bad_answers(void)
 {
-  return peaks.bad_reports;
+  return peaks.bad_answers;
 }
 
 int tsh_peaks_gave_peak(void)
@@ -167,31 +182,84 @@ int tsh_peaks_late_count(void)
   return peaks.late_count;
 }
 
-/* a late window has no valid peak for the whole frame and is counted once */
+/* the entry that the table holds for window (wx, wy) of the frame with context ctx */
 void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *out)
 {
   const peak_table_t *table = peaks.searching;
-  int index = window_index(wx, wy);
-  int n;
 
   memset(out, 0, sizeof(*out));
-  if (peaks.disabled || ctx->commit != peaks.commit || wx >= table->windows_x ||
-      wy >= table->windows_y)
+  if (peaks.disabled || ctx->commit != peaks.commit || wx < 0 || wy < 0 ||
+      wx >= table->windows_x || wy >= table->windows_y)
     return;
+  *out = table->entry[window_index(wx, wy)];
+}
 
-  peaks.used[index] = 1;
-  if (peaks.late[index]) {
-    if (!peaks.counted[index]) {
-      peaks.counted[index] = 1;
-      peaks.late_count++;
-      tsh_regs_error(TSH_ERROR_PEAK_LATE);
-    }
-    return;
+/* readiness of the next answer, which must be for the window the block asks for */
+static int next_answer(const tsh_context_t *ctx, int wx, int wy)
+{
+  const peak_answer_t *answer;
+
+  if (!peaks.reported)
+    return 1;
+  drop_answers_before(ctx->commit);
+  if (peaks.answer_count == 0 || peaks.answers[peaks.answer_head].commit != ctx->commit) {
+    bad_answer("missing when the model searched the block", ctx->commit, wx, wy);
+    return 1;
   }
+  answer = &peaks.answers[peaks.answer_head];
+  if (answer->wx != wx || answer->wy != wy)
+    bad_answer("given for another window than the block asked for", answer->commit, answer->wx,
+               answer->wy);
+  peaks.answer_head++;
+  peaks.answer_count--;
+  return answer->ready;
+}
 
-  *out = table->entry[index];
-  for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
-    if (out->peak[n].valid)
+/*
+ * The requests of block (bx, by), in order: its own window, the horizontally and the
+ * vertically nearest. A window is late when it is not ready at the own request of its
+ * first block, and a late window gives nothing for the rest of the frame.
+ */
+void tsh_peaks_block(const tsh_context_t *ctx, int bx, int by, const tsh_peak_request_t request[3],
+                     tsh_window_peaks_t out[3])
+{
+  const peak_table_t *table = peaks.searching;
+  int role;
+
+  for (role = 0; role < 3; role++) {
+    int wx = request[role].wx;
+    int wy = request[role].wy;
+    int index = window_index(wx, wy);
+    int ready;
+
+    memset(&out[role], 0, sizeof(out[role]));
+    if (peaks.disabled || ctx->commit != peaks.commit)
+      continue;
+    ready = next_answer(ctx, wx, wy);
+
+    /* after a restarted frame no window holds a peak or can be late */
+    if (!table->correlated)
+      continue;
+    if (role == 0 && bx == wx * TSH_WINDOW_PIXELS / TSH_BLOCK_WIDTH &&
+        by == wy * TSH_WINDOW_PIXELS / TSH_BLOCK_HEIGHT) {
+      peaks.asked[index] = 1;
+      if (!ready) {
+        peaks.late[index] = 1;
+        peaks.late_count++;
+        tsh_regs_error(TSH_ERROR_PEAK_LATE);
+      }
+    }
+    if (peaks.late[index])
+      continue;
+    if (!ready) {
+      if (peaks.asked[index])
+        bad_answer("not ready after its first block found it ready", ctx->commit, wx, wy);
+      continue;
+    }
+    if (!request[role].candidate)
+      continue;
+    out[role] = table->entry[index];
+    if (out[role].peak[0].valid)
       peaks.gave_peak = 1;
   }
 }

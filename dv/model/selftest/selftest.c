@@ -842,6 +842,8 @@ int main(void)
       {"DEC and SPEC read errors", case_aux_read_errors},
       {"SPEC write error", case_spec_write_error},
       {"late peaks", case_late_peaks},
+      {"zero-vector candidate", case_zero_candidate},
+      {"previous records per read beat", case_record_beats},
       {"statistics", case_statistics},
       {"scene cut", case_scene_cut},
       {"byte strobes", case_strobes},

@@ -321,48 +321,269 @@ void case_spec_write_error(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
+/* the windows that block (bx, by) asks for, own, horizontal and vertical, worked out here */
+static void block_requests(int bx, int by, int windows_x, int windows_y, int wx[3], int wy[3])
+{
+  int own_x = bx * 16 / 128 < windows_x - 1 ? bx * 16 / 128 : windows_x - 1;
+  int own_y = by * 8 / 128 < windows_y - 1 ? by * 8 / 128 : windows_y - 1;
+  int side_x = bx * 16 + 8 < 128 * own_x + 64 ? -1 : 1;
+  int side_y = by * 8 + 4 < 128 * own_y + 64 ? -1 : 1;
+
+  if (own_x + side_x < 0 || own_x + side_x >= windows_x)
+    side_x = -side_x;
+  if (own_x + side_x < 0 || own_x + side_x >= windows_x)
+    side_x = 0;
+  if (own_y + side_y < 0 || own_y + side_y >= windows_y)
+    side_y = -side_y;
+  if (own_y + side_y < 0 || own_y + side_y >= windows_y)
+    side_y = 0;
+  wx[0] = own_x;
+  wy[0] = own_y;
+  wx[1] = own_x + side_x;
+  wy[1] = own_y;
+  wx[2] = own_x;
+  wy[2] = own_y + side_y;
+}
+
+/* the answers of every block of a frame, ready unless the window is not_ready */
+static void answer_frame(int commit, int not_ready_x, int not_ready_y)
+{
+  int wx[3];
+  int wy[3];
+  int bx;
+  int by;
+  int n;
+
+  for (by = 0; by < HEIGHT / 8; by++) {
+    for (bx = 0; bx < BLOCKS_X; bx++) {
+      block_requests(bx, by, WIDTH / 128, HEIGHT / 128, wx, wy);
+      for (n = 0; n < 3; n++) {
+        int ready = wx[n] != not_ready_x || wy[n] != not_ready_y;
+        tsh_model_peak_answer(commit, wx[n], wy[n], ready);
+      }
+    }
+  }
+}
+
+/* three answers for block (bx, by) and what the rule gives it */
+static void ask(int bx, int by, int ready_own, int ready_horizontal, int ready_vertical,
+                tsh_window_peaks_t out[3])
+{
+  tsh_peak_request_t request[3];
+  int wx[3];
+  int wy[3];
+  int n;
+
+  block_requests(bx, by, WIDTH / 128, HEIGHT / 128, wx, wy);
+  tsh_model_peak_answer(2, wx[0], wy[0], ready_own);
+  tsh_model_peak_answer(2, wx[1], wy[1], ready_horizontal);
+  tsh_model_peak_answer(2, wx[2], wy[2], ready_vertical);
+  for (n = 0; n < 3; n++) {
+    request[n].wx = wx[n];
+    request[n].wy = wy[n];
+    request[n].candidate = n != 2;
+  }
+  tsh_peaks_block(tsh_model_context(), bx, by, request, out);
+}
+
 void case_late_peaks(void)
 {
   const buffers_t at = buffers_at(0x6300000000ull);
-  tsh_window_peaks_t entry;
+  tsh_window_peaks_t out[3];
+  tsh_peak_request_t request[3];
   int publications;
 
   start_frames(&at, 0);
   picture = picture_shift;
   reg_write(TSH_REG_IRQ_ENABLE, TSH_IRQ_MEMORY_ERROR);
+  tsh_model_peak_reporting(1);
 
-  /* a report for a frame that has not started waits for it */
-  tsh_model_peak_late(2, 1, 0);
+  /* frame 1 follows a restarted frame, so a window not ready at its first block is not late */
+  answer_frame(1, 0, 0);
   next_frame(0);
   next_frame(1);
-  EXPECT("ERROR before frame 2", reg_read(TSH_REG_ERROR), 0);
+  EXPECT("PEAK_LATE after a restarted frame", reg_read(TSH_REG_PEAK_LATE), 0);
+  EXPECT("ERROR after a restarted frame", reg_read(TSH_REG_ERROR), 0);
+  EXPECT("answers of frame 1", tsh_model_bad_peak_answers(), 0);
+
+  /* a neighbour not ready before its first block gives nothing and is not late */
   begin_frame(2);
-  table_entry(1, &entry);
-  EXPECT("late window", valid_peaks(&entry), 0);
-  table_entry(1, &entry);
-  table_entry(0, &entry);
-  EXPECT("window in time", valid_peaks(&entry) > 0, 1);
+  ask(0, 0, 1, 0, 1, out);
+  EXPECT("own window in time", valid_peaks(&out[0]) > 0, 1);
+  EXPECT("neighbour before its first block", valid_peaks(&out[1]), 0);
+  EXPECT("ERROR after an early neighbour", reg_read(TSH_REG_ERROR), 0);
+  ask(1, 0, 1, 1, 1, out);
+  EXPECT("neighbour ready before its first block", valid_peaks(&out[1]) > 0, 1);
+
+  /* window 1 not ready at its first block is late for the rest of the frame */
+  ask(8, 0, 0, 1, 0, out);
+  EXPECT("late window at its first block", valid_peaks(&out[0]), 0);
+  EXPECT("neighbour of the late block", valid_peaks(&out[1]) > 0, 1);
   EXPECT("ERROR", reg_read(TSH_REG_ERROR), TSH_ERROR_PEAK_LATE);
   EXPECT("IRQ_STATUS", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR | TSH_IRQ_FRAME_DONE);
-  EXPECT("PEAK_LATE before publication", reg_read(TSH_REG_PEAK_LATE), 0);
+  ask(9, 0, 1, 1, 1, out);
+  EXPECT("late window found ready later", valid_peaks(&out[0]), 0);
+  ask(7, 1, 1, 1, 1, out);
+  EXPECT("late window as a neighbour", valid_peaks(&out[1]), 0);
+  EXPECT("answers so far", tsh_model_bad_peak_answers(), 0);
 
-  /* reports the model cannot follow */
-  tsh_model_peak_late(2, 0, 0);
-  EXPECT("report after the window gave its peaks", tsh_model_bad_late_reports(), 1);
-  tsh_model_peak_late(1, 0, 0);
-  EXPECT("report for an earlier frame", tsh_model_bad_late_reports(), 2);
-  tsh_model_peak_late(2, 2, 0);
-  EXPECT("report outside the window grid", tsh_model_bad_late_reports(), 3);
+  /* answers the model cannot follow */
+  ask(1, 1, 0, 1, 1, out);
+  EXPECT("readiness that shrinks", tsh_model_bad_peak_answers(), 1);
+  EXPECT("window not ready again", valid_peaks(&out[0]), 0);
+  tsh_model_peak_answer(2, 1, 0, 1);
+  request[0].wx = 0;
+  request[0].wy = 0;
+  request[0].candidate = 1;
+  request[1] = request[0];
+  request[2] = request[0];
+  tsh_model_peak_answer(2, 0, 0, 1);
+  tsh_model_peak_answer(2, 0, 0, 1);
+  tsh_peaks_block(tsh_model_context(), 2, 1, request, out);
+  EXPECT("answer for another window", tsh_model_bad_peak_answers(), 2);
+  tsh_peaks_block(tsh_model_context(), 3, 1, request, out);
+  EXPECT("missing answers", tsh_model_bad_peak_answers(), 5);
+  tsh_model_peak_answer(1, 0, 0, 1);
+  EXPECT("answer for a searched frame", tsh_model_bad_peak_answers(), 6);
 
   /* counted once at publication */
+  tsh_model_peak_reporting(0);
   rest_of_frame(2);
   EXPECT("PEAK_LATE", reg_read(TSH_REG_PEAK_LATE), 1);
   publications = tsh_model_publications();
   EXPECT("publications", publications, 4);
   EXPECT("published frame", tsh_model_published_frame(publications - 1), 2);
   EXPECT("published PEAK_LATE", tsh_model_published(publications - 1, TSH_REG_PEAK_LATE), 1);
+
+  /* a whole frame of answers, window 0 late, and leftovers counted at the next frame */
+  tsh_model_peak_reporting(1);
+  answer_frame(3, 0, 0);
+  tsh_model_peak_answer(3, 0, 0, 1);
   next_frame(3);
+  EXPECT("PEAK_LATE of frame 3", reg_read(TSH_REG_PEAK_LATE), 1);
+  EXPECT("answers of frame 3", tsh_model_bad_peak_answers(), 6);
+  begin_frame(4);
+  EXPECT("answer nobody asked for", tsh_model_bad_peak_answers(), 7);
+  tsh_model_peak_reporting(0);
+  rest_of_frame(4);
   EXPECT("PEAK_LATE of the next frame", reg_read(TSH_REG_PEAK_LATE), 0);
+}
+
+static tsh_vec_record_t valid_record(int vx, int vy)
+{
+  return (tsh_vec_record_t)(uint8_t)(int8_t)vx | (tsh_vec_record_t)(uint8_t)(int8_t)vy << 8 |
+         0x10000u;
+}
+
+static int has_zero(const tsh_candidates_t *list)
+{
+  int n;
+
+  for (n = 0; n < list->count; n++) {
+    if (list->vx[n] == 0 && list->vy[n] == 0)
+      return 1;
+  }
+  return 0;
+}
+
+/* a cost cone around (cone_x, 0), ten per half pixel, with cone_floor at its tip */
+static int cone_x;
+static unsigned cone_floor;
+
+static unsigned cone_sad(void *context, int vx, int vy)
+{
+  (void)context;
+  return (unsigned)(10 * (vx > cone_x ? vx - cone_x : cone_x - vx) + 10 * (vy < 0 ? -vy : vy)) +
+         cone_floor;
+}
+
+/* the zero vector is a candidate only where the window admits the fallback */
+void case_zero_candidate(void)
+{
+  const buffers_t at = buffers_at(0x6600000000ull);
+  tsh_window_peaks_t entry;
+  tsh_candidates_t list;
+  tsh_search_result_t result;
+  int admits;
+
+  /* ZERO_SAD of a search whose list holds no zero vector */
+  list.count = 1;
+  list.vx[0] = 4;
+  list.vy[0] = 0;
+  cone_x = 2;
+  cone_floor = 5;
+  tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
+  EXPECT("final x away from zero", result.vx, 2);
+  EXPECT("zero never evaluated", result.zero_sad, 65535);
+  list.vx[0] = 2;
+  cone_x = 1;
+  cone_floor = 0;
+  tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
+  EXPECT("zero evaluated by a step", result.evaluated_vx[1] == 0 && result.evaluated_vy[1] == 0, 1);
+  EXPECT("final x next to zero", result.vx, 1);
+  EXPECT("zero evaluated but not final", result.zero_sad, 65535);
+  cone_x = 0;
+  cone_floor = 5;
+  tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
+  EXPECT("final zero", result.vx == 0 && result.vy == 0, 1);
+  EXPECT("ZERO_SAD of a final zero", result.zero_sad, 5);
+
+  start_frames(&at, 0);
+  picture = picture_shift;
+  next_frame(0);
+
+  /* frame 1 has no peak, so zero comes first */
+  begin_frame(1);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  EXPECT("no peak admits", admits, 1);
+  EXPECT("zero first", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("temporal second", list.vx[1], 10);
+  rest_of_frame(1);
+
+  /* the pan of 8 pixels fails the zero test, so the list starts with the temporal candidate */
+  begin_frame(2);
+  table_entry(0, &entry);
+  EXPECT("peak of the pan x", entry.peak[0].x, 16);
+  EXPECT("peak of the pan y", entry.peak[0].y, 0);
+  EXPECT("zero test of the pan", entry.zero_pass, 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  EXPECT("window with a peak", admits, 0);
+  EXPECT("temporal first x", list.vx[0], 10);
+  EXPECT("temporal first y", list.vy[0], -4);
+  EXPECT("no zero candidate", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
+  EXPECT("first peak first x", list.vx[0], 16);
+  EXPECT("first peak first y", list.vy[0], 0);
+  EXPECT("no zero without a temporal candidate", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits);
+  EXPECT("zero as the temporal candidate", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  rest_of_frame(2);
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+}
+
+/* a record error range of four bytes takes the whole beat of eight records */
+void case_record_beats(void)
+{
+  const buffers_t at = buffers_at(0x6700000000ull);
+  const uint64_t record = at.vec + VEC_SLOT + 2 * 1024 + 3 * 4;
+  int bx;
+
+  tsh_model_read_error(record, record + 4, 2);
+  start_frames(&at, 0);
+  picture = picture_shift;
+  next_frame(0);
+  next_frame(1);
+  EXPECT("ERROR before the errored beat is read", reg_read(TSH_REG_ERROR), 0);
+
+  /* frame 2 reads slot 1, which frame 1 wrote */
+  begin_frame(2);
+  for (bx = 0; bx < BLOCKS_X; bx++) {
+    EXPECT("record of row 2 unusable", tsh_motion.previous_state[2 * BLOCKS_X + bx] != 0, bx < 8);
+    EXPECT("record of row 1 usable", tsh_motion.previous_state[BLOCKS_X + bx], 0);
+  }
+  rest_of_frame(2);
+  EXPECT("ERROR", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
+  EXPECT("IRQ_STATUS", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR | TSH_IRQ_FRAME_DONE);
 }
 
 /* flat frames, the left half raised by step_level from frame 1 on */
@@ -452,13 +673,21 @@ void case_scene_cut(void)
   EXPECT("spectrum of the restarted frame", image_defined_in(at.spec, at.spec + 8192), 8192);
   EXPECT("zero statistics", reg_read(TSH_REG_CONFIDENCE), 0);
 
-  /* frame 5 has no peak, so another scene declares no cut */
+  /* frame 5 has no peak and no late window, so another scene declares no cut */
+  tsh_model_peak_reporting(1);
+  answer_frame(5, 1, 0);
   begin_frame(105);
   table_entry(0, &entry);
   EXPECT("peaks after the restarted frame", valid_peaks(&entry), 0);
+  table_entry(1, &entry);
+  EXPECT("peaks of window 1 after the restarted frame", valid_peaks(&entry), 0);
   rest_of_frame(105);
   EXPECT("SCENE_CUTS after frame 5", reg_read(TSH_REG_SCENE_CUTS), 1);
   EXPECT("low count of frame 5", reg_read(TSH_REG_CONFIDENCE) >> 16, BLOCKS);
+  EXPECT("PEAK_LATE of frame 5", reg_read(TSH_REG_PEAK_LATE), 0);
+  EXPECT("ERROR of frame 5", reg_read(TSH_REG_ERROR) & TSH_ERROR_PEAK_LATE, 0);
+  EXPECT("answers of frame 5", tsh_model_bad_peak_answers(), 0);
+  tsh_model_peak_reporting(0);
 }
 
 /* bytes without their strobe keep their value, and clear nothing in ERROR and IRQ_STATUS */

@@ -71,6 +71,8 @@ void case_window_spectra(void);
 void case_aux_read_errors(void);
 void case_spec_write_error(void);
 void case_late_peaks(void);
+void case_zero_candidate(void);
+void case_record_beats(void);
 void case_statistics(void);
 void case_scene_cut(void);
 void case_strobes(void);
