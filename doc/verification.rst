@@ -39,9 +39,9 @@ register values at a quiescent point. The model is reset with the block.
 The scoreboard holds these events in a queue and gives them to the model
 only when an output beat of the block needs an expected beat, and all of
 them at the end of a test and before a register check at a quiet point.
-The block has made every peak-table request of a block row before that row
-leaves, so the model searches the row only after the testbench has reported
-every window that the block found late (see Peak table monitor).
+The block has had the answer to every peak-table request of a block row
+before that row leaves, so the model searches the row only after the
+testbench has reported those answers (see Peak table monitor).
 
 Peak table monitor
 ~~~~~~~~~~~~~~~~~~
@@ -49,14 +49,25 @@ Peak table monitor
 ``tsh_tb_peak_monitor`` watches the top's ``peaks`` interface instance
 (``req_valid``, ``req_tag``, ``req_window``, ``rsp_valid`` and
 ``rsp_ready``), which is the one place where the testbench looks inside the
-block. Every response with ``rsp_ready`` low reports its window to the model
-as searched without peaks, once per frame and window. The tag of a request
-is mapped to the newest frame that committed with that tag, since tags
-follow the commits modulo four, and ``req_window`` is read as the window row
-above the window column. The monitor counts the late windows of every frame
-on its own, and every test checks at its end that PEAK_LATE equals that
-count for the last published frame and that the model could apply every
-report. The monitor is built only when ``rtl/tsh.f`` lists the correlation
+block. Every response is reported to the model in request order with its
+frame, its window and ``rsp_ready``, and the model applies the late-window
+rule to them. The tag of a request is mapped to the newest frame that
+committed with that tag, since tags follow the commits modulo four, and
+``req_window`` is read as the window row above the window column. The
+monitor also counts the late windows of every frame on its own. It takes
+the block of each request from its number within the frame (three requests
+per block in block order) and counts a window once when it is not ready at
+the own request of its first block, except in a frame whose predecessor was
+restarted at its commit. It counts separately the not-ready answers to
+blocks that come before the window's first block. Every test checks at its
+end that PEAK_LATE equals the monitor's count for the last published frame
+and that the model could apply every answer.
+
+``tsh_tb_stats_probe`` is bound to ``tsh_stats`` and samples its
+``confidence_mean``, ``confidence_low`` and ``peak_late_count`` outputs and
+the APB port in one process. A change of those outputs marks a publication,
+and every HIST read is recorded with its clock, so a test can find the reads
+that fell in the clock of a publication. The monitor is built only when ``rtl/tsh.f`` lists the correlation
 unit (``TB_CORRELATION``). Without it the model runs without the correlation
 unit, as the interface specification describes the block until that unit
 is built, and every test that needs the peaks fails at its start.
@@ -463,10 +474,13 @@ width by height in pixels.
      - 256 x 128, ten frames of a (6, 2) half-pixel pan with noise of sigma
        32 codes, another scene from frame 5, so that the cut is declared in
        the first block row or at the last block but one. Frame 6 starts
-       without blanking. Busy memory, every status register polled.
-     - SCENE_CUTS is 1 and SCENE_CUT set, the last record of frame 5 is
-       zero, frame 6 leaves as it came with a zero vector field, and at
-       least 90% of the vectors of frame 9 follow the pan
+       without blanking. IRQ_ENABLE holds SCENE_CUT alone. Busy memory,
+       every status register polled.
+     - SCENE_CUTS is 1 and SCENE_CUT set, ``irq`` rises once, after frame 5
+       has started and before frame 6 leaves, the last record of frame 5 is
+       zero, frame 6 leaves as it came with a zero vector field, every
+       record of frame 7 is valid, and at least 90% of the vectors of
+       frame 9 follow the pan (``measure scene cut``)
      - Scene cut in mid-sequence, early and late in the frame, restart when
        the next frame is searched
    * - ``pan_restart``
@@ -480,15 +494,18 @@ width by height in pixels.
        vectors (``measure psnr``, ``measure vectors``)
      - Fast pan from reset and after a cut, filtering from the third frame
    * - ``histogram``
-     - default 46
-     - 256 x 128, six frames of a flat luma of 2176 with noise of sigma 6
-       codes, NOISE_LUT at 6 codes, K_MIN and K_MAX 128 so that no frame is
-       filtered, LAMBDA 255, random timing, one HIST entry read in every
-       third clock
-     - The largest HIST entry is 16 × 8 + floor(2σ/√π / 4) = 129 and holds
-       at least half of the blocks (``measure histogram``)
-     - Histogram of a static noisy scene, HIST read mid-frame and around
-       each publication
+     - default 46 (σ 6), 60 (σ 20, ``+SIGMA=20 +FRAMES=16 +SNAPSHOT``)
+     - 256 x 128, six frames unless given of a flat luma of 2176 with noise
+       of sigma σ codes, NOISE_LUT at σ codes, K_MIN and K_MAX 128 so that no
+       frame is filtered, LAMBDA 255, random timing, the expected HIST entry
+       read in every third clock
+     - The largest HIST entry is 16 × 8 + floor(2σ/√π / 4), which is 129
+       for σ 6 and 133 for σ 20, and holds at least half of the blocks
+       (``measure histogram``). A HIST read in the clock of a publication
+       returns the value before it, and with ``+SNAPSHOT`` at least one
+       such read comes before a change of the entry (``measure snapshot``).
+     - Histogram of a static noisy scene, HIST read mid-frame and in the
+       clock of the publication
    * - ``peak_late``
      - default 47
      - 256 x 128, eight frames of a (6, 2) half-pixel pan, blanking for the
@@ -497,6 +514,16 @@ width by height in pixels.
      - At least one window answered late, and ERROR has PEAK_LATE
        (``measure peaks``)
      - PEAK_LATE and CONFIDENCE with peaks late
+   * - ``stats_pan``
+     - default 61, 62 (``+LATE``)
+     - 512 x 256, eight frames of a (6, 2) half-pixel pan with noise of
+       sigma 32 codes, blanking for the correlation, or none from frame 2
+       with ``+LATE``, busy memory, CONFIDENCE and PEAK_LATE polled
+     - The model's late windows over all frames equal the monitor's count.
+       Without ``+LATE`` no window is late. With it at least one window is
+       late and at least one neighbour answers not ready before its first
+       block (``measure statistics``, ``measure peaks``)
+     - CONFIDENCE and PEAK_LATE on a pan, the late-window rule
    * - ``aux_errors``
      - default 48
      - 256 x 128, seven frames of a pan, random timing, busy memory. DECERR
@@ -616,8 +643,8 @@ Invariants and corner cases
    * - A scene cut in mid-sequence
      - ``scene_cut`` 13 and 44 (a cut early and late in the frame during a
        pan) and ``pan_restart``, bit-exact against the model, with the
-       restarted frame and the resumed filtering checked without it. The
-       model's rule is checked by its self-test (case Scene cut).
+       restarted frame, the interrupt and the resumed search checked without
+       it. The model's rule is checked by its self-test (case Scene cut).
      - Not yet covered in RTL (statistics, correlation). The tests fail at
        their start until the correlation unit is in the build.
    * - A truncated frame followed by a long one
@@ -830,10 +857,13 @@ Requests that meet
    * - Read in the clock in which a status register changes
      - ``histogram`` reads one HIST entry in every third clock, and the
        status reads under traffic of ``scene_cut``, ``pan_restart``,
-       ``peak_late``, ``aux_errors`` and ``status_traffic`` accept only the
-       values of the model's publications in order
-     - Checked but not forced. The publication clock is not visible at the
-       ports, so a read in it is not known to happen.
+       ``peak_late``, ``aux_errors``, ``status_traffic`` and ``stats_pan``
+       accept only the values of the model's publications in order.
+       ``histogram`` 60 finds the reads in the clock of a publication with
+       ``tsh_tb_stats_probe`` and requires one.
+     - Checked for HIST. The publication clock is taken from the
+       statistics unit's outputs, so a publication that changes none of
+       them is not seen.
    * - A counter register wraps
      - none
      - Not yet covered. It needs 65,536 frames.

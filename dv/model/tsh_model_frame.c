@@ -247,8 +247,6 @@ static void flush_search(const tsh_frame_t *frame)
 
   if (complete > 0 && frame->lines % TSH_BLOCK_HEIGHT == 0)
     search_block_row(frame, complete - 1, 0);
-  if (frame->lines % TSH_BLOCK_HEIGHT != 0)
-    tsh_peaks_skip_rest();
   for (y = complete * TSH_BLOCK_HEIGHT; y < frame->lines; y++)
     write_line(frame, y, held_line(y));
 }

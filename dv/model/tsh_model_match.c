@@ -542,9 +542,8 @@ static int nearest_window(int index, int count, int position)
   return index + side;
 }
 
-/* zero when admitted, temporal, window peaks, then the first peaks of the nearest windows */
-void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
-                           int previous_error, tsh_candidates_t *list, int *admits_fallback)
+/* the own window, then the nearest ones, a missing neighbour asked as the own window again */
+static void ask_peaks(const tsh_context_t *ctx, int x0, int y0, tsh_window_peaks_t answer[3])
 {
   int windows_x = ctx->width / TSH_WINDOW_PIXELS;
   int windows_y = ctx->height / TSH_WINDOW_PIXELS;
@@ -553,11 +552,7 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   int near_x = nearest_window(wx, windows_x, x0 + TSH_BLOCK_WIDTH / 2);
   int near_y = nearest_window(wy, windows_y, y0 + TSH_BLOCK_HEIGHT / 2);
   tsh_peak_request_t request[3];
-  tsh_window_peaks_t answer[3];
-  const tsh_window_peaks_t *peaks = &answer[0];
-  int n;
 
-  /* a missing neighbour is asked for as the own window again and gives nothing */
   request[0].wx = wx;
   request[0].wy = wy;
   request[0].candidate = 1;
@@ -568,6 +563,17 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   request[2].wy = near_y < 0 ? wy : near_y;
   request[2].candidate = near_y >= 0;
   tsh_peaks_block(ctx, x0 / TSH_BLOCK_WIDTH, y0 / TSH_BLOCK_HEIGHT, request, answer);
+}
+
+/* zero when admitted, temporal, window peaks, then the first peaks of the nearest windows */
+void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
+                           int previous_error, tsh_candidates_t *list, int *admits_fallback)
+{
+  tsh_window_peaks_t answer[3];
+  const tsh_window_peaks_t *peaks = &answer[0];
+  int n;
+
+  ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = !window_has_peak(peaks) || peaks->zero_pass;
 
   list->count = 0;
@@ -622,9 +628,14 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     block.x0 = bx * TSH_BLOCK_WIDTH;
     block.y0 = by * TSH_BLOCK_HEIGHT;
 
+    /* blocks that are not searched still ask for their peaks, so windows can become late */
+    if (tsh_stats_cut() || motion->table_full) {
+      tsh_window_peaks_t ignored[3];
+      ask_peaks(ctx, block.x0, block.y0, ignored);
+    }
+
     /* after a scene cut every block passes with a zero record */
     if (tsh_stats_cut()) {
-      tsh_peaks_skip_rest();
       result->mode = TSH_MODE_PASS;
       tsh_stats_block(ctx, 0, 0, 0, 0, 0);
       continue;
@@ -632,7 +643,6 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     /* the rest of the frame passes through once the error table is full */
     if (motion->table_full) {
-      tsh_peaks_skip_rest();
       result->mode = TSH_MODE_PASS;
       result->record = RECORD_ERROR;
       tsh_stats_block(ctx, 0, 0, 0, 0, 0);

@@ -72,7 +72,6 @@ void tsh_peaks_reported(int reported);
 void tsh_peaks_answer(int commit, int wx, int wy, int ready);
 void tsh_peaks_block(const tsh_context_t *ctx, int bx, int by, const tsh_peak_request_t request[3],
                      tsh_window_peaks_t out[3]);
-void tsh_peaks_skip_rest(void);
 int tsh_peaks_bad_answers(void);
 int tsh_peaks_gave_peak(void);
 int tsh_peaks_late_count(void);

@@ -92,7 +92,7 @@ static void bad_answer(const char *what, int commit, int wx, int wy)
   peaks.bad_answers++;
 }
 
-/* answers left over from a frame whose every block the model searched were never asked for */
+/* every block of a searched frame's complete rows asks, so answers left over were never asked for */
 static void drop_answers_before(int commit)
 {
   while (peaks.answer_count > 0 && peaks.answers[peaks.answer_head].commit < commit) {
@@ -127,12 +127,6 @@ void tsh_peaks_begin_frame(const tsh_context_t *ctx)
   peaks.late_count = 0;
   peaks.gave_peak = 0;
   peaks.every_block = ctx->process == TSH_PROCESS_SEARCH && peaks.reported && !peaks.disabled;
-}
-
-/* blocks that the model does not search may still have asked in the block */
-void tsh_peaks_skip_rest(void)
-{
-  peaks.every_block = 0;
 }
 
 void tsh_peaks_answer(int commit, int wx, int wy, int ready)

@@ -27,6 +27,7 @@ TB_SRCS := \
 	$(TSH_ROOT)/dv/tb/tsh_tb_apb.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_scoreboard.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_peak_monitor.sv \
+	$(TSH_ROOT)/dv/tb/tsh_tb_stats_probe.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_watchdog.sv \
 	$(TSH_ROOT)/dv/tests/tsh_tb_tests.sv \
 	$(TSH_ROOT)/dv/tb/tsh_tb_top.sv

@@ -51,12 +51,14 @@ package tsh_tb_pkg;
   );
   import "DPI-C" function int unsigned tsh_model_reg_read(input int addr);
   import "DPI-C" function int tsh_model_undefined_reads();
-  import "DPI-C" function void tsh_model_peak_late(
+  import "DPI-C" function void tsh_model_peak_answer(
     input int frame,
     input int window_x,
-    input int window_y
+    input int window_y,
+    input int ready
   );
-  import "DPI-C" function int tsh_model_bad_late_reports();
+  import "DPI-C" function void tsh_model_peak_reporting(input int reported);
+  import "DPI-C" function int tsh_model_bad_peak_answers();
   import "DPI-C" function int tsh_model_publications();
   import "DPI-C" function int unsigned tsh_model_published(
     input int index,
@@ -86,6 +88,12 @@ package tsh_tb_pkg;
   bit test_failed = 1'b0;
   bit test_passed = 1'b0;
   longint unsigned cycle = 0;
+
+  // publications of the statistics unit and HIST reads, in the clocks of tsh_tb_stats_probe
+  longint publication_clocks[$];
+  longint hist_read_clocks[$];
+  logic [11:0] hist_read_addrs[$];
+  logic [31:0] hist_read_values[$];
 
   function automatic void tb_fail(input string reason);
     if (test_failed || test_passed) return;

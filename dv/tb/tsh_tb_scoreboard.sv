@@ -54,7 +54,7 @@ module tsh_tb_scoreboard #(
   } model_event_t;
 
   // events reach the model only when an output beat needs them, so the model searches a block
-  // row after the block has made every peak request of that row and heard every late window
+  // row after the block has had the answer to every peak request of that row
   model_event_t model_events[$];
 
   // streams waiting for their match
@@ -73,6 +73,11 @@ module tsh_tb_scoreboard #(
   bit en;
   bit committed_any;
   bit identity;
+
+  // committed format and restart of every frame, for the peak table monitor
+  int frame_width[int];
+  int frame_height[int];
+  bit frame_restarted[int];
 
   // frames inside the block, from the input start of frame to the last output beat
   localparam int unsigned FRAMES_INSIDE = 4;
@@ -194,6 +199,9 @@ module tsh_tb_scoreboard #(
     en = 1'b0;
     committed_any = 1'b0;
     identity = 1'b0;
+    frame_width.delete();
+    frame_height.delete();
+    frame_restarted.delete();
     in_frame = 1'b0;
     line = 0;
     beat = 0;
@@ -214,6 +222,7 @@ module tsh_tb_scoreboard #(
     out_beat = 0;
     tsh_model_init(MAX_LINE_WIDTH, CACHE_KB, MAX_OUTSTANDING_READS);
     tsh_model_correlation(int'(CORRELATION_BUILT));
+    tsh_model_peak_reporting(int'(CORRELATION_BUILT));
   endfunction
 
   function automatic void make_beat(input logic [BEAT_BITS-1:0] data);
@@ -265,6 +274,9 @@ module tsh_tb_scoreboard #(
     width = shadow_width;
     height = shadow_height;
     en = shadow_en;
+    frame_width[frames_in] = width;
+    frame_height[frames_in] = height;
+    frame_restarted[frames_in] = restarted || !en;
     identity = !en || restarted || shadow_bypass;
     restart_pending = 1'b0;
     committed_any = 1'b1;

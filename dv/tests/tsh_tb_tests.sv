@@ -497,10 +497,10 @@ module tsh_tb_tests #(
     int frame;
     int late;
     if (!CORRELATION_BUILT) return;
-    if (tsh_model_bad_late_reports() != 0) begin
+    if (tsh_model_bad_peak_answers() != 0) begin
       tb_fail($sformatf(
-              "%0d late windows were reported after the block had used their peaks",
-              tsh_model_bad_late_reports()
+              "%0d peak table answers do not follow the blocks that the model searched",
+              tsh_model_bad_peak_answers()
               ));
     end
     frame = tsh_model_published_frame(tsh_model_publications() - 1);

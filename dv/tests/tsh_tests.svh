@@ -476,16 +476,56 @@ endtask
 int cut_frac;
 localparam int CUT_FRAME = 5;
 localparam int CUT_FRAMES = 10;
+longint cut_frame_start = -1;
+longint cut_next_output = -1;
+int cut_resumed_valid = -1;
+int cut_irq_rises = 0;
+longint cut_irq_rise = -1;
+logic cut_irq_before = 1'b0;
+
+always @(posedge clk) begin
+  if (irq === 1'b1 && !cut_irq_before && rst_n) begin
+    cut_irq_rises++;
+    if (cut_irq_rise < 0) cut_irq_rise = longint'(cycle);
+  end
+  cut_irq_before = irq === 1'b1;
+end
+
+function automatic int valid_records(input longint slot);
+  int count;
+  count = 0;
+  for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+    for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++)
+    count += int'(vec_record(slot, bx, by) [16]);
+  end
+  return count;
+endfunction
+
+// the clocks that bound the cut, and the vector field of the second frame after it
+task automatic watch_scene_cut();
+  fork
+    begin
+      wait_line(CUT_FRAME, 0);
+      cut_frame_start = longint'(cycle);
+      while (tsh_tb_top.u_sink.frames_received < CUT_FRAME + 2) tick();
+      cut_next_output = longint'(cycle);
+      while (tsh_tb_top.u_sink.frames_received < CUT_FRAME + 4) tick();
+      cut_resumed_valid = valid_records(vec_slot(CUT_FRAME + 3));
+    end
+  join_none
+endtask
 
 task automatic test_scene_cut();
   require_correlation();
   if (!$value$plusargs("CUT_FRAC=%d", cut_frac)) cut_frac = 128;
   configure(256, 128, 1'b1);
   write(REG_SCENE, 32'(cut_frac));
+  write(REG_IRQ_ENABLE, 32'(1) << IRQ_SCENE_CUT);
   peak_raster(256, 128);
   busy_memory();
   start_polling();
   track_vectors(6, 2);
+  watch_scene_cut();
   for (int k = 0; k < CUT_FRAMES; k++) begin
     tsh_frame frame;
     frame = panned(k, 6, 2, 32);
@@ -524,6 +564,29 @@ task automatic check_scene_cut();
   end
   if (!frame_zero_field[CUT_FRAME+1])
     tb_fail("the frame after the cut wrote a record other than zero");
+
+  // the interrupt rises once, while the cut frame is searched
+  $display(
+      "measure scene cut: irq rose %0d times, in clock %0d, frame %0d started in %0d and frame %0d left from %0d",
+      cut_irq_rises, cut_irq_rise, CUT_FRAME, cut_frame_start, CUT_FRAME + 1, cut_next_output);
+  if (cut_irq_rises != 1)
+    tb_fail($sformatf("irq rose %0d times with SCENE_CUT enabled alone", cut_irq_rises));
+  if (cut_irq_rise < cut_frame_start || cut_irq_rise > cut_next_output) begin
+    tb_fail($sformatf(
+            "irq rose in clock %0d, outside frame %0d from %0d to %0d",
+            cut_irq_rise,
+            CUT_FRAME,
+            cut_frame_start,
+            cut_next_output
+            ));
+  end
+
+  // the second frame after the cut is searched again
+  if (cut_resumed_valid != (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT)) begin
+    tb_fail($sformatf(
+            "frame %0d, two after the cut, has %0d valid records", CUT_FRAME + 2, cut_resumed_valid
+            ));
+  end
 
   // filtering resumes on the third frame after the cut
   share = vector_share(vec_slot(CUT_FRAMES), 6, 2);
@@ -597,41 +660,94 @@ task automatic check_pan_restart();
 endtask
 
 // still flat scene with noise of known sigma, unfiltered so that every frame matches the last
-localparam int HIST_SIGMA = 6;
+int hist_sigma;
+int hist_frames;
+bit hist_snapshot;
 localparam int HIST_LUMA = 2176;
-localparam int HIST_FRAMES = 6;
+
+// the mean absolute difference of two independent samples is 2 sigma / sqrt(pi), and a
+// difference bin is four codes of it wide
+function automatic int hist_expected_entry();
+  return 16 * (HIST_LUMA >> 8) + int'($floor(2.0 * real'(hist_sigma) / $sqrt(3.14159265) / 4.0));
+endfunction
 
 task automatic test_histogram();
+  if (!$value$plusargs("SIGMA=%d", hist_sigma)) hist_sigma = 6;
+  if (!$value$plusargs("FRAMES=%d", hist_frames)) hist_frames = 6;
+  hist_snapshot = $test$plusargs("SNAPSHOT");
   configure(256, 128, 1'b1);
   write(REG_STRENGTH, 32'h0040_8080);
   write(REG_MOTION, 32'h0020_FF40);
   for (int k = 0; k < NOISE_LUT_ENTRIES; k++)
-    write(REG_NOISE_LUT + 12'(4 * k), 32'(16 * HIST_SIGMA));
+    write(REG_NOISE_LUT + 12'(4 * k), 32'(16 * hist_sigma));
   random_traffic();
   busy_memory();
 
   // back to back, so that reads fall in every third clock around each publication
-  poll_list = '{REG_HIST + 12'(4 * (16 * (HIST_LUMA >> 8) + 1))};
+  poll_list = '{REG_HIST + 12'(4 * hist_expected_entry())};
   start_polling();
-  for (int k = 0; k < HIST_FRAMES; k++) begin
+  for (int k = 0; k < hist_frames; k++) begin
     tsh_frame frame;
     frame = new(frame_width, frame_height);
     frame.pattern = PATTERN_FLAT;
     frame.flat_luma = HIST_LUMA;
-    frame.noise = HIST_SIGMA;
+    frame.noise = hist_sigma;
     frame.noise_seed = hash32(seed, k, 23);
     send(frame);
   end
 endtask
 
-// the mean absolute difference of two independent samples is 2 sigma / sqrt(pi)
+// A publication first shows at the unit's outputs in the clock after the one in which it
+// loads them, so a read in that clock must still return the previous value and a read in the
+// next clock the new one.
+task automatic check_snapshot_reads();
+  int in_clock;
+  int changed;
+  in_clock = 0;
+  changed  = 0;
+  foreach (publication_clocks[p]) begin
+    longint first_shown;
+    first_shown = publication_clocks[p];
+    foreach (hist_read_clocks[k]) begin
+      if (hist_read_clocks[k] != first_shown - 1 || k == 0 || k + 1 >= hist_read_clocks.size())
+        continue;
+      if (hist_read_addrs[k-1] != hist_read_addrs[k] || hist_read_addrs[k+1] != hist_read_addrs[k])
+        continue;
+      in_clock++;
+      if (hist_read_values[k] != hist_read_values[k-1]) begin
+        tb_fail($sformatf(
+                "HIST read in the clock of a publication returned 0x%0h, the read before 0x%0h",
+                hist_read_values[k],
+                hist_read_values[k-1]
+                ));
+      end
+      if (hist_read_values[k+1] != hist_read_values[k]) changed++;
+    end
+    foreach (hist_read_clocks[k]) begin
+      if (hist_read_clocks[k] != first_shown || k + 1 >= hist_read_clocks.size()) continue;
+      if (hist_read_addrs[k+1] == hist_read_addrs[k] &&
+          hist_read_values[k+1] != hist_read_values[k]) begin
+        tb_fail($sformatf(
+                "HIST read in the clock after a publication returned 0x%0h, a later read 0x%0h",
+                hist_read_values[k],
+                hist_read_values[k+1]
+                ));
+      end
+    end
+  end
+  $display(
+      "measure snapshot: %0d publications seen, %0d HIST reads in a publication clock, %0d of them before a change",
+      publication_clocks.size(), in_clock, changed);
+  if (hist_snapshot && changed == 0)
+    tb_fail("no HIST read fell in the clock of a publication that changed it");
+endtask
+
 task automatic check_histogram();
   logic [31:0] counts[256];
   int expected_entry;
   int peak;
-  real difference;
-  difference = 2.0 * real'(HIST_SIGMA) / $sqrt(3.14159265);
-  expected_entry = 16 * (HIST_LUMA >> 8) + int'($floor(difference / 4.0));
+  check_snapshot_reads();
+  expected_entry = hist_expected_entry();
   peak = 0;
   for (int entry = 0; entry < 256; entry++) begin
     read(REG_HIST + 12'(4 * entry), counts[entry]);
@@ -639,7 +755,7 @@ task automatic check_histogram();
   end
   $display(
       "measure histogram: peak at entry %0d with %0d blocks, sigma %0d puts it at %0d, %0d reads in the frames",
-      peak, counts[peak], HIST_SIGMA, expected_entry, status_reads.size());
+      peak, counts[peak], hist_sigma, expected_entry, status_reads.size());
   if (peak != expected_entry)
     tb_fail($sformatf("histogram peak at entry %0d, expected %0d", peak, expected_entry));
   if (counts[peak] < (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT) / 2) begin
@@ -670,6 +786,70 @@ task automatic check_peak_late();
   if (late_windows_seen() == 0) tb_fail("no window was late, so PEAK_LATE was not exercised");
   read(REG_ERROR, seen);
   if (!seen[7]) tb_fail($sformatf("ERROR reads 0x%03h without PEAK_LATE", seen));
+endtask
+
+// CONFIDENCE and PEAK_LATE polled on a pan, with the peaks in time or, with +LATE, frames back
+// to back from frame 2 so that blocks of window row 0 ask window row 1 before it is complete
+bit stats_late;
+localparam int STATS_FRAMES = 8;
+
+task automatic test_stats_pan();
+  int width;
+  int height;
+  require_correlation();
+  if (!$value$plusargs("WIDTH=%d", width)) width = 512;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
+  stats_late = $test$plusargs("LATE");
+  configure(width, height, 1'b1);
+  peak_raster(width, height);
+  busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE};
+  start_polling();
+  for (int k = 0; k < STATS_FRAMES; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 6, 2, 32);
+    if (stats_late && k >= 2) frame.blank_lines = 0;
+    send(frame);
+  end
+endtask
+
+task automatic check_stats_pan();
+  longint early;
+  int late;
+  int reads;
+  late  = 0;
+  reads = 0;
+  for (int k = 0; k < tsh_model_publications(); k++) begin
+    late += int'(tsh_model_published(k, int'(REG_PEAK_LATE)));
+    $display("measure statistics: frame %0d CONFIDENCE 0x%08h PEAK_LATE %0d",
+             tsh_model_published_frame(k), tsh_model_published(k, int'(REG_CONFIDENCE)),
+             tsh_model_published(k, int'(REG_PEAK_LATE)));
+  end
+  foreach (status_reads[k]) reads += int'(statistics_register(status_reads[k].addr));
+`ifdef TSH_TB_CORRELATION
+  early = tsh_tb_top.u_peaks.early_not_ready_total;
+`else
+  early = 0;
+`endif
+  $display(
+      "measure peaks: %0d requests, %0d late windows, %0d neighbours not ready before their first block, %0d statistics reads",
+      peak_requests_seen(), late_windows_seen(), early, reads);
+  if (late != int'(late_windows_seen())) begin
+    tb_fail($sformatf(
+            "the model counts %0d late windows, the peak table answers give %0d",
+            late,
+            late_windows_seen()
+            ));
+  end
+  if (!stats_late && late != 0)
+    tb_fail($sformatf("%0d windows late with blanking for the peaks", late));
+  if (stats_late && (late == 0 || early == 0)) begin
+    tb_fail($sformatf(
+            "%0d late windows and %0d early neighbours, so the late-window rule was not exercised",
+            late,
+            early
+            ));
+  end
 endtask
 
 // DEC window 1 of slot 1 and SPEC window 0 of slot 0 return errors, SPEC window 1 of slot 0
@@ -1096,6 +1276,7 @@ task automatic run_test(input string name);
     "peak_late": test_peak_late();
     "aux_errors": test_aux_errors();
     "status_traffic": test_status_traffic();
+    "stats_pan": test_stats_pan();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1119,6 +1300,7 @@ task automatic check_test(input string name);
     "histogram": check_histogram();
     "peak_late": check_peak_late();
     "aux_errors": check_aux_errors();
+    "stats_pan": check_stats_pan();
     default: ;
   endcase
 endtask

@@ -846,6 +846,7 @@ int main(void)
       {"previous records per read beat", case_record_beats},
       {"statistics", case_statistics},
       {"scene cut", case_scene_cut},
+      {"late window after a scene cut", case_late_after_cut},
       {"byte strobes", case_strobes},
   };
   int passed = 0;

@@ -690,6 +690,32 @@ void case_scene_cut(void)
   tsh_model_peak_reporting(0);
 }
 
+/* a cut at block 3, before the first block of window 1, which is then late */
+void case_late_after_cut(void)
+{
+  const buffers_t at = buffers_at(0x6800000000ull);
+
+  start_frames(&at, 0);
+  picture = picture_shift;
+  next_frame(0);
+  next_frame(1);
+  next_frame(2);
+
+  /* blocks 0 to 7 ask window 1 as a neighbour, and block 8 finds it not ready */
+  reg_write(TSH_REG_SCENE, 0x04);
+  tsh_model_peak_reporting(1);
+  answer_frame(3, 1, 0);
+  next_frame(103);
+  image_load();
+  EXPECT("SCENE_CUTS", reg_read(TSH_REG_SCENE_CUTS), 1);
+  EXPECT("cut block has VALID", (record_of(at.vec + VEC_SLOT, 3, 0) >> 16) & 1u, 1);
+  EXPECT("record after the cut", record_of(at.vec + VEC_SLOT, 4, 0), 0);
+  EXPECT("PEAK_LATE after the cut", reg_read(TSH_REG_PEAK_LATE), 1);
+  EXPECT("ERROR", reg_read(TSH_REG_ERROR) & TSH_ERROR_PEAK_LATE, TSH_ERROR_PEAK_LATE);
+  EXPECT("every block asked", tsh_model_bad_peak_answers(), 0);
+  tsh_model_peak_reporting(0);
+}
+
 /* bytes without their strobe keep their value, and clear nothing in ERROR and IRQ_STATUS */
 void case_strobes(void)
 {

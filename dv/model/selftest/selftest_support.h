@@ -75,6 +75,7 @@ void case_zero_candidate(void);
 void case_record_beats(void);
 void case_statistics(void);
 void case_scene_cut(void);
+void case_late_after_cut(void);
 void case_strobes(void);
 
 #endif
