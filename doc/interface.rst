@@ -495,14 +495,22 @@ when its predecessor was restarted, when a DEC or SPEC read of the window
 returned an error, or when the window is late.
 
 Each block asks for the entries of its own window and of its two nearest
-windows, and every answer is taken from the entry as it stands. A window is
+windows, and every answer is taken from the entry as it stands. Every block
+of a complete block row of a searched frame asks, also after a scene cut and
+once the error table is full. A window is
 late for a frame when its entry is not complete at the request of the
 window's first block in block order. A late window gives no candidate to any
 block of the frame from then on, admits the zero-vector fallback for its own
 blocks, and is counted once in PEAK_LATE. A block that asks for the entry of
 a neighbouring window before that window's first block has asked, and finds
 it not complete, gets no candidate from that window, and the window does not
-become late by it.
+become late by it. A frame whose predecessor was restarted has no late
+window, and every answer gives it an entry without a valid peak.
+
+A block is given a window entry with a valid peak when its own window, or
+one of its nearest windows that exists, answers with a valid peak and is not
+late. This decides whether a scene cut can be declared (see Statistics and
+scene cuts).
 
 The peaks come from phase correlation of the decimated luma (see Decimated
 luma), one window of 32 × 32 samples at a time. Every frame with EN set
@@ -796,11 +804,14 @@ HIST, CONFIDENCE and PEAK_LATE show the last published frame. All of them
 change in one clock, so a read never sees two frames mixed, and a read in
 that clock returns the previous frame's value.
 
-A scene cut is declared in a searched frame whose windows hold at least one
-valid peak, at the block whose low-confidence count reaches
-(CUT_FRAC × *B*) >> 8, where *B* is the number of blocks of the frame and
-CUT_FRAC is not zero. Every later block of the frame is a PASS block with a
-zero record. SCENE_CUTS counts the cut and IRQ_STATUS sets SCENE_CUT. The next
+A scene cut is declared in a searched frame with CUT_FRAC not zero. It is
+declared at the first block of the frame's complete block rows, in block
+order, at which two conditions hold. The number of low-confidence blocks up
+to and including this block, taken at the search, has reached
+(CUT_FRAC × *B*) >> 8, where *B* is the number of blocks of the frame, and
+this block or an earlier one of the frame has been given a window entry
+with a valid peak (see Correlation peaks). Every later block of the frame is
+a PASS block with a zero record. SCENE_CUTS counts the cut and IRQ_STATUS sets SCENE_CUT. The next
 frame in input order is restarted when it is searched, however late in the
 cut frame the cut was declared, so it leaves unchanged, writes a zero vector
 field and stores its spectrum. Its windows may already have been correlated
