@@ -96,11 +96,17 @@ mask of the next phase from the updated best vector.
 
 Each result is compared with the slot's best cost, and the best vector,
 cost and SAD are replaced only by a strictly lower cost. Because results
-return in issue order, the comparisons follow list order. The SAD of list
-entry 0 of the candidate phase is kept as ZERO_SAD, so ``req_keep[0]`` must
-be set and candidate 0 must be the zero vector. The best cost starts at
+return in issue order, the comparisons follow list order. The request must
+keep at least one candidate. The best cost starts at
 2\ :sup:`20` − 1, which no evaluation reaches (a cost is at most
 524,160 + 255 x 510).
+
+ZERO_SAD starts at 65,535. A result of the candidate phase at the zero
+vector stores its SAD there, whichever list entry it came from, and the
+result reports the best SAD instead when the final vector is zero. The value
+is therefore the SAD at the zero vector when the zero vector is a candidate
+or the final vector, and 65,535 otherwise, also when an integer or half step
+evaluated the zero vector and moved on.
 
 Half steps
 ----------
@@ -325,9 +331,9 @@ answered.
      - Checks
    * - ``request_held``, ``response_held``, ``read_held``
      - A request, result or read held off by its ready stays unchanged
-   * - ``request_starts_at_zero``, ``request_in_range``
-     - Candidate 0 is kept and is the zero vector, and every candidate and
-       the predictor lie in the vector range
+   * - ``request_has_candidate``, ``request_in_range``
+     - At least one candidate is kept, and every candidate and the
+       predictor lie in the vector range
    * - ``request_seq_unused``, ``block_ring_room``
      - A block is not requested again while in flight, and fewer than 16
        blocks are in flight

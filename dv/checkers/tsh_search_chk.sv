@@ -101,9 +101,9 @@ module tsh_search_chk
     end
   end
 
-  request_starts_at_zero :
-  assert property (search.req_valid |-> search.req_keep[0] && search.req_candidates[0] == '0)
-  else $error("block %0d does not start with the zero vector", search.req_seq);
+  request_has_candidate :
+  assert property (search.req_valid |-> search.req_keep != '0)
+  else $error("block %0d has no candidate", search.req_seq);
 
   request_in_range :
   assert property (search.req_valid |-> candidates_in_range)

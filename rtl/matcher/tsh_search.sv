@@ -22,6 +22,9 @@ module tsh_search
 
   localparam slot_t LAST_SLOT = slot_t'(SLOTS - 1);
 
+  // ZERO_SAD of a block whose candidates and final vector are all off zero
+  localparam sad_t NO_ZERO_SAD = sad_t'(16'hffff);
+
   typedef struct packed {
     search_phase_e phase;
     list_mask_t    pending;
@@ -80,7 +83,8 @@ module tsh_search
   assign search.rsp_mv = data[retire_slot].best;
   assign search.rsp_cost = data[retire_slot].best_cost;
   assign search.rsp_sad = data[retire_slot].best_sad;
-  assign search.rsp_zero_sad = data[retire_slot].zero_sad;
+  assign search.rsp_zero_sad = (data[retire_slot].best == '0) ? data[retire_slot].best_sad :
+      data[retire_slot].zero_sad;
   assign search.rsp_error = data[retire_slot].error;
   assign search.rsp_evaluations = data[retire_slot].evaluations;
   assign respond = search.rsp_valid && search.rsp_ready;
@@ -406,7 +410,7 @@ module tsh_search
         data[s].best        <= '0;
         data[s].best_cost   <= '1;
         data[s].best_sad    <= '0;
-        data[s].zero_sad    <= '0;
+        data[s].zero_sad    <= NO_ZERO_SAD;
         data[s].error       <= 1'b0;
         data[s].evaluations <= '0;
       end else begin
@@ -421,7 +425,7 @@ module tsh_search
             data[s].best_cost <= result_cost;
             data[s].best_sad  <= result_sad;
           end
-          if (result_tag.phase == SEARCH_CANDIDATES && result_tag.index == '0) begin
+          if (result_tag.phase == SEARCH_CANDIDATES && result_mv == '0) begin
             data[s].zero_sad <= result_sad;
           end
           if (result_tag.phase == SEARCH_INTEGER) begin
