@@ -96,12 +96,20 @@ Ports
    * - ``ref_done``, ``ref_done_tag``
      - in
      - From the writer, the reference of a frame with EN set is written
+   * - ``restart_next``, ``restart_tag``
+     - in
+     - From the statistics unit, the frame with tag ``restart_tag`` follows
+       a scene cut and is to be restarted
    * - ``aux_read_error``
      - out
      - Pulse for every vector record beat that returned SLVERR or DECERR
    * - ``peak_late``
      - out
      - Pulse for every window whose peaks were not ready at its first block
+   * - ``frame_has_peaks``, ``peaks_tag``
+     - out
+     - With the job on ``jobs``, the tag of that job and whether it or an
+       earlier job of its frame was given a window entry with a valid peak
 
 ``MAX_LINE_WIDTH`` sizes the two row stores. ``ref_done_tag`` is not used by
 the logic, because the writer reports frames in order and a count is enough.
@@ -126,7 +134,10 @@ row. Only that one job can wait for it.
 
 The settings of a frame are read from ``ctx.ctx[tag]`` by each stage with the
 tag of its block. A frame is searched when EN is set and it is not restarted.
-A block is searched when its frame is searched and its row is complete.
+A block is searched when its frame is searched and its row is complete. A
+frame that the statistics unit marks for restart after a scene cut is
+searched up to the prefetch stage and restarted from there on (see Frame
+sequencing and rotation).
 
 Candidates
 ----------
@@ -137,7 +148,9 @@ the vertically nearest (the own window again where a neighbour does not
 exist). The answers come back in request order with any latency. Credits
 limit the requests to the six answers the answer queue holds.
 
-A window whose peaks are not ready when its first block (column 8\ *wx*,
+Every searched block asks, also one that a later stage will turn into a
+PASS block because of a scene cut, a restart mark or a full error table. A
+window whose peaks are not ready when its first block (column 8\ *wx*,
 row 16\ *wy*) asks for them is marked late. The mark is kept for the current
 and the previous window row, which covers every later use of it: the window's
 own blocks, its horizontal neighbours in the same window row and the blocks
@@ -146,15 +159,34 @@ the frame and admits the fallback. ``peak_late`` pulses once per late window.
 A neighbour that answers not ready before its own first block gives no
 candidate to that block only.
 
+A frame whose predecessor was restarted searches without peaks. Its blocks
+ask as usual, but every answer counts as complete and without a valid peak,
+so no window is late and every window admits the fallback. Whether the
+predecessor was restarted is known once the prefetch stage has taken its
+first block, which reports the tag and the outcome on ``started``. The first
+searched block of a frame waits in the gather stage until ``started`` names
+the frame before it. That block is normally far ahead, so the wait costs
+nothing except with frames shorter than the few blocks between the two
+stages.
+
 The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
-of the vertical neighbour. An own peak is present when the window is usable,
+of the vertical neighbour. The zero vector is present only when the window
+admits the fallback. An own peak is present when the window is usable,
 the peak is valid and its height is at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8.
 Every entry is clamped to ±96 × ±48, and an entry is dropped when an earlier
 kept entry lies within 2 in both components. The search request carries the
 clamped list with ``req_keep``, and entries that are not kept are zero. The
 window admits the fallback when it is late or not ready, has no valid peak,
-or answers ``rsp_zero_admit``.
+or answers ``rsp_zero_admit``. A window that does not admit it answered with
+a valid first peak, which is always present, so every searched block keeps
+at least one candidate.
+
+The block is marked as given a valid peak when its own window is usable
+with a valid first peak or the side or near neighbour gives its first peak.
+Own peaks are compacted to the front of the entry, so the first peak is
+valid whenever any is. The mark travels with the block to its job, where
+``frame_has_peaks`` is formed (see Decision and jobs).
 
 Previous vectors
 ----------------
@@ -226,10 +258,19 @@ the limit 48:
 
 The seam region is 20 × 5 at (*X0* + (*ax* >> 1), *Y0* + (*ay* >> 1)) for the
 final vector *a* of the block above, looked up when that block is usable,
-which is the only case in which the MC fetch blends and reads it. The
-zero-vector region is not looked up on its own, because it lies inside the
-region of the zero candidate, which is always kept. The cache clamps the
-regions to the frame.
+which is the only case in which the MC fetch blends and reads it. The cache
+clamps the regions to the frame.
+
+The zero-vector region is looked up only for a block whose window admits
+the fallback, and then as the region of the zero candidate, which is kept
+first. The FALLBACK reads at the zero vector lie inside that region, and a
+block whose window does not admit the fallback never reads there. The
+prefetch needs no answer of its own for this. The gather stage has the
+peak answers of every block before the block enters the prefetch, so the
+admit bit and the kept list reach the prefetch with the block, however far
+ahead of the search it runs. On a global pan with valid peaks whose zero
+test fails, the zero-vector band is therefore not pinned at all, and the
+luma group holds only the pan band.
 
 Lookups go out back to back, each held until ``ready``. A block enters the
 stage only while fewer than PREFETCH_BLOCKS (5) blocks have completed their
@@ -251,6 +292,20 @@ them until ``rotate.done``. No luma lookup is made while the request is
 raised. Older blocks continue through the later stages meanwhile, which the
 cache needs, because it rotates only when ``oldest`` has reached
 ``first_seq``. Frames that are not searched neither wait nor rotate.
+
+When the stage takes the first block of a frame, it reads the restart mark
+(``restart_next`` set and ``restart_tag`` equal to the frame's tag). For a
+searched frame this is after the wait above. The reference of the previous
+frame is then written, so every job of that frame has passed the statistics
+stage, and a cut in it has set the mark by then. A marked frame still
+rotates, but from that block on every block of the frame leaves the stage
+as a block that is not searched, with an empty candidate list, no
+neighbours and no valid peak. It makes no lookups and no search request and
+becomes a PASS job with a zero record. The gather stage has already read the
+previous vectors and asked for the peaks of the marked frame, and those
+answers are dropped. The stage also reports on ``started`` the tag of the
+frame and whether it is restarted, by its commit or by the mark, for the
+gather stage.
 
 Current luma and the search request
 -----------------------------------
@@ -323,6 +378,15 @@ The job carries the sequence number, mode and record, the row's lines,
 FILTER and FALLBACK, ``mv_above`` and ``above_usable`` from the row above, and
 ``left_usable`` when the block on the left exists and this stage decided
 FILTER or FALLBACK for it. Jobs leave through a two-entry queue.
+
+The queue also holds each block's mark of a valid peak. While a job is
+offered, ``peaks_tag`` is its tag and ``frame_has_peaks`` is high when that
+job or an earlier job of its frame carries the mark. The earlier jobs are
+remembered in one bit, which is set when a marked job is taken and cleared
+when a ``frame_end`` job is taken. The statistics unit therefore sees the
+first valid peak of a frame exactly with the job of the block that was
+given it, which the cut rule needs. The signal is low while no job is
+offered.
 
 Queues and stores
 -----------------
@@ -415,13 +479,21 @@ Checker
        at the frame edge
    * - Vector range
      - Kept candidates, the predictor, job vectors and ``mv_above`` inside
-       ±96 × ±48, the zero vector first and kept
+       ±96 × ±48, entry 0 the zero vector, and at least one candidate kept
    * - Row above
      - No block is searched before the final record of its above-right
        neighbour (above for the last column) has passed ``final_jobs``, and
        the request position matches the job
    * - Rotation
      - No luma lookup while ``rotate.request`` is high
+   * - Valid peaks
+     - ``peaks_tag`` is the tag of the offered job, ``frame_has_peaks`` is
+       low without a job and stays high for the rest of a frame once a job
+       has carried it
+   * - Restart mark
+     - A frame marked for restart when its first job is offered has no
+       search request, and every job of it is a PASS job with a zero record
+       and no left or above usability
    * - Memory and lines
      - Vector bursts of at most 16 beats that do not cross 4 KiB, line
        requests that only read, inside the ring and the line

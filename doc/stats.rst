@@ -59,8 +59,9 @@ Ports
      - Noise LUT read by tag and index, sigma one clock later
    * - ``frame_has_peaks``, ``peaks_tag``
      - in
-     - Level, set once a block of the frame with tag ``peaks_tag`` has been
-       given a window entry with a valid peak (see Job stage)
+     - From the matcher, with the job on ``jobs_in``: that job or an earlier
+       job of the frame with tag ``peaks_tag`` was given a window entry with
+       a valid peak (see Job stage)
    * - ``peak_late``, ``peak_late_tag``
      - in
      - One-clock pulse for each window of frame ``peak_late_tag`` whose peaks
@@ -119,10 +120,11 @@ A cut is declared at a counted job when all of these hold:
 The cut block is normally the block whose low confidence brings the count to
 *T*. With a threshold of 0 it is the first counted block, and when the count
 reached *T* before the frame had a peak it is the first counted block after
-``frame_has_peaks`` rises. The matcher must raise ``frame_has_peaks`` with the
-frame's tag no later than the job of the first block that it gives a window
-entry with a valid peak, and keep it high until the frame's last job has been
-taken. ``scene_cut`` is high in the clock after the cut job is taken. The cut
+``frame_has_peaks`` rises. The matcher raises ``frame_has_peaks`` with the
+frame's tag exactly from the job of the first block that it gave a window
+entry with a valid peak, and keeps it high with every later job of the
+frame. Earlier would move the cut ahead of the specification's block, and
+later would move it behind. ``scene_cut`` is high in the clock after the cut job is taken. The cut
 job itself leaves unchanged. Every later job of the frame, and every job of a
 frame marked for restart, leaves as a pass job:
 
@@ -155,19 +157,23 @@ tag of the next frame in input order. ``restart_next`` stays set until the
 clear from the next clock on. A frame is marked for restart while
 ``restart_next`` is set and ``restart_tag`` equals its tag.
 
-The matcher must treat a frame as restarted when it is marked at the time the
-matcher starts it. A searched frame reads the reference of the frame before
-it, so the matcher cannot start it before every job of the cut frame has
-passed the stage, and the request is set by then. The tag cannot belong to an
-older frame still in the block for the same reason.
+The matcher treats a frame as restarted when it is marked at the time its
+prefetch stage takes the frame's first block. For a searched frame that is
+after the reference of the frame before it is written, so every job of the
+cut frame has passed the stage and the request is set by then. The tag
+cannot belong to an older frame still in the block for the same reason. The
+frame after a restarted frame then searches without peaks, as the section
+"Candidates" of the candidate matcher document describes.
 
 The stage turns every job of a marked frame into a pass job and records the
 frame as not searched, so the frame is unchanged at the output and publishes
 zero statistics even before the matcher reads the request. A frame marked
 this way shows RESTARTED in STATUS only when its commit also restarted it.
 
-The correlation unit is not yet built, and the top ties ``frame_has_peaks``
-to 0. No scene cut is declared until it is connected.
+The blocks of a marked frame reach the stage as PASS jobs with zero records,
+so the conversion here changes them no further. It matters for the jobs of
+a frame whose first block the matcher had taken before the mark was set,
+which is possible only for a frame the matcher does not search anyway.
 
 Confidence statistics
 ---------------------

@@ -1,17 +1,21 @@
 bind tsh_matcher tsh_matcher_chk #(
     .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
 ) u_matcher_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ctx         (ctx),
-    .lb          (lb),
-    .vec_rd      (vec_rd),
-    .pin_luma    (pin_luma),
-    .pin_chroma  (pin_chroma),
-    .rotate      (rotate),
-    .search      (search),
-    .jobs        (jobs),
-    .final_jobs  (final_jobs),
-    .ref_done    (ref_done),
-    .ref_done_tag(ref_done_tag)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctx            (ctx),
+    .lb             (lb),
+    .vec_rd         (vec_rd),
+    .pin_luma       (pin_luma),
+    .pin_chroma     (pin_chroma),
+    .rotate         (rotate),
+    .search         (search),
+    .jobs           (jobs),
+    .final_jobs     (final_jobs),
+    .ref_done       (ref_done),
+    .ref_done_tag   (ref_done_tag),
+    .restart_next   (restart_next),
+    .restart_tag    (restart_tag),
+    .frame_has_peaks(frame_has_peaks),
+    .peaks_tag      (peaks_tag)
 );

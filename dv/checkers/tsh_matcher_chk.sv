@@ -15,7 +15,11 @@ module tsh_matcher_chk
     tsh_job_if.source jobs,
     tsh_job_if.monitor final_jobs,
     input logic ref_done,
-    input ctx_tag_t ref_done_tag
+    input ctx_tag_t ref_done_tag,
+    input logic restart_next,
+    input ctx_tag_t restart_tag,
+    input logic frame_has_peaks,
+    input ctx_tag_t peaks_tag
 );
 
   localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
@@ -188,7 +192,7 @@ module tsh_matcher_chk
   end
 
   a_candidates_in_range :
-  assert property (search.req_valid |-> candidates_in_range && search.req_keep[0] &&
+  assert property (search.req_valid |-> candidates_in_range && search.req_keep != '0 &&
                    search.req_candidates[0] == '0);
   a_job_mv_in_range :
   assert property (jobs.valid |-> mv_in_range(jobs.record.mv) && mv_in_range(jobs.mv_above));
@@ -386,6 +390,39 @@ module tsh_matcher_chk
   assert property (job_take && job_searched |->
                    request_x[jobs.seq] == coord_t'({jobs.record.col, 4'b0000}) &&
                    request_y[jobs.seq] == coord_t'({jobs.record.row, 3'b000}));
+
+  // once a job of a frame has carried frame_has_peaks, every later job of the
+  // frame carries it, and the tag is always that of the offered job
+  logic peaks_seen;
+  logic frame_marked;
+  logic job_marked;
+
+  assign job_marked = (jobs.record.row == '0 && jobs.record.col == '0) ?
+      restart_next && restart_tag == jobs.record.tag : frame_marked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peaks_seen   <= 1'b0;
+      frame_marked <= 1'b0;
+    end else if (job_take) begin
+      peaks_seen   <= !jobs.frame_end && frame_has_peaks;
+      frame_marked <= !jobs.frame_end && job_marked;
+    end
+  end
+
+  a_peaks_tag :
+  assert property (jobs.valid |-> peaks_tag == jobs.record.tag);
+  a_peaks_held :
+  assert property (jobs.valid && peaks_seen |-> frame_has_peaks);
+  a_peaks_quiet :
+  assert property (!jobs.valid |-> !frame_has_peaks);
+
+  // A frame marked for restart when its first job leaves is neither searched
+  // nor looked up, and every job of it is a pass job with a zero record.
+  a_marked_pass :
+  assert property (job_take && job_marked |-> !job_searched && jobs.mode == MODE_PASS &&
+                   !jobs.record.valid && !jobs.record.error && jobs.record.mv == '0 &&
+                   !jobs.above_usable && !jobs.left_usable);
 
   // ref_done reports frames in order, so its tag only needs to be legal
   /* verilator lint_off UNUSEDSIGNAL */

@@ -13,6 +13,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tsh_ctx_if.sv" -match "*'next'*"
 // no unit needs the released count beside the line buffer itself
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tsh_lb_status_if.sv" -match "*'released'*"
 
-// the matcher does not yet take the scene-cut restart from the statistics unit
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsh_top.sv" -match "*'restart_next'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsh_top.sv" -match "*'restart_tag'*"

@@ -20,8 +20,12 @@ module tsh_matcher
     tsh_job_if.monitor final_jobs,
     input logic ref_done,
     input ctx_tag_t ref_done_tag,
+    input logic restart_next,
+    input ctx_tag_t restart_tag,
     output logic aux_read_error,
-    output logic peak_late
+    output logic peak_late,
+    output logic frame_has_peaks,
+    output ctx_tag_t peaks_tag
 );
 
   localparam int unsigned COL_SHIFT = $clog2(BLOCK_WIDTH);
@@ -99,6 +103,7 @@ module tsh_matcher
   );
 
   // candidates
+  frame_start_t started;
   logic gather_valid;
   logic gather_ready;
   block_info_t gather_info;
@@ -113,6 +118,7 @@ module tsh_matcher
       .row_pop       (row_pop),
       .peaks         (peaks),
       .peak_late     (peak_late),
+      .started       (started),
       .fetch_valid   (fetch_valid),
       .fetch_row     (fetch_row),
       .fetch_base    (fetch_base),
@@ -169,6 +175,9 @@ module tsh_matcher
       .pin_luma     (pin_luma),
       .rotate       (rotate),
       .ref_done     (ref_done),
+      .restart_next (restart_next),
+      .restart_tag  (restart_tag),
+      .started      (started),
       .out_valid    (prefetch_valid),
       .out_pop      (prefetch_pop),
       .out_entry    (prefetch_entry)
@@ -222,7 +231,9 @@ module tsh_matcher
       .close_frame_end(close_frame_end),
       .close_pop      (close_pop),
       .pin_chroma     (pin_chroma),
-      .jobs           (jobs)
+      .jobs           (jobs),
+      .frame_has_peaks(frame_has_peaks),
+      .peaks_tag      (peaks_tag)
   );
 
   assign search.rsp_ready = rsp_ready;

@@ -83,7 +83,8 @@ module tsh_matcher_above
           reads: final_jobs.reads,
           mv_above: final_jobs.mv_above,
           above_usable: final_jobs.above_usable,
-          left_usable: final_jobs.left_usable
+          left_usable: final_jobs.left_usable,
+          gave_peak: 1'b0
       };
   /* verilator lint_on UNUSEDSIGNAL */
 

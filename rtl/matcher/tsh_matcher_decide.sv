@@ -24,7 +24,9 @@ module tsh_matcher_decide
     output logic close_pop,
 
     tsh_cache_pin_if.matcher pin_chroma,
-    tsh_job_if.source jobs
+    tsh_job_if.source jobs,
+    output logic frame_has_peaks,
+    output ctx_tag_t peaks_tag
 );
 
   localparam int unsigned EXPECTED_BITS = NOISE_SIGMA_BITS + 4;
@@ -303,7 +305,8 @@ module tsh_matcher_decide
           reads: mode != MODE_PASS,
           mv_above: held.above_mv,
           above_usable: held.above_usable,
-          left_usable: held.info.col != '0 && left_usable
+          left_usable: held.info.col != '0 && left_usable,
+          gave_peak: held.info.gave_peak
       };
     end
     if (state == DECIDE_CHROMA && (!pin_chroma.valid || pin_chroma.ready) && remaining != '0) begin
@@ -344,5 +347,19 @@ module tsh_matcher_decide
   assign jobs.mv_above = job_head.mv_above;
   assign jobs.above_usable = job_head.above_usable;
   assign jobs.left_usable = job_head.left_usable;
+
+  // peaks given to the frame of the offered job, up to and including it
+  logic frame_peaks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_peaks <= 1'b0;
+    end else if (jobs.valid && jobs.ready) begin
+      frame_peaks <= !job_head.frame_end && (frame_peaks || job_head.gave_peak);
+    end
+  end
+
+  assign frame_has_peaks = jobs.valid && (frame_peaks || job_head.gave_peak);
+  assign peaks_tag = job_head.record.tag;
 
 endmodule

@@ -13,6 +13,7 @@ module tsh_matcher_gather
 
     tsh_peak_if.matcher peaks,
     output logic peak_late,
+    input frame_start_t started,
 
     output logic             fetch_valid,
     output block_row_t       fetch_row,
@@ -49,6 +50,7 @@ module tsh_matcher_gather
     logic side_exists;
     logic near_exists;
     logic first;
+    logic no_peaks;
   } window_info_t;
 
   typedef struct packed {
@@ -93,6 +95,19 @@ module tsh_matcher_gather
   assign unused_settings = {frame.peak_frac, frame.lambda, frame.conf_gain};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A frame whose predecessor was restarted searches without peaks. The
+  // prefetch knows the restart of a frame once it has taken its first block,
+  // so the first searched block of the next frame waits for that.
+  logic frame_start;
+  logic start_wait;
+  logic frame_no_peaks;
+  logic block_no_peaks;
+
+  assign frame_start = current.row == '0 && col == '0;
+  assign start_wait = block_searched && frame_start &&
+      !(started.valid && started.tag == ctx_tag_t'(current.tag - 1'b1));
+  assign block_no_peaks = frame_start ? started.restarted : frame_no_peaks;
+
   // window of the block and its nearest neighbours
   window_info_t window;
 
@@ -128,6 +143,7 @@ module tsh_matcher_gather
     window.near_exists = has_up || has_down;
     window.near_y = ((upper_side && has_up) || !has_down) ? wy - 1'b1 : wy + 1'b1;
     window.first = col == block_col_t'({wx, 3'b000}) && current.row == block_row_t'({wy, 4'b0000});
+    window.no_peaks = block_no_peaks;
   end
 
   // requests for the own, the side and the near window, in that order
@@ -157,8 +173,9 @@ module tsh_matcher_gather
   assign fetch_last_col = frame.last_col;
 
   assign requests_done = !block_searched || requested == 2'(WINDOW_REQUESTS);
-  assign request = row_active && fetches_done && !requests_done && credits != '0;
-  assign block_push = row_active && fetches_done && requests_done && !block_queue_full;
+  assign request = row_active && fetches_done && !start_wait && !requests_done && credits != '0;
+  assign block_push = row_active && fetches_done && !start_wait && requests_done &&
+      !block_queue_full;
   assign row_pop = (!row_active || (block_push && col == frame.last_col)) && row_valid;
 
   always_comb begin
@@ -177,6 +194,7 @@ module tsh_matcher_gather
       requested <= '0;
       fetched <= '0;
       credits <= CREDIT_BITS'(PEAK_QUEUE_DEPTH);
+      frame_no_peaks <= 1'b0;
       peaks.req_valid <= 1'b0;
     end else begin
       peaks.req_valid <= request;
@@ -192,6 +210,7 @@ module tsh_matcher_gather
         index <= index + 1'b1;
         requested <= '0;
         fetched <= '0;
+        frame_no_peaks <= block_no_peaks;
         if (col == frame.last_col) begin
           row_active <= 1'b0;
         end
@@ -308,14 +327,18 @@ module tsh_matcher_gather
   logic [MAX_CANDIDATES-1:0] keep;
 
   logic own_late_now;
+  logic gave_peak;
   logic [PEAK_HEIGHT_BITS+7:0] threshold_product;
 
   assign block_pop = state == GATHER_IDLE && !block_queue_empty;
   assign answer_pop = !answer_empty &&
       (state == GATHER_OWN || state == GATHER_SIDE || state == GATHER_NEAR);
-  assign own_late_now = held.window.first && !answer.ready;
+  assign own_late_now = held.window.first && !held.window.no_peaks && !answer.ready;
   assign threshold_product = answer.peaks[0].height * cfg[held.info.tag].peak_frac;
   assign near_late = held.window.near_y < held.window.wy && late_above[held.window.wx];
+
+  // own peaks are compacted to the front, so a valid one makes peak 0 valid
+  assign gave_peak = (own_usable && own_peaks[0].valid) || side_ok || near_ok;
 
   assign temporal_read = state == GATHER_TEMPORAL && slot_idle[held.info.row[0]];
   assign temporal_slot = held.info.row[0];
@@ -406,21 +429,24 @@ module tsh_matcher_gather
       held <= block;
     end
 
+    // after a restarted frame every answer counts as an entry without peaks
     if (state == GATHER_OWN && answer_pop) begin
-      own_usable <= answer.ready && !late_row[held.window.wx];
-      own_admit <= !answer.ready || late_row[held.window.wx] || answer.zero_admit ||
+      own_usable <= !held.window.no_peaks && answer.ready && !late_row[held.window.wx];
+      own_admit <= held.window.no_peaks || !answer.ready || late_row[held.window.wx] ||
+          answer.zero_admit ||
           !(answer.peaks[0].valid || answer.peaks[1].valid || answer.peaks[2].valid ||
             answer.peaks[3].valid);
       own_peaks <= answer.peaks;
       threshold <= PEAK_HEIGHT_BITS'(threshold_product >> 8);
     end
     if (state == GATHER_SIDE && answer_pop) begin
-      side_ok <= held.window.side_exists && answer.ready &&
+      side_ok <= !held.window.no_peaks && held.window.side_exists && answer.ready &&
           !late_row[held.window.side_x] && answer.peaks[0].valid;
       side_mv <= answer.peaks[0].mv;
     end
     if (state == GATHER_NEAR && answer_pop) begin
-      near_ok <= held.window.near_exists && answer.ready && !near_late && answer.peaks[0].valid;
+      near_ok <= !held.window.no_peaks && held.window.near_exists && answer.ready && !near_late &&
+          answer.peaks[0].valid;
       near_mv <= answer.peaks[0].mv;
     end
 
@@ -428,7 +454,7 @@ module tsh_matcher_gather
     if (state == GATHER_LIST) begin
       present <= '0;
       list <= '0;
-      present[0] <= 1'b1;
+      present[0] <= own_admit;
       if (held.info.searched) begin
         present[1] <= temporal.usable;
         list[1] <= clamp_mv(temporal.mv);
@@ -452,6 +478,7 @@ module tsh_matcher_gather
     end
     if (state == GATHER_KEEP) begin
       out_info <= held.info;
+      out_info.gave_peak <= held.info.searched && gave_peak;
       out_candidates.keep <= held.info.searched ? keep : '0;
       out_candidates.zero_admit <= held.info.searched && own_admit;
       for (int k = 0; k < MAX_CANDIDATES; k++) begin

@@ -66,6 +66,7 @@ package tsh_matcher_pkg;
     logic frame_first;
     logic row_end;
     logic last_row;
+    logic gave_peak;
   } block_info_t;
 
   typedef struct packed {
@@ -92,6 +93,13 @@ package tsh_matcher_pkg;
     logic usable;
     mv_t  mv;
   } temporal_t;
+
+  // the latest frame whose first block has passed the prefetch
+  typedef struct packed {
+    logic valid;
+    ctx_tag_t tag;
+    logic restarted;
+  } frame_start_t;
 
   typedef struct packed {
     coord_t x;
@@ -129,6 +137,7 @@ package tsh_matcher_pkg;
     mv_t mv_above;
     logic above_usable;
     logic left_usable;
+    logic gave_peak;
   } job_t;
 
   function automatic mv_t clamp_mv(input mv_t mv);

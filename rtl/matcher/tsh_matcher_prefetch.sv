@@ -14,6 +14,9 @@ module tsh_matcher_prefetch
     tsh_cache_pin_if.matcher pin_luma,
     tsh_rotate_if.requester rotate,
     input logic ref_done,
+    input logic restart_next,
+    input ctx_tag_t restart_tag,
+    output frame_start_t started,
 
     output logic            out_valid,
     input  logic            out_pop,
@@ -95,6 +98,33 @@ module tsh_matcher_prefetch
   assign ref_gap = en_frames - ref_frames;
   assign ref_written = ref_gap == '0 || ref_gap[FRAME_COUNT_BITS-1];
 
+  // A frame marked for restart by a scene cut in its predecessor passes as a
+  // restarted frame. The mark is read when the first block is taken, which
+  // for a searched frame is after the predecessor's reference is written and
+  // so after its last job has passed the statistics stage.
+  logic marked_now;
+  logic frame_marked;
+  logic block_marked;
+  block_info_t info;
+  candidates_t candidates;
+  neighbours_t neighbours;
+
+  assign marked_now   = restart_next && restart_tag == in_info.tag;
+  assign block_marked = in_info.frame_first ? marked_now : frame_marked;
+
+  always_comb begin
+    info = in_info;
+    candidates = in_candidates;
+    neighbours = in_neighbours;
+    if (block_marked) begin
+      info.frame_searched = 1'b0;
+      info.searched = 1'b0;
+      info.gave_peak = 1'b0;
+      candidates = '0;
+      neighbours = '0;
+    end
+  end
+
   // admission
   logic admit;
   logic rotate_first;
@@ -110,6 +140,8 @@ module tsh_matcher_prefetch
       en_frames <= '0;
       ref_frames <= '0;
       rotate.request <= 1'b0;
+      frame_marked <= 1'b0;
+      started <= '0;
     end else begin
       if (ref_done) begin
         ref_frames <= ref_frames + 1'b1;
@@ -117,11 +149,15 @@ module tsh_matcher_prefetch
       if (admit && in_info.frame_first && in_info.en) begin
         en_frames <= en_frames + 1'b1;
       end
+      if (admit && in_info.frame_first) begin
+        frame_marked <= marked_now;
+        started <= '{valid: 1'b1, tag: in_info.tag, restarted: !info.frame_searched};
+      end
 
       case (state)
         PREFETCH_IDLE: begin
           if (admit) begin
-            state <= in_info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
+            state <= info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
           end else if (in_valid && rotate_first && ahead < (AHEAD_BITS + 1)'(PREFETCH_BLOCKS)) begin
             state <= PREFETCH_REFERENCE;
           end
@@ -134,7 +170,7 @@ module tsh_matcher_prefetch
         end
         PREFETCH_ROTATE: begin
           if (rotate.done) begin
-            state <= PREFETCH_REGIONS;
+            state <= info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
             rotate.request <= 1'b0;
           end
         end
@@ -159,7 +195,7 @@ module tsh_matcher_prefetch
   // regions of the held block
   always_ff @(posedge clk) begin
     if (admit) begin
-      held <= '{info: in_info, candidates: in_candidates, neighbours: in_neighbours};
+      held <= '{info: info, candidates: candidates, neighbours: neighbours};
     end
     if (state == PREFETCH_REGIONS) begin
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
@@ -191,7 +227,7 @@ module tsh_matcher_prefetch
   end
 
   assign push = (state == PREFETCH_LOOKUP && remaining == '0 && pin_free) ||
-      (admit && !in_info.searched);
+      (admit && !info.searched);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,8 +256,8 @@ module tsh_matcher_prefetch
   // the queue to the search
   prefetch_entry_t push_entry;
 
-  assign push_entry = (state == PREFETCH_IDLE) ?
-      '{info: in_info, candidates: in_candidates, neighbours: in_neighbours}
+  assign push_entry = admit ?
+      '{info: info, candidates: candidates, neighbours: neighbours}
       : held;
 
   tsh_fifo #(

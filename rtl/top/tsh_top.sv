@@ -126,6 +126,8 @@ module tsh_top
   logic scene_cut;
   logic restart_next;
   ctx_tag_t restart_tag;
+  logic frame_has_peaks;
+  ctx_tag_t peaks_tag;
   ctx_tag_t peak_tag;
 
   // motion path and filter buses
@@ -333,8 +335,12 @@ module tsh_top
       .final_jobs(jobs_filter.monitor),
       .ref_done(ref_done),
       .ref_done_tag(ref_done_tag),
+      .restart_next(restart_next),
+      .restart_tag(restart_tag),
       .aux_read_error(aux_read_error),
-      .peak_late(peak_late)
+      .peak_late(peak_late),
+      .frame_has_peaks(frame_has_peaks),
+      .peaks_tag(peaks_tag)
   );
 
 
@@ -347,8 +353,8 @@ module tsh_top
       .jobs_out(jobs_mc.source),
       .final_jobs(jobs_filter.monitor),
       .lut(lut_stats.reader),
-      .frame_has_peaks(1'b0),
-      .peaks_tag('0),
+      .frame_has_peaks(frame_has_peaks),
+      .peaks_tag(peaks_tag),
       .peak_late(peak_late),
       .peak_late_tag(peak_tag),
       .scene_cut(scene_cut),
