@@ -227,9 +227,11 @@ declares it. HIST, CONFIDENCE and PEAK_LATE change when the frame ends.
 The model cannot know whether a window's entry was complete when a block
 asked for it, so the testbench reports the answer to every peak request,
 and the model searches a block row only after the block has had every
-answer of that row. Each searched block takes the next three answers of its
-frame, which must be for its own window, the horizontally nearest and the
-vertically nearest, and the model applies the late-window rule to them. A
+answer of that row. Every block of a complete block row of a searched
+frame, also after a scene cut and once the error table is full, takes the
+next three answers of its frame, which must be for its own window, the
+horizontally nearest and the vertically nearest, and the model applies the
+late-window rule to them. A
 frame whose predecessor was restarted has no valid peak, so its answers are
 checked for their windows but make no window late.
 
@@ -359,10 +361,6 @@ choice shown, and each one is also noted beside the code.
    * - A block whose previous record was never written
      - The record reads as zero, so it gives no temporal candidate, and the
        bytes are counted as undefined.
-   * - A window whose first block is not searched, after a scene cut or
-       once the error table is full
-     - The window is not late. Answers to blocks that are not searched are
-       not used, whatever the block asked.
    * - A block with no neighbouring window on either side (one window
        column or one window row)
      - The block asks for its own window in that place, and the answer
@@ -370,13 +368,6 @@ choice shown, and each one is also noted beside the code.
    * - ZERO_SAD when a later candidate, such as the temporal candidate,
        is the zero vector
      - The zero vector is then a candidate, so ZERO_SAD is its SAD.
-   * - A scene cut in a frame whose windows hold valid peaks that no block
-       has been given yet
-     - A cut is declared only once a block of the frame, at or before the
-       block that reaches the count, has been given a window with a valid
-       peak, late windows excluded.
-   * - (CUT_FRAC × *B*) >> 8 equal to zero with CUT_FRAC not zero
-     - The first block that has been given a valid peak declares the cut.
    * - Blocks after a scene cut, and blocks passed after the error table
        filled
      - They are not searched and count in CONFIDENCE with confidence 0, so
@@ -396,9 +387,13 @@ choice shown, and each one is also noted beside the code.
        used and the entry holds no valid peak.
    * - Decimated samples read with an error response
      - The data as the memory holds it, which the spectrum is computed from.
-   * - The previous record of a block after a scene cut
+   * - The previous record of a block after a scene cut, and the records
+       of a frame restarted because of a cut
      - The block is not searched, so an error range on its record sets no
-       AUX_READ, as for a block passed after the error table filled.
+       AUX_READ, as for a block passed after the error table filled. Its
+       peak requests are answered and taken, so a window can still become
+       late. The answers to a frame restarted because of a cut are not
+       used.
    * - When a window is correlated
      - When the last decimated row of its window row is in the image, so a
        window row that a short frame did not complete is not correlated.
@@ -569,11 +564,15 @@ sample from the image bit by bit.
        with RESTARTED clear, its spectrum stored, and no cut in the frame
        after it, which has no peak and, with a window not ready everywhere,
        no late window
+   * - Late window after a scene cut
+     - A cut at block 3 with CUT_FRAC 4, window 1 not ready for every
+       request, its first block after the cut, PEAK_LATE 1 and every answer
+       taken
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 42 cases. It was also run
+The self-test was run with gcc 12 and passed all 43 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

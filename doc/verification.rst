@@ -494,13 +494,16 @@ width by height in pixels.
        vectors (``measure psnr``, ``measure vectors``)
      - Fast pan from reset and after a cut, filtering from the third frame
    * - ``histogram``
-     - default 46 (σ 6), 60 (σ 20, ``+SIGMA=20 +FRAMES=16 +SNAPSHOT``)
+     - default 46 (σ 6), 60 (σ 9, ``+SIGMA=9 +FRAMES=24 +SNAPSHOT``)
      - 256 x 128, six frames unless given of a flat luma of 2176 with noise
        of sigma σ codes, NOISE_LUT at σ codes, K_MIN and K_MAX 128 so that no
-       frame is filtered, LAMBDA 255, random timing, the expected HIST entry
-       read in every third clock
+       frame is filtered, LAMBDA 255 (and CONF_GAIN 255 with
+       ``+SNAPSHOT``, so that the mean confidence marks each publication),
+       random timing, the expected HIST entry read in every third clock.
+       Above a σ of about 12 codes a half-pixel vector averages away more
+       SAD than LAMBDA 255 costs, so the blocks are no longer still.
      - The largest HIST entry is 16 × 8 + floor(2σ/√π / 4), which is 129
-       for σ 6 and 133 for σ 20, and holds at least half of the blocks
+       for σ 6 and 130 for σ 9, and holds at least half of the blocks
        (``measure histogram``). A HIST read in the clock of a publication
        returns the value before it, and with ``+SNAPSHOT`` at least one
        such read comes before a change of the entry (``measure snapshot``).
@@ -515,10 +518,12 @@ width by height in pixels.
        (``measure peaks``)
      - PEAK_LATE and CONFIDENCE with peaks late
    * - ``stats_pan``
-     - default 61, 62 (``+LATE``)
-     - 512 x 256, eight frames of a (6, 2) half-pixel pan with noise of
-       sigma 32 codes, blanking for the correlation, or none from frame 2
-       with ``+LATE``, busy memory, CONFIDENCE and PEAK_LATE polled
+     - default 61, 62 (``+LATE +HEIGHT=128``)
+     - 512 x 256 unless given, eight frames of a (6, 2) half-pixel pan with
+       noise of sigma 32 codes, blanking for the correlation, or frames back
+       to back from frame 2 with ``+LATE``, busy memory, CONFIDENCE and
+       PEAK_LATE polled. With one window row the next frame asks for a
+       window right after the frame that correlates it has ended.
      - The model's late windows over all frames equal the monitor's count.
        Without ``+LATE`` no window is late. With it at least one window is
        late and at least one neighbour answers not ready before its first

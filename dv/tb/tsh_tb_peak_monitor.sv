@@ -84,6 +84,13 @@ module tsh_tb_peak_monitor (
     late_total++;
   endfunction
 
+  final begin
+    foreach (requests[frame]) begin
+      $display("measure peaks: frame %0d, %0d requests, %0d not ready, %0d windows late", frame,
+               requests[frame], not_ready_of(frame), late_of(frame));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       waiting.delete();

@@ -677,7 +677,9 @@ task automatic test_histogram();
   hist_snapshot = $test$plusargs("SNAPSHOT");
   configure(256, 128, 1'b1);
   write(REG_STRENGTH, 32'h0040_8080);
-  write(REG_MOTION, 32'h0020_FF40);
+  // a high CONF_GAIN makes the mean confidence differ from frame to frame, which marks each
+  // publication at the statistics unit's outputs
+  write(REG_MOTION, hist_snapshot ? 32'h00FF_FF40 : 32'h0020_FF40);
   for (int k = 0; k < NOISE_LUT_ENTRIES; k++)
     write(REG_NOISE_LUT + 12'(4 * k), 32'(16 * hist_sigma));
   random_traffic();
@@ -808,8 +810,13 @@ task automatic test_stats_pan();
   for (int k = 0; k < STATS_FRAMES; k++) begin
     tsh_frame frame;
     frame = panned(k, 6, 2, 32);
-    if (stats_late && k >= 2) frame.blank_lines = 0;
     send(frame);
+
+    // back to back from frame 2, faster than the correlation of the last window row
+    if (stats_late && k == 1) begin
+      wait_line(1, height - 1);
+      tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_BACK_TO_BACK;
+    end
   end
 endtask
 
