@@ -86,7 +86,7 @@ module tsh_tb_peak_monitor (
 
   final begin
     foreach (requests[frame]) begin
-      $display("measure peaks: frame %0d, %0d requests, %0d not ready, %0d windows late", frame,
+      $display("peak table: frame %0d, %0d requests, %0d not ready, %0d windows late", frame,
                requests[frame], not_ready_of(frame), late_of(frame));
     end
   end
