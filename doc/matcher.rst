@@ -103,9 +103,10 @@ Ports
    * - ``aux_read_error``
      - out
      - Pulse for every vector record beat that returned SLVERR or DECERR
-   * - ``peak_late``
+   * - ``peak_late``, ``peak_late_tag``
      - out
-     - Pulse for every window whose peaks were not ready at its first block
+     - Pulse for every window of frame ``peak_late_tag`` whose peaks were not
+       ready at its first block
    * - ``frame_has_peaks``, ``peaks_tag``
      - out
      - With the job on ``jobs``, the tag of that job and whether it or an
@@ -155,7 +156,10 @@ row 16\ *wy*) asks for them is marked late. The mark is kept for the current
 and the previous window row, which covers every later use of it: the window's
 own blocks, its horizontal neighbours in the same window row and the blocks
 of the window row below. A late window gives no candidates for the rest of
-the frame and admits the fallback. ``peak_late`` pulses once per late window.
+the frame and admits the fallback. The first block carries the late mark to
+the prefetch stage, which pulses ``peak_late`` with the block's tag when it
+takes the block. A frame marked for restart there drops the mark, because
+a restarted frame has no late window.
 A neighbour that answers not ready before its own first block gives no
 candidate to that block only.
 
@@ -506,6 +510,6 @@ jobs.
 Verification
 ------------
 
-The repository has no unit testbench for the matcher, and the top-level tests
-do not include it yet. The checker and its measurement therefore run only
-once the matcher is part of the top.
+The matcher has no unit testbench of its own. The top-level tests check its
+jobs through the output pixels and vector field against the reference
+model, with the checker above bound in every build.

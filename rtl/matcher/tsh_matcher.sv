@@ -24,6 +24,7 @@ module tsh_matcher
     input ctx_tag_t restart_tag,
     output logic aux_read_error,
     output logic peak_late,
+    output ctx_tag_t peak_late_tag,
     output logic frame_has_peaks,
     output ctx_tag_t peaks_tag
 );
@@ -117,7 +118,6 @@ module tsh_matcher
       .row           (row),
       .row_pop       (row_pop),
       .peaks         (peaks),
-      .peak_late     (peak_late),
       .started       (started),
       .fetch_valid   (fetch_valid),
       .fetch_row     (fetch_row),
@@ -178,6 +178,8 @@ module tsh_matcher
       .restart_next (restart_next),
       .restart_tag  (restart_tag),
       .started      (started),
+      .peak_late    (peak_late),
+      .peak_late_tag(peak_late_tag),
       .out_valid    (prefetch_valid),
       .out_pop      (prefetch_pop),
       .out_entry    (prefetch_entry)

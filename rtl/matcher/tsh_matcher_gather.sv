@@ -12,7 +12,6 @@ module tsh_matcher_gather
     output logic      row_pop,
 
     tsh_peak_if.matcher peaks,
-    output logic peak_late,
     input frame_start_t started,
 
     output logic             fetch_valid,
@@ -327,6 +326,7 @@ module tsh_matcher_gather
   logic [MAX_CANDIDATES-1:0] keep;
 
   logic own_late_now;
+  logic own_late;
   logic gave_peak;
   logic [PEAK_HEIGHT_BITS+7:0] threshold_product;
 
@@ -364,10 +364,8 @@ module tsh_matcher_gather
       late_row <= '0;
       late_above <= '0;
       late_wy <= '0;
-      peak_late <= 1'b0;
       out_valid <= 1'b0;
     end else begin
-      peak_late <= 1'b0;
       case (state)
         GATHER_IDLE: begin
           if (block_pop) begin
@@ -393,7 +391,6 @@ module tsh_matcher_gather
             state <= GATHER_SIDE;
             if (own_late_now) begin
               late_row[held.window.wx] <= 1'b1;
-              peak_late <= 1'b1;
             end
           end
         end
@@ -427,6 +424,7 @@ module tsh_matcher_gather
   always_ff @(posedge clk) begin
     if (block_pop) begin
       held <= block;
+      own_late <= 1'b0;
     end
 
     // after a restarted frame every answer counts as an entry without peaks
@@ -437,6 +435,7 @@ module tsh_matcher_gather
           !(answer.peaks[0].valid || answer.peaks[1].valid || answer.peaks[2].valid ||
             answer.peaks[3].valid);
       own_peaks <= answer.peaks;
+      own_late <= own_late_now;
       threshold <= PEAK_HEIGHT_BITS'(threshold_product >> 8);
     end
     if (state == GATHER_SIDE && answer_pop) begin
@@ -479,6 +478,7 @@ module tsh_matcher_gather
     if (state == GATHER_KEEP) begin
       out_info <= held.info;
       out_info.gave_peak <= held.info.searched && gave_peak;
+      out_info.late_window <= own_late;
       out_candidates.keep <= held.info.searched ? keep : '0;
       out_candidates.zero_admit <= held.info.searched && own_admit;
       for (int k = 0; k < MAX_CANDIDATES; k++) begin

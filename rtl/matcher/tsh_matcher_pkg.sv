@@ -67,6 +67,7 @@ package tsh_matcher_pkg;
     logic row_end;
     logic last_row;
     logic gave_peak;
+    logic late_window;
   } block_info_t;
 
   typedef struct packed {

@@ -17,6 +17,8 @@ module tsh_matcher_prefetch
     input logic restart_next,
     input ctx_tag_t restart_tag,
     output frame_start_t started,
+    output logic peak_late,
+    output ctx_tag_t peak_late_tag,
 
     output logic            out_valid,
     input  logic            out_pop,
@@ -120,6 +122,7 @@ module tsh_matcher_prefetch
       info.frame_searched = 1'b0;
       info.searched = 1'b0;
       info.gave_peak = 1'b0;
+      info.late_window = 1'b0;
       candidates = '0;
       neighbours = '0;
     end
@@ -142,7 +145,13 @@ module tsh_matcher_prefetch
       rotate.request <= 1'b0;
       frame_marked <= 1'b0;
       started <= '0;
+      peak_late <= 1'b0;
+      peak_late_tag <= '0;
     end else begin
+      peak_late <= admit && info.late_window;
+      if (admit) begin
+        peak_late_tag <= in_info.tag;
+      end
       if (ref_done) begin
         ref_frames <= ref_frames + 1'b1;
       end

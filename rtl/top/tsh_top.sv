@@ -339,6 +339,7 @@ module tsh_top
       .restart_tag(restart_tag),
       .aux_read_error(aux_read_error),
       .peak_late(peak_late),
+      .peak_late_tag(peak_tag),
       .frame_has_peaks(frame_has_peaks),
       .peaks_tag(peaks_tag)
   );
@@ -366,15 +367,6 @@ module tsh_top
       .hist_index(hist_index),
       .hist_count(hist_count)
   );
-
-  // a late window is reported just after its table response
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      peak_tag <= '0;
-    end else if (peaks.req_valid) begin
-      peak_tag <= peaks.req_tag;
-    end
-  end
 
   tsh_search u_search (
       .clk(clk),
