@@ -650,8 +650,7 @@ Invariants and corner cases
        pan) and ``pan_restart``, bit-exact against the model, with the
        restarted frame, the interrupt and the resumed search checked without
        it. The model's rule is checked by its self-test (case Scene cut).
-     - Not yet covered in RTL (statistics, correlation). The tests fail at
-       their start until the correlation unit is in the build.
+     - Covered
    * - A truncated frame followed by a long one
      - ``truncated_long``
      - Was covered on the pass-through path. The tests now fail at their
