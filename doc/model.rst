@@ -220,8 +220,8 @@ its response. The model sets the ERROR and IRQ_STATUS bits of a frame while
 it handles the beats that cause them, and FRAME_DONE when the frame's last
 line is complete. REF_READ, ERROR_TABLE_FULL and PEAK_LATE are set while
 the block row that makes the errored read or holds the late window's first
-block is processed, and AUX_READ for DEC and SPEC reads and WRITE for SPEC writes
-while the window row is correlated. A scene cut is counted at the block that
+block is processed, and AUX_READ for DEC and SPEC reads and WRITE for SPEC
+writes while the window row is correlated. A scene cut is counted at the block that
 declares it. HIST, CONFIDENCE and PEAK_LATE change when the frame ends.
 
 The model cannot know whether a window's entry was complete when a block
@@ -231,9 +231,9 @@ answer of that row. Every block of a complete block row of a searched
 frame, also after a scene cut and once the error table is full, takes the
 next three answers of its frame, which must be for its own window, the
 horizontally nearest and the vertically nearest, and the model applies the
-late-window rule to them. A
-frame whose predecessor was restarted has no valid peak, so its answers are
-checked for their windows but make no window late.
+late-window rule to them. A frame whose predecessor was restarted has no
+valid peak, so its answers are checked for their windows but make no window
+late.
 
 Memory image
 ------------
@@ -549,15 +549,15 @@ sample from the image bit by bit.
        the first peak first instead, a zero temporal candidate, and ZERO_SAD
        of 65535 where the zero vector is not a candidate, also when an
        integer step evaluates it, and the SAD of a final zero vector
+   * - Previous records per read beat
+     - An error range on one four-byte record makes all eight records of
+       its beat unusable and leaves the next beat and row usable, with
+       AUX_READ
    * - Statistics
      - Histogram entries of flat still blocks at two differences, the mean
        confidence at a noise sigma of 1/16, low-confidence blocks that
        declare no cut without a valid peak, zero statistics of a restarted
        frame and none of a frame with EN clear
-   * - Previous records per read beat
-     - An error range on one four-byte record makes all eight records of
-       its beat unusable and leaves the next beat and row usable, with
-       AUX_READ
    * - Scene cut
      - A new scene during a pan with CUT_FRAC 64: the cut at block 63, zero
        records after it, SCENE_CUTS and SCENE_CUT, the next frame restarted

@@ -791,7 +791,7 @@ task automatic check_peak_late();
 endtask
 
 // CONFIDENCE and PEAK_LATE polled on a pan, with the peaks in time or, with +LATE, frames back
-// to back from frame 2 so that blocks of window row 0 ask window row 1 before it is complete
+// to back from frame 2 so that blocks ask for windows that are still being correlated
 bit stats_late;
 localparam int STATS_FRAMES = 8;
 
