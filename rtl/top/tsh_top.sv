@@ -126,6 +126,8 @@ module tsh_top
   logic scene_cut;
   logic restart_next;
   ctx_tag_t restart_tag;
+  logic frame_has_peaks;
+  ctx_tag_t peaks_tag;
   ctx_tag_t peak_tag;
 
   // motion path and filter buses
@@ -336,8 +338,13 @@ module tsh_top
       .final_jobs(jobs_filter.monitor),
       .ref_done(ref_done),
       .ref_done_tag(ref_done_tag),
+      .restart_next(restart_next),
+      .restart_tag(restart_tag),
       .aux_read_error(aux_read_error),
-      .peak_late(peak_late)
+      .peak_late(peak_late),
+      .peak_late_tag(peak_tag),
+      .frame_has_peaks(frame_has_peaks),
+      .peaks_tag(peaks_tag)
   );
 
 
@@ -350,8 +357,8 @@ module tsh_top
       .jobs_out(jobs_mc.source),
       .final_jobs(jobs_filter.monitor),
       .lut(lut_stats.reader),
-      .frame_has_peaks(1'b0),
-      .peaks_tag('0),
+      .frame_has_peaks(frame_has_peaks),
+      .peaks_tag(peaks_tag),
       .peak_late(peak_late),
       .peak_late_tag(peak_tag),
       .scene_cut(scene_cut),
@@ -363,15 +370,6 @@ module tsh_top
       .hist_index(hist_index),
       .hist_count(hist_count)
   );
-
-  // a late window is reported just after its table response
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      peak_tag <= '0;
-    end else if (peaks.req_valid) begin
-      peak_tag <= peaks.req_tag;
-    end
-  end
 
   tsh_search u_search (
       .clk(clk),
