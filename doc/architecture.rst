@@ -130,7 +130,12 @@ released.
 ``tsh_lb_status_if`` carries the counts. ``written`` and ``released`` come
 from the line buffer. ``processed`` comes from the filter and counts the lines
 whose pixels are final, in whole block rows (and up to the end of a frame
-ended early). The writer reads no line at or beyond ``processed``.
+ended early). ``processed_cols``, also from the filter, counts the blocks of
+the block row starting at ``processed`` that have retired, in column order,
+and is zero whenever ``processed`` moves. Word *bx* of every line of that row
+is final once ``processed_cols`` is above *bx*. The writer's raster port
+reads no line at or beyond ``processed``, and its tile port reads beyond it
+only in such final words.
 ``release_line`` from the writer frees the oldest line.
 
 Writer duties
@@ -283,3 +288,83 @@ The filter starts a block row once line 8\ *m* + 8 is in the line buffer or
 the frame is known to end after line 8\ *m* + 7, writes each filtered block
 back in place, and raises ``processed`` by the block row's lines after its
 last block.
+
+Pipeline timing
+---------------
+
+At the 1080p480 raster a line lasts 592.6 clocks and a block row of eight
+lines 4,741 clocks, so each of the 120 blocks of a 1920-pixel row gets 39.5
+clocks while lines arrive. The vertical blanking of 45 lines raises the
+average to the 41 clocks of the requirements, but the 20-line buffer cannot
+hold the lag that a slower unit would build up over a frame. The matcher, the
+MC fetch and the filter must each sustain 39.5 clocks per block or less.
+
+The line buffer sets the latency limit. Block row *m* becomes eligible at
+time *E*, when line 8\ *m* + 7 has been written. Line 8\ *m* + 20 needs the
+slot of line 8\ *m* and asks for it about 7,200 clocks after *E*. Before
+that the last block of row *m* must retire in the filter, and line 8\ *m*
+must leave ``m_axis`` (480 clocks) and be tiled. Because the tile writer
+follows ``processed_cols``, tiling adds only a few clocks after the row's
+last block, and line 8\ *m* is released about 490 clocks after the row is
+processed.
+
+The table gives the events of a searched block row in steady state and of
+the first block row of a searched frame, in clocks after *E*, as the
+testbench's performance monitor reports them for the test ``throughput``
+(``make test``, which runs it with ``+PERF``). Row 0 waits for the rotation
+and then misses in the cleared cache, which is why it is the tightest row of
+a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Row 2 onwards
+     - Row 0
+   * - First job leaves the matcher
+     - 250
+     - 424
+   * - First job reaches the filter
+     - 430
+     - 608
+   * - First filter write-back and first tile read
+     - 625 and 656
+     - 640 and 671
+   * - Last job leaves the matcher
+     - 4,027
+     - 5,332
+   * - Row processed
+     - 4,463
+     - 5,573
+   * - Last tile read
+     - 4,480
+     - 5,590
+   * - Line 8\ *m* released
+     - 4,951
+     - 6,061
+   * - Line 8\ *m* + 20 asks for its slot
+     - 7,228
+     - 7,228
+   * - Slack
+     - 2,277
+     - 1,167
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks per block, row 2 onwards
+     - Clocks per block, row 0
+   * - Matcher (jobs out)
+     - 31.7
+     - 41.2
+   * - MC fetch (jobs in)
+     - 32.2
+     - 41.2
+   * - Filter (jobs in)
+     - 32.9
+     - 40.9
+
+Pass rows, as in a restarted frame, take 5 clocks per block in every stage
+and are processed 623 clocks after *E*. The tile writer then needs about
+1,930 clocks of its own for the row's 120 tiles.

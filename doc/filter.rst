@@ -58,7 +58,8 @@ Ports
      - Rows of *M*, and of *Z* for FALLBACK blocks
    * - ``lb_status``
      - ``tsh_lb_status_if.processing``
-     - ``written`` and the line meta in, ``processed`` out
+     - ``written`` and the line meta in, ``processed`` and
+       ``processed_cols`` out
    * - ``lb``
      - ``tsh_lb_port_if.client``
      - Reads of current words and write-back
@@ -230,8 +231,11 @@ Blocks retire in order. A filtered block retires once all its writes have
 been granted, a pass block once every write before it has been. After the
 last block of a row, ``processed`` grows by the row's ``lines``, so every
 line is counted once, in pass frames and partial rows as well, and the
-writer never reads a line before its filtered pixels are in. The retirement
-of a frame's last block frees its noise scale table.
+writer never reads a line before its filtered pixels are in. Every other
+block that retires increments ``processed_cols``, which returns to zero in
+the clock that ``processed`` grows, so the writer can tile a row's columns
+while its later blocks are still being filtered. The retirement of a
+frame's last block frees its noise scale table.
 
 Noise scale tables
 ------------------

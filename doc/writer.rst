@@ -52,7 +52,7 @@ Ports
      - Committed contexts, ``retire`` and ``retire_tag``
    * - ``lb_status``
      - ``tsh_lb_status_if.writer``
-     - Line counts, line meta and ``release_line``
+     - Line counts, ``processed_cols``, line meta and ``release_line``
    * - ``raster``
      - ``tsh_lb_port_if.client``
      - Line buffer reads for the output stream
@@ -160,11 +160,18 @@ row of a frame with EN set is tiled:
    * - ``TILE_BASE``
      - Tile address ``ref_wr_base`` + row offset
    * - ``TILE_WAIT``
-     - Wait until ``processed`` is at least eight lines past the row's
-       first line
+     - Wait until ``processed`` has reached the row's first line
    * - ``TILE_READ``
      - For each tile column, read rows 0 to 7 for luma and then rows 0 to 7
-       again for chroma
+       again for chroma, once the column is final
+
+The tile writer follows the filter through the row instead of waiting for
+the whole row. Tile column *bx* is final once the row is below ``processed``,
+or once the row starts at ``processed`` and ``processed_cols`` is above *bx*,
+because the filter writes block *bx* only into word *bx* of the row's lines
+and retires blocks in order. Two registered flags hold whether the current
+column and the next one are final. They can lag ``processed_cols`` by two
+clocks, which only delays a read.
 
 Each word is read once per plane, so a tile costs 16 reads. The reads keep
 the line buffer at 16 words per tile and avoid a 1,536-bit chroma buffer. The
@@ -187,11 +194,13 @@ burst can be accepted before its data is read. The arbiter then waits for
 the data, which depends only on line buffer reads through the tile port and
 not on the progress of another unit.
 
-At one read per clock a tile takes 16 clocks, so a 1920-pixel block row of
-120 tiles needs at least 1,920 clocks against the 4,741 clocks of a block
-row at the 1080p480 raster. The tile port loses the clocks in which the
-raster port or another shared port is granted the same slot, and the clocks
-in which the write channel holds its data off.
+At one read per clock a tile takes 16 clocks, against the 39.5 clocks of a
+block at the 1080p480 raster, so the tile writer keeps up with the filter and
+a searched row is tiled a few clocks after its last block retires. A pass
+row, which the filter retires in about 600 clocks, is tiled at the tile
+writer's own rate of at least 1,920 clocks for 120 tiles. The tile port loses
+the clocks in which the raster port or another shared port is granted the
+same slot, and the clocks in which the write channel holds its data off.
 The row's lines are counted as tiled (``tile_free``) when the response to its
 last read returns. Rows that are passed over advance ``tile_free`` through
 the same two-stage pipeline, so it moves in line order.
@@ -350,7 +359,9 @@ checkers are bound to its queues and its output slice as well.
        WIDTH/4 beats, ``tuser`` is on beat 0 of line 0 and nowhere else, and
        each beat belongs to a line below ``processed``
    * - Raster and tile reads
-     - No read of a line at or beyond ``processed`` or below ``released``,
+     - No raster read of a line at or beyond ``processed``, no tile read of
+       a line beyond it except in a column below ``processed_cols`` of the
+       row at ``processed``, no read below ``released``,
        slots follow the line count, columns are below WIDTH/16, reads only,
        responses return two clocks after the grant and always find FIFO room
    * - Scan

@@ -247,9 +247,11 @@ module tsh_writer_chk
 
   assign tile_lines_ready = lb_status.processed - tile_start_seq;
 
+  // a tile column of the row being filtered needs its block retired
   a_tile_processed :
   assert property (tile.req_valid |->
-      !tile_lines_ready[LINE_SEQ_BITS-1] && tile_lines_ready >= line_seq_t'(BLOCK_HEIGHT));
+      (!tile_lines_ready[LINE_SEQ_BITS-1] && tile_lines_ready >= line_seq_t'(BLOCK_HEIGHT)) ||
+      (tile_lines_ready == '0 && 32'(tile.req_col) < 32'(lb_status.processed_cols)));
   a_tile_not_released :
   assert property (tile.req_valid |-> !seq_below(tile_start_seq, lb_status.released));
   a_tile_start_slot :

@@ -210,6 +210,7 @@ module tsh_filter
       .write_take    (write_take),
       .write_done    (write_done),
       .processed     (lb_status.processed),
+      .processed_cols(lb_status.processed_cols),
       .release_valid (release_valid),
       .release_tag   (release_tag)
   );

@@ -36,9 +36,10 @@ module tsh_filter_out
     input  logic     write_take,
     input  logic     write_done,
 
-    output line_seq_t processed,
-    output logic      release_valid,
-    output ctx_tag_t  release_tag
+    output line_seq_t  processed,
+    output block_col_t processed_cols,
+    output logic       release_valid,
+    output ctx_tag_t   release_tag
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -407,14 +408,18 @@ module tsh_filter_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rows_written <= '0;
-      processed    <= '0;
+      rows_written   <= '0;
+      processed      <= '0;
+      processed_cols <= '0;
     end else begin
       if (write_done) begin
         rows_written <= rows_written + 1'b1;
       end
       if (retire_now && retire_head.row_end) begin
-        processed <= processed + line_seq_t'(retire_head.lines);
+        processed      <= processed + line_seq_t'(retire_head.lines);
+        processed_cols <= '0;
+      end else if (retire_now) begin
+        processed_cols <= processed_cols + 1'b1;
       end
     end
   end

@@ -4,6 +4,7 @@ interface tsh_lb_status_if;
   line_seq_t written;
   line_seq_t released;
   line_seq_t processed;
+  block_col_t processed_cols;
   line_meta_t meta[LB_LINES];
   logic release_line;
 
@@ -18,13 +19,15 @@ interface tsh_lb_status_if;
       input written,
       input released,
       input meta,
-      output processed
+      output processed,
+      output processed_cols
   );
 
   modport writer(
       input written,
       input released,
       input processed,
+      input processed_cols,
       input meta,
       output release_line
   );
@@ -33,6 +36,7 @@ interface tsh_lb_status_if;
       input written,
       input released,
       input processed,
+      input processed_cols,
       input meta,
       input release_line
   );

@@ -8,7 +8,8 @@ module tsh_tile_writer
     input logic rst_n,
 
     input line_seq_t  processed,
-    input frame_ctx_t ctx      [CTX_DEPTH],
+    input block_col_t processed_cols,
+    input frame_ctx_t ctx           [CTX_DEPTH],
 
     input  logic     job_valid,
     input  row_job_t job,
@@ -82,6 +83,10 @@ module tsh_tile_writer
   logic job_tiled;
   logic row_accept;
   logic row_covered;
+  logic row_current;
+  logic col_final;
+  logic next_final;
+  logic col_step;
   line_seq_t covered_lines;
   lb_slot_t slot_after_row;
   lb_slot_t slot_after_job;
@@ -95,6 +100,7 @@ module tsh_tile_writer
   assign covered_lines = processed - start_seq;
   assign row_covered = !covered_lines[LINE_SEQ_BITS-1] &&
       covered_lines >= line_seq_t'(BLOCK_HEIGHT);
+  assign row_current = processed == start_seq;
 
   assign read_take = tile.req_valid && tile.req_ready;
   assign plane_start = row == '0;
@@ -149,7 +155,7 @@ module tsh_tile_writer
           slot   <= start_slot;
         end
         TILE_WAIT: begin
-          if (row_covered) begin
+          if (row_current || row_covered) begin
             state <= TILE_READ;
           end
         end
@@ -173,6 +179,27 @@ module tsh_tile_writer
         end
         default:     state <= TILE_IDLE;
       endcase
+    end
+  end
+
+  // A tile column is read once the filter has retired its block, which the
+  // column count of the row at processed tells. Both flags are registered
+  // and may lag by two clocks, which only delays a read.
+  assign col_step = read_take && plane_done && chroma;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_final  <= 1'b0;
+      next_final <= 1'b0;
+    end else begin
+      next_final <= row_covered || (row_current && 32'(processed_cols) > 32'(col) + 1);
+      if (state == TILE_BASE) begin
+        col_final <= 1'b0;
+      end else if (col_step) begin
+        col_final <= next_final;
+      end else begin
+        col_final <= col_final || row_covered || (row_current && 32'(processed_cols) > 32'(col));
+      end
     end
   end
 
@@ -201,7 +228,7 @@ module tsh_tile_writer
   credit_t reserved;
   logic row_pop;
 
-  assign tile.req_valid = state == TILE_READ && reserved < credit_t'(FIFO_ROWS) &&
+  assign tile.req_valid = state == TILE_READ && col_final && reserved < credit_t'(FIFO_ROWS) &&
       !(plane_start && tile_wr.aw_valid);
   assign tile.req_write = 1'b0;
   assign tile.req_slot = slot;

@@ -96,6 +96,7 @@ module tsh_writer
       .clk             (clk),
       .rst_n           (rst_n),
       .processed       (lb_status.processed),
+      .processed_cols  (lb_status.processed_cols),
       .ctx             (ctx.ctx),
       .job_valid       (tile_job_valid),
       .job             (tile_job),
