@@ -156,11 +156,13 @@ raster port reads one word every four clocks. Neither waits for another port.
 The ingress always wins its slot, and the raster port only loses to the
 ingress. The two never meet on a slot in legal operation, because the raster
 port reads lines below ``processed``, which are held, and the slot being
-written holds no held line. The matcher and the filter need about 40 word
-accesses per block (39.5 clocks) spread over about ten slots. Each of those
-slots sees at most one ingress or raster access in four clocks, and the
-shared ports otherwise lose only the clocks in which two of them ask for the
-same slot.
+written holds no held line. Per block (39.5 clocks) the matcher reads 8
+words in the slots of the next block row, and the filter makes 25 accesses
+and the tile port 16 reads in the nine slots of the row being filtered,
+because the writer tiles each column as soon as the filter has retired it.
+That is under six accesses per slot and block. Each slot sees at most one
+ingress or raster access in four clocks, and the shared ports otherwise lose
+only the clocks in which two of them ask for the same slot.
 
 RAM shapes
 ----------

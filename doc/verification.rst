@@ -61,6 +61,23 @@ unit (``TB_CORRELATION``). Without it the model runs without the correlation
 unit, as the interface specification describes the block until that unit
 is built, and every test that needs the peaks fails at its start.
 
+Performance monitor
+~~~~~~~~~~~~~~~~~~~
+
+``tsh_perf_mon`` is bound to ``tsh_top`` and stays silent unless the test
+runs with ``+PERF``. It follows every block row through the line writes,
+the three job interfaces, the filter's write-back and the tile reads of the
+line buffer, ``processed``, ``released`` and the output beats, and prints
+one line per block row at the end of the test. Times are given in clocks
+after the row's line 8\ *m* + 7 was written, and the slack is the time from
+the release of line 8\ *m* to the first word of line 8\ *m* + 20. Each
+frame then gets its held-off clocks, line buffer high-water mark, first
+input to first output, clocks per block per stage, reads in flight, cache
+and queue stalls, and the write beats and waits of each write client. The
+first 40 input stalls are listed with the state of the write channels. The
+monitor reads only ports and interface instances of the top and the
+ingress's ``dec_ready``, and checks nothing.
+
 Bus models
 ~~~~~~~~~~
 
@@ -423,7 +440,7 @@ width by height in pixels.
      - Memory image checked from the last reset
      - Reset under traffic, beats before the first start of frame
    * - ``throughput``
-     - default 1, ``+TIMEOUT_CYCLES=3000000``
+     - default 1, ``+TIMEOUT_CYCLES=3000000``, ``+PERF``
      - 1920 x 1080 at the 1080p480 raster, three frames of a (4, 2) pan,
        read latency 128, output always ready
      - ``s_axis_tready`` never low within a frame, and no output frame
