@@ -156,22 +156,23 @@ row 16\ *wy*) asks for them is marked late. The mark is kept for the current
 and the previous window row, which covers every later use of it: the window's
 own blocks, its horizontal neighbours in the same window row and the blocks
 of the window row below. A late window gives no candidates for the rest of
-the frame and admits the fallback. The first block carries the late mark to
-the prefetch stage, which pulses ``peak_late`` with the block's tag when it
-takes the block. A frame marked for restart there drops the mark, because
-a restarted frame has no late window.
-A neighbour that answers not ready before its own first block gives no
-candidate to that block only.
+the frame and admits the fallback. A neighbour that answers not ready before
+its own first block gives no candidate to that block only.
+
+The first block of a late window carries the late mark to the prefetch
+stage, which pulses ``peak_late`` with the block's tag when it takes the
+block. A frame that is marked for restart there drops the mark, because a
+restarted frame has no late window.
 
 A frame whose predecessor was restarted searches without peaks. Its blocks
 ask as usual, but every answer counts as complete and without a valid peak,
-so no window is late and every window admits the fallback. Whether the
-predecessor was restarted is known once the prefetch stage has taken its
-first block, which reports the tag and the outcome on ``started``. The first
+so no window is late and every window admits the fallback. The prefetch
+stage knows whether a frame is restarted once it has taken the frame's first
+block, and it then reports the tag and the outcome on ``started``. The first
 searched block of a frame waits in the gather stage until ``started`` names
-the frame before it. That block is normally far ahead, so the wait costs
-nothing except with frames shorter than the few blocks between the two
-stages.
+the frame before it. The first block of that frame has normally passed long
+before, so the wait costs nothing except with frames shorter than the few
+blocks between the two stages.
 
 The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
