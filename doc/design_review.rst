@@ -182,9 +182,12 @@ third is not yet fixed.
        lie 24 rows apart, the band the cache must hold grows to about 960
        luma lines against 512, and luma is read about twice.
      - high
-     - The plan prefetches the zero-vector region only where the window's
-       zero test passes or the window has no valid peaks. The zero vector
-       is still the first candidate of every block, so its region is always
-       looked up and read. Not yet fixed.
+     - The zero vector is a candidate only where the window admits the
+       fallback, so its region is looked up and read only there. The first
+       searched frame after a restart has no peaks and finds only vectors
+       near zero, and the next frame still reads the zero-vector band
+       through those temporal candidates. A run of three frames from reset
+       therefore still misses the figure (``make test``, test ``traffic``,
+       seed 55, 1.718 frame sizes).
      - Top-level ``traffic`` tests on vertical and diagonal pans of 24
        lines, listed with the known issues.
