@@ -197,19 +197,28 @@ module tsh_matcher
   logic decide_full;
 
   tsh_matcher_issue u_issue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .in_valid  (prefetch_valid),
-      .in_pop    (prefetch_pop),
-      .in_entry  (prefetch_entry),
-      .lb        (lb),
-      .lut       (lut),
-      .search    (search),
-      .table_full(rotate.error_table_full),
-      .out_push  (decide_push),
-      .out_entry (decide_entry),
-      .out_full  (decide_full)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .in_valid          (prefetch_valid),
+      .in_pop            (prefetch_pop),
+      .in_entry          (prefetch_entry),
+      .lb                (lb),
+      .lut               (lut),
+      .request_valid     (search.req_valid),
+      .request_ready     (search.req_ready),
+      .request_seq       (search.req_seq),
+      .request_x         (search.req_x),
+      .request_y         (search.req_y),
+      .request_lambda    (search.req_lambda),
+      .request_keep      (search.req_keep),
+      .request_candidates(search.req_candidates),
+      .request_predictor (search.req_predictor),
+      .request_luma      (search.req_luma),
+      .table_full        (rotate.error_table_full),
+      .out_push          (decide_push),
+      .out_entry         (decide_entry),
+      .out_full          (decide_full)
   );
 
   // decisions, chroma lookups and jobs

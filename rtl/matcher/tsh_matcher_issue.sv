@@ -11,10 +11,19 @@ module tsh_matcher_issue
     output logic            in_pop,
     input  prefetch_entry_t in_entry,
 
-    tsh_lb_port_if.client lb,
-    tsh_lut_if.reader lut,
-    tsh_search_if.control search,
-    input logic table_full,
+           tsh_lb_port_if.client                      lb,
+           tsh_lut_if.reader                          lut,
+    output logic                                      request_valid,
+    input  logic                                      request_ready,
+    output block_seq_t                                request_seq,
+    output coord_t                                    request_x,
+    output coord_t                                    request_y,
+    output logic                 [               7:0] request_lambda,
+    output logic                 [MAX_CANDIDATES-1:0] request_keep,
+    output mv_t                  [MAX_CANDIDATES-1:0] request_candidates,
+    output mv_t                                       request_predictor,
+    output block_luma_t                               request_luma,
+    input  logic                                      table_full,
 
     output logic          out_push,
     output decide_entry_t out_entry,
@@ -126,7 +135,7 @@ module tsh_matcher_issue
 
   always_ff @(posedge clk) begin
     if (lb.rsp_valid && state == ISSUE_READ) begin
-      search.req_luma[returned*ROW_BITS+:ROW_BITS] <= row_now;
+      request_luma[returned*ROW_BITS+:ROW_BITS] <= row_now;
       row_before <= row_now;
     end
   end
@@ -225,12 +234,12 @@ module tsh_matcher_issue
   assign lut.index = 6'(mean >> SIGMA_INDEX_SHIFT);
 
   logic request_take;
-  assign request_take = search.req_valid && search.req_ready;
+  assign request_take = request_valid && request_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ISSUE_IDLE;
-      search.req_valid <= 1'b0;
+      request_valid <= 1'b0;
     end else begin
       case (state)
         ISSUE_IDLE: begin
@@ -246,12 +255,12 @@ module tsh_matcher_issue
         ISSUE_MEAN: state <= ISSUE_SIGMA;
         ISSUE_SIGMA: begin
           state <= ISSUE_REQUEST;
-          search.req_valid <= 1'b1;
+          request_valid <= 1'b1;
         end
         ISSUE_REQUEST: begin
           if (request_take) begin
             state <= ISSUE_IDLE;
-            search.req_valid <= 1'b0;
+            request_valid <= 1'b0;
           end
         end
         default: state <= ISSUE_IDLE;
@@ -271,13 +280,13 @@ module tsh_matcher_issue
       out_entry.activity  <= activity_saturated;
     end
     if (start_search) begin
-      search.req_seq <= in_entry.info.index[BLOCK_SEQ_BITS-1:0];
-      search.req_x <= block_x(in_entry.info.col);
-      search.req_y <= block_y(in_entry.info.row);
-      search.req_lambda <= cfg[in_entry.info.tag].lambda;
-      search.req_keep <= in_entry.candidates.keep;
-      search.req_candidates <= in_entry.candidates.list;
-      search.req_predictor <= in_entry.neighbours.predictor;
+      request_seq <= in_entry.info.index[BLOCK_SEQ_BITS-1:0];
+      request_x <= block_x(in_entry.info.col);
+      request_y <= block_y(in_entry.info.row);
+      request_lambda <= cfg[in_entry.info.tag].lambda;
+      request_keep <= in_entry.candidates.keep;
+      request_candidates <= in_entry.candidates.list;
+      request_predictor <= in_entry.neighbours.predictor;
       out_entry.info <= in_entry.info;
       out_entry.failed <= 1'b0;
       out_entry.zero_admit <= in_entry.candidates.zero_admit;
