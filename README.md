@@ -38,9 +38,10 @@ still fails.
 - A 20-line pixel buffer on single-port SRAM macros, written and read at
   four pixels per clock, with backpressure from the output reaching the
   input and no pixel lost.
-- Motion search per 16x8 block over up to eight candidates (zero vector,
-  the previous frame's vector, the window's phase-correlation peaks and the
-  best peaks of the nearest windows), a four-point integer refinement and
+- Motion search per 16x8 block over up to eight candidates (the zero
+  vector where the window admits the static fallback, the previous frame's
+  vector, the window's phase-correlation peaks and the best peaks of the
+  nearest windows), a four-point integer refinement and
   two half-pel steps, with a smoothness penalty to the median of the
   vectors above. Two blocks are searched interleaved, 64 absolute
   differences per clock.
@@ -64,7 +65,9 @@ still fails.
   phase-plane peaks per window refined by a parabolic fit on a serial
   divider, and a double-buffered peak table.
 - A temporal-difference histogram of flat, still blocks and the frame's
-  confidence statistics, published atomically per frame.
+  confidence statistics, published atomically per frame, and scene-cut
+  detection that passes the rest of the cut frame through and restarts the
+  next frame however late in the cut frame the cut is found.
 - The reference frame written to DDR as 16x8 luma and chroma tiles of packed
   12-bit samples, rotating over three buffers, each read back from the
   address at which it was written; the decimated luma, the spectra and the
@@ -103,27 +106,60 @@ needs and calls it.
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model on three builds (`test-top`, `dv/tests/tests.list`) |
 | `formal` | SymbiYosys proof of the AXI arbiter's read ID pool and routing at 8 IDs (k-induction, depth 4), and its cover run |
+| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
+| `coverage` | Line and branch coverage of `rtl/` over a subset of the top-level tests, and the cover points of `dv/coverage/cover_points.list`, outside CI (see the known issues) |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
-| `synth` | OpenROAD-flow-scripts synthesis of the default build at 320 MHz, area per unit and worst setup paths at the slow corner (outside CI) |
+| `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
+| `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
 
 ## Measured results
 
 Every figure below was measured on the default build (1920 pixels,
-CACHE_KB 64, 24 reads) by the make target named in its row.
+CACHE_KB 64, 24 reads) unless its row says otherwise, by the make target
+named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | missed: `s_axis_tready` low for 1,116 clocks in frame 0 and 332 clocks in frame 2 of three, the line buffer full (20 of 20 slots, no slack), 5,196 to 10,243 clocks from a frame's first input beat to its first output beat, 10.2 reads in flight on average and 24 at most | `make test` (test `throughput`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.259, 1.230, 1.226 and 1.334 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.724 on a (0, +24) pixel pan, missed (see the known issues) | `make test` (test `traffic`, seed 55) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.434 frame sizes | `make test` (test `traffic`, seed 54) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,208 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of a searched frame, 10.15 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | TRAFFIC_PHASES on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | TRAFFIC_24, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | TRAFFIC_OBJECTS frame sizes | `make test` (test `traffic`, seed 54) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
-| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both pans above | `make test` (test `filter_pan`) |
+| The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
+| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans, 99.2% on `pan_restart` | `make test` (tests `filter_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
-| SRAM macro capacity | at most 1,835,008 bits | not measured, see the known issues | `make synth` |
-| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | not measured, see the known issues | `make synth` |
+| FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,860 clocks to spare, 4,473 clocks per window | `make test` (test `fft_busy`, seed 61) |
+| FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | not measured, see the known issues | `make test-long` (test `fft_busy`, seed 62) |
+| Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks (4,520 clocks hold the input off for 38 clocks and lose nothing) | `make test` (tests `write_stall`, seeds 60 and 61) |
+| SRAM macro capacity | at most 1,835,008 bits | 1,769,856 bits over all units, synthesized before the decimated-luma queue moved into SRAM. With that queue's 32,768 bits the Memories document gives 1,802,624 bits, which has not been synthesized | `make synth` |
+| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
+
+Standard-cell area per unit at the slow corner, before placement, from
+`make synth` (the matcher from a flat run of the same unit):
+
+| Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits | Worst slack (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| tsh_cache | 51,654.5 | 427,312 | 35,832 | 78 | 500,352 | 26.0 |
+| tsh_filter | 23,025.6 | 164,979 | 28,113 | 4 | 32,768 | 1,649.1 |
+| tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
+| tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
+| tsh_matcher | 10,163.2 | 72,993 | 12,518 | 4 | 5,888 | 1,297.4 |
+| tsh_linebuf | 7,693.2 | 78,562 | 1,992 | 120 | 983,040 | 1,411.4 |
+| tsh_search | 7,097.7 | 54,944 | 5,562 | 0 | 0 | 1,297.3 |
+| tsh_fft | 6,624.5 | 53,035 | 4,023 | 32 | 47,104 | 1,514.7 |
+| tsh_ingress | 4,207.5 | 29,850 | 5,628 | 1 | 8,192 | 1,599.4 |
+| tsh_ctrl | 3,597.3 | 25,968 | 4,279 | 0 | 0 | 1,615.7 |
+| tsh_writer | 3,267.7 | 23,785 | 4,048 | 0 | 0 | 1,889.0 |
+| tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
+| tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
+| Total | 147,624.2 | 1,161,642 | 132,429 | 281 | 1,769,856 | |
+
+The noise table in control takes about 2,186 um^2 of control's 3,597 um^2
+(two banks of 1,536 flip-flops with their read and write paths, and the
+register copy of 768 flip-flops), estimated from the cones of the same
+synthesis.
 
 ## Known issues
 
@@ -132,64 +168,56 @@ or a weakness found and left, with its reason. The top-level tests that
 fail for these reasons are listed in `dv/tests/known_failures.list`, so they
 run in every `make test` and are reported as failures without failing it.
 
-- Scene-cut detection is built in the statistics unit but not enabled. The
-  matcher does not yet tell it which frames hold valid peaks, and does not
-  take its restart of the frame after a cut, so the top ties
-  `frame_has_peaks` low and no cut is ever declared. The tests `scene_cut`
-  (seeds 13 and 44) fail for this reason.
-- The specification does not say what a window's peaks give a
-  neighbouring block that asks for them before they are ready. The RTL
-  gives that block no candidate from the window and counts the window late
-  only when it is not ready at its own first block, while the model and
-  its peak monitor treat every not-ready answer as a late window for the
-  whole frame. The rule has to be settled in the specification and one side
-  changed. `pan` (seed 32, 512 x 256) and `pan_restart` fail for this
-  reason. `pan` on the 4096-pixel build (seed 40, 32 windows in a row that
-  take longer to correlate than the frame lasts) also fails on an output
-  pixel, most likely for the same reason, which is not yet confirmed.
 - On a half-pel pan the PSNR gain after eight frames is 1.55 dB against
-  6 dB, although every vector is right. The bilinear half-pel prediction
-  blurs the recursively filtered reference, so the error grows and k rises.
-  `filter_pan` (seed 43) fails for this reason. On integer pans the gain is
-  7.03 dB.
-- `random` on the 640-pixel build (seed 201) ends with 427 bytes of the
-  memory image that differ from the model, the first at 0x1_0600_241C. Not
-  yet diagnosed.
-- The throughput target is missed at the 1080p480 raster. The pipeline
-  from a line's arrival to the end of its block row's filtering is too long
-  for the 20-line buffer, which fills, so the input is held off for 1,116
-  clocks in the first frame and 332 in the third (`throughput`, a known
-  failure). The first frame is a restarted one, so the delay is in the
-  block pipeline's handling of rows and not only in the search. Where the
-  time goes is not yet measured per unit.
-- `short_frames` (seed 16) hangs: after nine restarted short frames, the
-  filter takes the jobs of two FILTER blocks of the next searched frame but
-  never a prediction row, so the MC fetch waits for prediction space and
-  the input is held off until the watchdog fires. The cause in the filter's
-  fetch or row stages is not yet found. This is a hang and blocks a
-  release.
-- `truncated_long` (seed 7) holds the input off for 1,203 clocks in its
-  second frame, which the test does not allow. Not yet diagnosed.
-- `reset_traffic` (seeds 11 and 111) counts more read bursts accepted than
-  completed when reset meets reads in flight. Not yet diagnosed, so it is
-  not known whether the block or the DDR model's reset is at fault.
-- The zero vector is always the first candidate, so its region is always
-  looked up and read, although the plan prefetches it only where a window
-  admits the fallback. On vertical pans of 24 lines the two bands do not
-  fit the luma group (the second review's third case), and a (0, +24) pixel
-  pan reads 1.724 frame sizes against 1.35. The `traffic` tests of seeds 55
-  to 58 (vertical and diagonal pans of 24 lines) are known failures for
-  this reason.
-- The cache's luma tags are flip-flops compared over every set of a lookup
-  window in one clock, about 166,000 cells in a synthesis of the cache
-  alone, and the two region assemblers about 94,000 more. Least area is the
-  point of the block, and banked tag SRAMs are the next step.
+  6 dB, although every vector is right (`filter_pan`, seed 43, a known
+  failure). The test makes a half-pixel frame by averaging 2 x 2 texels of
+  a texture with detail at the pixel scale (a 4-pixel lattice and a
+  per-texel term), so every odd frame is a low-passed copy and the sharp
+  measured frame is predicted by bilinear interpolation from it with an
+  error of about one sigma even without noise. Odd frames gain 6.6 to
+  7.3 dB, even frames 1.2 to 1.6 dB. In an instrumented copy of the model
+  the best gain mapping reaches about 3.2 dB even from a noise-free
+  reference, and a sweep of 200 mappings that kept the integer pan above
+  6 dB reached at most 2.18 dB. The filter arithmetic cannot recover the
+  target with the bilinear prediction the requirements fix, so the
+  stimulus and its measurement need review. Without the per-texel term the
+  same pan gains 5.41 dB, without it and the 4-pixel lattice 9.09 dB.
+- Reference read traffic on 24-line vertical and diagonal pans misses
+  1.35 frame sizes in the three-frame `traffic` runs (seeds 55 to 58, known
+  failures). The zero-vector region is now looked up only where the window
+  admits the fallback, but the first frame after the restart has no peaks,
+  finds vectors near zero, and the next frame reads the zero band again
+  through those temporal candidates. On a five-frame run of seed 55 the
+  frames after that settle at about 1.16 frame sizes, so the miss is the
+  start-up of a pan.
+- `truncated_long` (seed 7, a known failure) holds the input off for
+  1,037, 334 and 3,746 clocks in frames 1, 2 and 5. Its lines are 128
+  pixels (39.5 clocks each), so the 20-line buffer allows a block row about
+  474 clocks from its last line to the reuse of its first, and a searched
+  row of eight blocks takes 800 to 900 clocks, with the filter at 46 to 63
+  clocks per block. The latency of the matcher, MC fetch and filter per row
+  has to come down for narrow frames.
+- `pan` on the 4096-pixel build (seed 40, 4096 x 128, a known failure)
+  differs from the model at frame 1, line 0, beat 1016 (pixels 4064 to
+  4067, block column 254). Frame 1 follows a restarted frame and searches
+  without peaks, so the late-window rule is not the cause. Not yet
+  diagnosed.
+- The cache's tags stay in flip-flops, about 165,000 (luma) and 51,000
+  (chroma) of the cache's 317,000 generic gates (`make synth-cache`). Every
+  lookup window covers one line of every set of its group, so an SRAM tag
+  store would need one bank per set for a lookup per clock, or a serial
+  lookup of up to 81 clocks that breaks the 41-clock block budget, and
+  fewer ways miss the traffic target (1.477 at four luma ways on the
+  (+8, +7) pan).
+- The cache's worst path before placement has +26.0 ps of slack over 74
+  logic levels (luma tag write way to `pin_chroma.ready`), mapped with the
+  ABC area script because the speed script ran for over an hour. It is
+  likely to fail after placement.
 - On its own stream of a pan with four moving objects and 128-clock fill
   latency, the cache unit testbench reaches 61.8 clocks per block at 64 KiB
   with 24 reads, against 39.5, at 0.40 fill beats per clock. Only 13 to 20%
   of its fills are whole tiles, so the pixel-class read IDs limit the rate.
-  The RTL traffic and throughput tests at the 1080p480 raster give the
-  figures on the project's sequences.
+  The top-level throughput test meets its target on the project's pan.
 - The cache's victim ranks estimate the reach of the next block row from
   the lookups it has seen, because no port carries the matcher's candidate
   vectors, so they only approximate the traced policy.
@@ -197,34 +225,61 @@ run in every `make test` and are reported as failures without failing it.
   cache then completes the oldest block's lookup unplaced after three
   clocks and that block passes through with an error mark, which avoids
   the hang but degrades blocks on adversarial vectors.
-- `make synth` of the whole design was started and had not finished its
-  technology mapping after an hour, in the cache's luma tags. No area,
-  SRAM or timing figure of the full design is therefore reported, and the
-  figures of the earlier pixel-path synthesis no longer describe it.
-- The peak table holds 32 window rows of every window column (122,880
-  bits at 1920 pixels), more than the plan's 46,080, which brings the
-  estimated SRAM total to about 1.71 Mbit of the 1.75 Mbit budget. The MC
-  fetch's prediction store (28,672 bits) and the 12-bit error row
-  (32,768 bits) are not in the plan's table.
-- The specification judges a previous vector record by the 32-byte read
-  beat that carries it, as the matcher does, while the model still judges
-  each 4-byte record. The tests use beat-aligned error ranges, so they do
-  not see the difference.
-- The Memories document still gives the planned array shapes of the
-  cache, the FFT buffers, the peak table and the error row. The unit
-  documents give the arrays as built.
+- Synthesis covers each unit as its own top, on the RTL before the last
+  changes to the matcher's search port, the filter's retired-column count,
+  the tile writer and the decimated-luma queue. The whole design
+  (`make synth-top`) has not been synthesized or timed, so paths across
+  units and the few flip-flops of the top are not timed, and the unit runs
+  give port-to-port paths 60% of the period. No figure is after placement.
+- The SRAM estimate is 1,802,624 bits of the 1,835,008-bit budget (98.2%),
+  which leaves 32,384 bits. The peak table holds 32 window
+  rows of every window column (122,880 bits at 1920 pixels), more than the
+  plan's 46,080, and the MC fetch's prediction store (28,672 bits) and the
+  12-bit error row (32,768 bits) are not in the plan's table.
+- The block absorbs a memory write stall of 4,480 clocks at the 1080p480
+  raster, measured at one phase (line 515 of a restarted frame) only. The
+  line buffer sets the limit because the reference tile writes hold its
+  lines, and `write_stall` seed 60 runs about 2 clocks under that edge, so
+  a small timing change elsewhere can make it fail. The decimated-luma
+  burst queue keeps 68 entries of 56 bits in flip-flops, and no test fills
+  the sample queue to its limit.
+- A frame restarted by a scene cut still reads the previous vector rows,
+  asks for its peaks (the answers are dropped) and requests a cache
+  rotation without lookups. The model sets AUX_READ only for searched
+  blocks, so a vector read error in such a frame would differ, and no test
+  combines the two.
+- The filter's count of retired columns, which lets the tile writer read a
+  column as soon as its block is final, is a new signal between the filter
+  and the writer that the design review table does not yet cover.
+- The Memories document gives the planned array shapes of the FFT
+  buffers, the peak table and the error row. The unit documents give the
+  arrays as built.
 - Frames of one or two windows arriving faster than the FFT engine can
   process them can lose a late peak entry (Correlation and peak unit,
-  Throughput).
-- Status registers are compared with the model under traffic only where
-  the model passes through the value, and only the tests named in the
-  verification plan read them that way.
+  Throughput). Late windows are reached at the top level only on frames of
+  one window row (`peak_late`, `stats_pan` seed 62).
+- The histogram test needs a noise sigma of about 12 codes or less. Above
+  that a half-pixel vector averages away more SAD than LAMBDA 255 costs and
+  blocks stop being still. The snapshot check sees a publication only when
+  the confidence or PEAK_LATE outputs change, so whether a read falls in a
+  publication clock depends on the seed.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
-- If memory holds off the decimated-luma writes for hundreds of clocks,
-  the ingress write queue fills and the input stalls. The longest write
-  stall the block absorbs is not yet stated.
-- The `coverage` and `mutants` targets and `make pnr` are not part of the
-  build. The mutation probe in the test mutants document covers the
-  pixel path of an earlier state only.
+- The 2160p120 engine load (`fft_busy` seed 62 on the 4096-pixel build) is
+  on the long list and has not been run, and its cycle and wall-clock
+  limits are estimates.
+- `make coverage` is not part of `make ci`. On ten top-level runs it
+  measured 96.5% of 983 line points and 96.0% of 1,902 branch points of
+  `rtl/`, with `rtl/common` (66.7% of lines), the MC fetch's lines (83.1%)
+  and the correlation unit's branches (89.9%) under 90%, and 6 of the 17
+  listed cover points not hit (`shared_ports_collide`,
+  `c_retire_waits_for_response`, `cover_luma_set_pinned`,
+  `cover_chroma_set_pinned`, `cover_error_table_full`,
+  `cover_rotation_with_fills`), so the target fails. Its build half has not
+  run end to end with the flags it now uses.
+- The `mutants` target is not part of the build, and the 30 mutants of the
+  test mutants document were drawn from the pixel path of an earlier state
+  only. The units built since (cache, matcher, search, MC fetch, filter,
+  statistics, FFT, correlation) have no mutants yet. `make pnr` does not
+  exist yet.
