@@ -137,7 +137,7 @@ named in its row.
 | Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
 
 Standard-cell area per unit at the slow corner, before placement, from
-`make synth` (the matcher from a flat run of the same unit):
+`make synth`:
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits | Worst slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -145,7 +145,7 @@ Standard-cell area per unit at the slow corner, before placement, from
 | tsh_filter | 23,025.6 | 164,979 | 28,113 | 4 | 32,768 | 1,649.1 |
 | tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
 | tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
-| tsh_matcher | 10,163.2 | 72,993 | 12,518 | 4 | 5,888 | 1,297.4 |
+| tsh_matcher | 10,548.5 | 74,770 | 12,988 | 4 | 5,888 | 1,297.4 |
 | tsh_linebuf | 7,693.2 | 78,562 | 1,992 | 120 | 983,040 | 1,411.4 |
 | tsh_search | 7,097.7 | 54,944 | 5,562 | 0 | 0 | 1,297.3 |
 | tsh_fft | 6,624.5 | 53,035 | 4,023 | 32 | 47,104 | 1,514.7 |
@@ -154,7 +154,7 @@ Standard-cell area per unit at the slow corner, before placement, from
 | tsh_writer | 3,267.7 | 23,785 | 4,048 | 0 | 0 | 1,889.0 |
 | tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
 | tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
-| Total | 147,624.2 | 1,161,642 | 132,429 | 281 | 1,769,856 | |
+| Total | 148,009.5 | 1,163,419 | 132,899 | 281 | 1,769,856 | |
 
 The noise table in control takes about 2,186 um^2 of control's 3,597 um^2
 (two banks of 1,536 flip-flops with their read and write paths, and the
@@ -225,9 +225,10 @@ run in every `make test` and are reported as failures without failing it.
   cache then completes the oldest block's lookup unplaced after three
   clocks and that block passes through with an error mark, which avoids
   the hang but degrades blocks on adversarial vectors.
-- Synthesis covers each unit as its own top, on the RTL before the last
-  changes to the matcher's search port, the filter's retired-column count,
-  the tile writer and the decimated-luma queue. The whole design
+- Synthesis covers each unit as its own top. The matcher was synthesized
+  on the current RTL, the other units before the last changes to the
+  filter's retired-column count, the tile writer and the decimated-luma
+  queue. The whole design
   (`make synth-top`) has not been synthesized or timed, so paths across
   units and the few flip-flops of the top are not timed, and the unit runs
   give port-to-port paths 60% of the period. No figure is after placement.
