@@ -1329,6 +1329,10 @@ task automatic check_write_stall();
             tsh_tb_top.u_src.frame_ready_low[0],
             stall_ready_low_line,
             stall_length
+            ));
+  end
+endtask
+
 // FFT engine occupancy per frame at a full raster, 1080p480 by default and 2160p120 with +WIDTH
 // and +HEIGHT, the blanking scaled as 45 lines in 1,125
 int fft_frames;
