@@ -318,8 +318,10 @@ are written from the line buffer and its lines are held while the tile
 writes wait. At the 1080p480 raster the block absorbs a write stall of 4,480
 clocks (7.5 line times) without holding off the input, measured with the
 stall beginning at the first decimated beat of line 515 of a restarted frame
-(``make test``, test ``write_stall``). A longer stall holds the input off
-until the line buffer has a free slot again. The queue held at most 90 beats
+(``make test``, test ``write_stall``). That edge was measured before the tile
+writer read each block column as soon as it is final, and a stall of 4,520
+clocks is now absorbed as well. A longer stall holds the input off until
+the line buffer has a free slot again. The queue held at most 90 beats
 in the stalls measured, up to 9,560 clocks long, so room stayed high.
 
 Checker

@@ -1198,10 +1198,11 @@ The block absorbs a write stall (``m_axi_awready`` or ``m_axi_wready`` low)
 of 4,480 clocks at the 1080p480 raster (2200 × 1125 samples, 480 beats in
 every line of 592.6 clocks) without lowering ``s_axis_tready``. The figure
 was measured by ``make test`` (test ``write_stall``) on a restarted frame,
-with the stall beginning at the first decimated-luma beat of line 515. The
-line buffer sets the limit, because the reference tiles of a block row are
-written from it. A longer stall holds the input off, and no pixel or memory
-write is lost.
+with the stall beginning at the first decimated-luma beat of line 515. A
+stall of 4,520 clocks is also absorbed, and the longest one has not been
+measured since the tile writer reads each block column as soon as it is
+final. A longer stall can hold the input off, and no pixel or memory write
+is lost.
 
 Errors
 ------

@@ -120,10 +120,10 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,208 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of a searched frame, 10.15 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | TRAFFIC_PHASES on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | TRAFFIC_24, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | TRAFFIC_OBJECTS frame sizes | `make test` (test `traffic`, seed 54) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
@@ -132,7 +132,7 @@ named in its row.
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,860 clocks to spare, 4,473 clocks per window | `make test` (test `fft_busy`, seed 61) |
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | not measured, see the known issues | `make test-long` (test `fft_busy`, seed 62) |
-| Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks (4,520 clocks hold the input off for 38 clocks and lose nothing) | `make test` (tests `write_stall`, seeds 60 and 61) |
+| Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks, and 4,520 clocks as well since the tile writer reads each column as soon as it is final. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | SRAM macro capacity | at most 1,835,008 bits | 1,769,856 bits over all units, synthesized before the decimated-luma queue moved into SRAM. With that queue's 32,768 bits the Memories document gives 1,802,624 bits, which has not been synthesized | `make synth` |
 | Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
 
@@ -237,13 +237,13 @@ run in every `make test` and are reported as failures without failing it.
   rows of every window column (122,880 bits at 1920 pixels), more than the
   plan's 46,080, and the MC fetch's prediction store (28,672 bits) and the
   12-bit error row (32,768 bits) are not in the plan's table.
-- The block absorbs a memory write stall of 4,480 clocks at the 1080p480
-  raster, measured at one phase (line 515 of a restarted frame) only. The
-  line buffer sets the limit because the reference tile writes hold its
-  lines, and `write_stall` seed 60 runs about 2 clocks under that edge, so
-  a small timing change elsewhere can make it fail. The decimated-luma
-  burst queue keeps 68 entries of 56 bits in flip-flops, and no test fills
-  the sample queue to its limit.
+- The absorbed memory write stall (4,480 clocks at the 1080p480 raster,
+  4,520 also passing) was measured at one phase (line 515 of a restarted
+  frame) only, and its edge has not been measured since the tile writer
+  change. The line buffer, whose lines the reference tile writes hold, set
+  the edge before that change. The decimated-luma burst queue keeps 68
+  entries of 56 bits in flip-flops, and no test fills the sample queue to
+  its limit.
 - A frame restarted by a scene cut still reads the previous vector rows,
   asks for its peaks (the answers are dropped) and requests a cache
   rotation without lookups. The model sets AUX_READ only for searched
