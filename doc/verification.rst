@@ -5,9 +5,10 @@ Topshell-TNR is verified at its top level by a self-checking SystemVerilog
 testbench under Verilator. The testbench drives ``tsh_top`` through models of
 its three buses and compares everything the block produces with the
 reference model, which is called over DPI. Assertions in bound checker
-modules watch every port and every built unit while the tests run. Smaller
-testbenches cover the memory wrappers and the FIFOs, the C model has its own
-self-test, and the read half of the AXI arbiter has a SymbiYosys proof.
+modules watch every port and every unit while the tests run. Smaller
+testbenches cover the memory wrappers, the FIFOs, the reference tile cache
+and the FFT engine, the C model has its own self-test, and the read half of
+the AXI arbiter has a SymbiYosys proof.
 The cache protocol is model-checked in Murphi ahead of its RTL.
 
 The tests and the model are written from the Topshell-TNR interface
@@ -48,8 +49,8 @@ Peak table monitor
 
 ``tsh_tb_peak_monitor`` watches the top's ``peaks`` interface instance
 (``req_valid``, ``req_tag``, ``req_window``, ``rsp_valid`` and
-``rsp_ready``), which is the one place where the testbench looks inside the
-block. Every response is reported to the model in request order with its
+``rsp_ready``), which is the one place where a check of the testbench
+depends on a signal inside the block. Every response is reported to the model in request order with its
 frame, its window and ``rsp_ready``, and the model applies the late-window
 rule to them. The tag of a request is mapped to the newest frame that
 committed with that tag, since tags follow the commits modulo four, and
@@ -67,10 +68,9 @@ and that the model could apply every answer.
 ``confidence_mean``, ``confidence_low`` and ``peak_late_count`` outputs and
 the APB port in one process. A change of those outputs marks a publication,
 and every HIST read is recorded with its clock, so a test can find the reads
-that fell in the clock of a publication. The monitor is built only when ``rtl/tsh.f`` lists the correlation
-unit (``TB_CORRELATION``). Without it the model runs without the correlation
-unit, as the interface specification describes the block until that unit
-is built, and every test that needs the peaks fails at its start.
+that fell in the clock of a publication. The peak table monitor is built
+only when ``rtl/tsh.f`` lists the correlation unit (``TB_CORRELATION``),
+which it does in every build.
 
 FFT engine monitor
 ~~~~~~~~~~~~~~~~~~
@@ -169,9 +169,13 @@ which leaves out scene cuts.
 
 Every test ends the same way. The test waits until the source is idle and
 every expected beat has left, and fails after 400,000 clocks without an
-output beat. It then waits for 512 quiet clocks on the AXI port and fails if
-traffic is still running after 200,000 clocks. The following checks apply to
-every test.
+output beat (1,000,000 in ``throughput``, ``traffic``, ``write_stall`` and
+``fft_busy``). It then waits for 8,192 quiet clocks on the AXI port
+(``MEMORY_QUIET_CYCLES``) and fails if traffic is still running after
+200,000 clocks. The wait must outlast one window of the correlation unit,
+which transforms the last window row after the frame has left and makes no
+memory access for about 3,400 clocks in each window. The following checks
+apply to every test.
 
 * No beat is missing or extra against the model or the expected raster, and
   at least one beat was compared.
@@ -233,9 +237,11 @@ write data against its address, one read per ID, responses matched to
 requests, ``rready`` and ``bready`` high). ``tsh_axis_chk`` covers both video
 streams and, on the output, the frame and line structure. ``tsh_apb_chk``
 covers the APB protocol, no wait states, zero data on an error and ``irq``.
-Unit checkers are bound by module name to ``tsh_ingress``, ``tsh_linebuf``,
-``tsh_writer``, ``tsh_ctrl``, ``tsh_axi_arb``, ``tsh_fifo`` and ``tsh_skid``.
-The control checker keeps its own copy of the restart rule and the buffer
+Unit checkers are bound by module name to every unit (``tsh_ingress`` and
+its ``tsh_dec_writer``, ``tsh_linebuf``, ``tsh_matcher``, ``tsh_search``,
+``tsh_cache``, ``tsh_mcfetch``, ``tsh_filter``, ``tsh_stats``, ``tsh_fft``,
+``tsh_corr``, ``tsh_writer``, ``tsh_ctrl`` and ``tsh_axi_arb``) and to
+``tsh_fifo`` and ``tsh_skid``. The control checker keeps its own copy of the restart rule and the buffer
 rotation and checks every commit against it. A failed assertion raises a
 simulator error, and the watchdog ends the test on the first one.
 
@@ -244,8 +250,10 @@ Cover properties are written in the line buffer checker (``ring_full``,
 (``c_axis_backpressure``, ``c_frame_closed_late``, ``c_tile_waits``,
 ``c_incomplete_row``, ``c_write_error``, ``c_retire_waits_for_response``).
 The cache checker has nine more (``cover_luma_set_pinned`` to
-``cover_luma_fill_full``). ``make coverage`` reports whether each is reached
-(see Coverage).
+``cover_luma_fill_full``), and the checker of the decimated-luma queue two
+(``queue_half_full``, ``queue_at_room_limit``). ``make coverage`` reports
+whether each point of its list is reached (see Coverage). The two queue
+points are not in that list.
 
 Watchdog
 ~~~~~~~~
@@ -313,7 +321,7 @@ Runs
      - Content
    * - ``make test-model``
      - yes
-     - Self-test of the C model, 40 cases against values worked out by hand
+     - Self-test of the C model, 43 cases against values worked out by hand
        or computed independently in the test
    * - ``make test-ram``
      - yes
@@ -322,19 +330,32 @@ Runs
        arrays and once tiled from the macro models (``TSH_USE_MACROS``).
        ``tsh_fifo`` in six depths and ``tsh_skid`` in two widths with their
        checkers bound, random push, pop and reset.
+   * - ``make test-cache``
+     - yes
+     - The cache unit testbench on three builds (see Cache unit testbench)
+   * - ``make test-fft``
+     - yes
+     - The FFT unit testbench against the model (see FFT unit testbench)
+   * - ``make test-numpy``
+     - yes
+     - The NumPy checks of the model's transform and peaks (see NumPy
+       checks)
    * - ``make test-top``
      - yes
      - The three testbench builds and every line of the test list
+   * - ``make formal``
+     - yes
+     - The ``prove`` task of ``dv/formal/tsh_axi_arb.sby`` proves the read
+       half of the AXI arbiter by k-induction at depth 4 with
+       ``MAX_OUTSTANDING_READS`` = 8, and the ``cover`` task looks for a
+       full ID pool, a full pixel class and the wait limit within 16 steps.
+   * - ``make test-long``
+     - no
+     - The lines of ``dv/tests/long.list``, the 2160p120 engine load
    * - ``make model``
      - no
      - The Murphi message and pipeline models of the cache protocol
        (rumur, five-minute limit each) and the cache replacement trace
-   * - ``sby -f tsh_axi_arb.sby``
-     - no
-     - Run by hand in ``dv/formal``. The ``prove`` task proves the read half
-       of the AXI arbiter by k-induction at depth 4 with
-       ``MAX_OUTSTANDING_READS`` = 8, and the ``cover`` task looks for a
-       full ID pool, a full pixel class and the wait limit within 16 steps.
    * - ``make synth``
      - no
      - Synthesis of the default build with cell and macro area per unit
@@ -585,6 +606,17 @@ width by height in pixels.
        are reported, with the matcher and search figures that their
        checkers print.
      - Throughput target with two searched frames
+   * - ``write_stall``
+     - default 60 (``+STALL_CYCLES=4480``), 61 (``+STALL_CYCLES=4520
+       +OVER``)
+     - 1920 x 1080 at the 1080p480 raster, one restarted frame of a (4, 2)
+       pan with noise of sigma 32 codes, read latency 128, output always
+       ready. AW and W are held low for ``+STALL_CYCLES`` clocks from the
+       first push into the ingress's decimated-luma queue at line 515.
+     - Without ``+OVER`` the input is never held off. The peak fill of the
+       decimated-luma queue, read inside the block, and the clocks with the
+       input held off are reported (``measure write stall``).
+     - Longest write stall absorbed at the 1080p480 raster
    * - ``traffic``
      - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
        58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
@@ -791,65 +823,80 @@ Invariants and corner cases
    * - Every output is a convex combination of cur and mc
      - The model comparison of every filtered frame, in ``filter_pan``,
        ``pan``, ``fallback`` and every test with more than one frame with EN
-       set. The model's own rule is checked by its self-test on random
-       values (case Convex combination).
-     - Not yet covered in RTL (MC fetch, filter). The tests fail until the
-       filter is built.
+       set, and ``tsh_filter_chk.output_convex`` in every test. The model's
+       own rule is checked by its self-test on random values (case Convex
+       combination).
+     - Covered by ``tsh_filter_chk.output_convex`` and the model comparison
+       in ``filter_pan`` 4, ``pan`` 30 to 39, ``fallback`` and the other
+       passing tests that filter a frame
    * - Each pixel leaves exactly once per frame, in raster order
      - Scoreboard raster and model comparison in every test.
        ``tsh_axis_chk.first_is_start``, ``start_on_line``, ``line_bound``,
        ``line_length_same``, ``tsh_writer_chk.a_axis_line_length``,
        ``a_axis_tuser``, ``a_axis_line_written``. Backpressure that reaches
        the input in ``reg_midframe``, ``short_frames`` and ``random``.
-     - Covered on the pass-through path by the tests that pass. The tests
-       with backpressure that reaches the input now fail at their first
-       searched frame until the filter is built.
+     - Covered by every passing test, with backpressure that reaches the
+       input in ``reg_midframe``, ``short_frames`` and every ``random`` seed
    * - No cache line survives buffer rotation
-     - Murphi message model, invariant "no line of another frame". Pipeline
-       model, error "fill rows left over at rotation".
-     - Not yet covered in RTL (cache)
+     - ``tsh_cache_chk.no_line_survives_rotation`` and
+       ``rotation_waits_for_fills`` in every test. Cache unit tests
+       ``rotation`` and ``reset_traffic``, which check that every line under
+       a clean response was filled since the last rotation. Murphi message
+       model, invariant "no line of another frame". Pipeline model, error
+       "fill rows left over at rotation".
+     - Covered by the cache checker in every top-level test and by the
+       cache unit test ``rotation`` on three builds, with fills in flight at
+       every rotation. The cover point ``cover_rotation_with_fills`` was not
+       reached by the top-level runs of the coverage list.
    * - No AXI response is lost or consumed twice
      - For writes ``tsh_axi_chk.b_matches``, ``tsh_axi_arb_chk.b_for_burst``,
        ``b_in_order``, ``b_only_from_port``, ``tsh_writer_chk.a_tile_b_count``,
        ``a_vec_b_count``, ``tsh_ingress_chk.b_not_ahead`` and the burst
        counts at the end of every test. For reads ``tsh_axi_chk.r_matches``,
        ``ar_unique``, ``r_last``, ``tsh_axi_arb_chk.r_to_issuer``,
-       ``r_only_from_port``, ``busy_count`` and the formal proof.
-     - Covered for writes. Reads have the formal proof of the arbiter at 8
-       IDs only, because no unit reads yet (cache).
+       ``r_only_from_port``, ``busy_count``, ``tsh_cache_chk.r_for_outstanding``,
+       ``r_last_exact`` and the formal proof.
+     - Covered for writes and for the reads of the cache, the matcher and
+       the correlation unit by every passing test. The read half of the
+       arbiter is also proved at 8 IDs (``make formal``). The write half has
+       no proof.
    * - A scene cut in mid-sequence
      - ``scene_cut`` 13 and 44 (a cut early and late in the frame during a
        pan) and ``pan_restart``, bit-exact against the model, with the
        restarted frame, the interrupt and the resumed search checked without
        it. The model's rule is checked by its self-test (case Scene cut).
-     - Covered
+     - Covered by ``scene_cut`` 13 and 44 and ``pan_restart`` 45
    * - A truncated frame followed by a long one
      - ``truncated_long``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Not covered. ``truncated_long`` default 7 is a known failure, because
+       its input is held off for up to 3,746 clocks on 128-pixel lines.
+       ``random`` cuts and extends frames at random and passes, without the
+       hold-off check.
    * - Vectors pointing off the frame edge
      - ``pan`` 33 to 38 (pans towards and away from each edge, and content
        moving by the range limit) and ``fast_pan``, compared bit-exact with
-       the model. The model's clamping is checked by its self-test (case
-       Prediction at the frame edges).
-     - Not yet covered in RTL (matcher, MC fetch)
+       the model, and ``tsh_matcher_chk.a_candidates_in_range`` and
+       ``a_job_mv_in_range`` in every test. The model's clamping is checked
+       by its self-test (case Prediction at the frame edges).
+     - Covered by ``pan`` 33 to 38 and ``fast_pan`` 14
    * - SLVERR on a reference read degrades the affected blocks without a
        hang
      - ``read_error`` 12 (SLVERR) and 42 (DECERR), compared bit-exact with
        the model, with ERROR records in the vector field. The model's
        choice of blocks is checked by its self-test (case Read error
        blocks).
-     - Not yet covered in RTL (cache, matcher, filter)
+     - Covered by ``read_error`` 12 and 42, and by ``status_random`` on the
+       default and min builds
    * - A register write mid-frame, with output backpressure and misses in
        flight
      - ``reg_midframe``, ``random``
-     - Not yet covered. Both tests now filter their frames and fail until
-       the filter is built, and misses in flight arrive with the cache.
+     - Covered by ``reg_midframe`` 8 and every ``random`` seed, which filter
+       their frames through the cache with busy memory
 
 Design review findings
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The rows follow the table of the Design review document.
+The rows follow the tables of the Design review document.
 
 .. list-table::
    :header-rows: 1
@@ -862,60 +909,90 @@ The rows follow the table of the Design review document.
      - ``throughput`` (``s_axis_tready`` never low within a frame at the
        1080p480 raster),
        ``tsh_linebuf_chk.no_slot_overrun``, cover ``ring_full``
-     - Partly covered. The minimum slot slack was 9 lines on the
-       pass-through path. ``throughput`` now fails at its first searched
-       frame until the filter is built, and the slack becomes tight only
-       with the matcher and the filter.
+     - Covered at the 1080p480 raster by ``throughput``, which held at most
+       18 of the 20 line slots and never held the input off. On 128-pixel
+       lines the input is held off (``truncated_long`` default 7, a known
+       failure).
    * - The predictor chain exceeds the 34-clock budget
      - ``throughput`` reports the figures that the matcher and search
        checkers print
-     - Not yet covered (matcher)
+     - Measured, not checked. ``throughput`` reports 33.4 clocks per block
+       in the matcher of a searched frame.
    * - The shared band of lines was undercounted
-     - ``make model``, replacement trace on pans at the four vertical phases
-       and on a multi-object sequence
-     - Partly covered. The trace model estimates the traffic. The RTL
-       traffic tests (``traffic`` 50 to 54) fail until the cache and the
-       matcher are built.
+     - ``traffic`` 50 to 54, ``make model`` (replacement trace on pans at
+       the four vertical phases and on a multi-object sequence)
+     - Covered by ``traffic`` 50 to 53 on the pans and 54 on the
+       multi-object sequence (see Targets)
    * - Fills and tag lookups collide at 2.5 times the frame size
-     - none
-     - Not yet covered (cache)
+     - Cache unit tests ``full_load``, ``p3`` and ``p4``
+     - Not met. ``full_load`` passes its checks but reaches 61.8 clocks per
+       block against 39.5 at 0.40 fill beats per clock in the default
+       build (see Cache unit testbench, Results).
    * - Three-beat fills need more reads in flight than there are IDs
      - ``tsh_axi_arb_chk.pixel_within_limit`` and the formal proof of the
-       same property
-     - Partly covered. The ID limit is proved at 8 IDs. Reads in flight and
-       the six-beat share arrive with the cache.
+       same property. Reads in flight in ``throughput``, six-beat share in
+       the cache unit test ``full_load``.
+     - The ID limit is covered by the checker in every test and proved at 8
+       IDs. ``throughput`` reports 10.15 reads in flight on average and 24 at
+       most. On the cache unit test's multi-object stream only 13% of the
+       fills are six-beat reads, so the pixel-class IDs limit the fill rate.
    * - A base rewritten mid-frame, and a start of frame between the halves
        of a base
      - ``base_midframe``, ``tsh_ctrl_chk.commit_write_addresses``,
        ``commit_read_addresses``
-     - Was covered for the writes and for the read bases in every context.
-       ``base_midframe`` now fails at its first searched frame until the
-       filter is built, and the reads themselves arrive with the cache.
+     - Covered by ``base_midframe`` 9 and the control checker
    * - The MC fetch reads a tile column that no footprint pinned
-     - none
-     - Not yet covered (cache, MC fetch)
+     - ``tsh_cache_chk.luma_read_pinned``, ``chroma_read_pinned`` in every
+       test, cache unit tests ``set_full`` and ``m2``
+     - Covered by the cache checker in every top-level test and by
+       ``set_full`` and ``m2`` on three builds. The cover points
+       ``cover_luma_set_pinned`` and ``cover_chroma_set_pinned`` were not
+       reached by the top-level runs of the coverage list.
    * - SLVERR on a footprint line reaches the neighbours and the next frame
      - ``read_error``, bit-exact against the model, which gives the blocks
        next to a degraded one saturated errors and no seam from it
-     - Not yet covered in RTL (cache, filter)
+     - Covered by ``read_error`` 12 and 42
    * - An early start of frame padded to full height holds off the next
        frame
      - ``truncated_long``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Not covered. ``truncated_long`` default 7 is a known failure, because
+       its input is held off for 1,037, 334 and 3,746 clocks in frames 1, 2
+       and 5.
    * - The temporal candidate leaves the vector range on a fast pan
-     - ``fast_pan`` and ``pan`` 37 and 38, bit-exact against the model
-     - Not yet covered in RTL (matcher)
+     - ``fast_pan`` and ``pan`` 37 and 38, bit-exact against the model,
+       ``tsh_matcher_chk.a_candidates_in_range``
+     - Covered by ``fast_pan`` 14, ``pan`` 37 and 38 and the matcher
+       checker
    * - Side lobes pass the range check and pull in a second band
      - ``traffic`` 50 to 58, with the peaks and the height rule in the
-       model
-     - Not yet covered in RTL (correlation, cache)
+       model, and the NumPy peak check of the height rule
+     - Covered on the pans of ``traffic`` 50 to 53 and the multi-object
+       sequence of 54. ``traffic`` 55 to 58 are known failures (see
+       Targets).
    * - Fallback and seam need data that no unit holds
      - ``fallback``, ``objects``, bit-exact against the model
-     - Not yet covered in RTL (MC fetch, filter)
+     - Covered by ``fallback`` 41 and ``objects`` 15
    * - The FFT engine load is about 77%, not 37%
-     - none
-     - Not yet covered (FFT)
+     - ``fft_busy`` 61 and 63, and 62 in ``make test-long``
+     - Covered at 1080p480 by ``fft_busy`` 61, which measured 80.5% of the
+       frame time, and on 640-pixel lines by ``fft_busy`` 63. The 2160p120
+       load (``fft_busy`` 62) has not been run.
+   * - A restarted frame leaves no peaks, and a fast pan then declares a
+       scene cut on every frame
+     - ``pan_restart``, ``scene_cut``, ``fast_pan``, bit-exact against the
+       model
+     - Covered by ``pan_restart`` 45, ``scene_cut`` 13 and 44 and
+       ``fast_pan`` 14
+   * - The seam chroma of younger blocks fills a chroma set that the oldest
+       block still needs
+     - Cache unit tests ``m2`` and ``set_full``,
+       ``tsh_matcher_chk.a_chroma_order``, the cache checker
+     - Covered by ``m2`` and ``set_full`` on three builds and by the matcher
+       and cache checkers in every top-level test
+   * - A vertical pan of 24 lines reads the zero-vector band and the pan
+       band
+     - ``traffic`` 55 to 58
+     - Not met. ``traffic`` 55 to 58 are known failures (see Targets).
 
 Specification errors and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -931,59 +1008,62 @@ Specification errors and special cases
        line, are dropped
      - ``reset_traffic``, ``truncated_long``, ``random``,
        ``tsh_axis_chk.first_is_start``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``reset_traffic`` 11 and 111 and ``random``.
+       ``truncated_long`` 7 is a known failure.
    * - Short line (SHORT_LINE)
-     - ``short_lines``, ``long_lines``, ``random``,
-       ``tsh_ingress_chk.lb_line_length``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - ``short_lines``, ``long_lines``, ``random``, ``status_traffic``,
+       ``status_random``, ``tsh_ingress_chk.lb_line_length``
+     - Covered by ``short_lines`` 5, ``long_lines`` 6 and ``random``
    * - Long line (LONG_LINE)
-     - ``long_lines``, ``random``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - ``long_lines``, ``random``, ``status_traffic``
+     - Covered by ``long_lines`` 6 and ``random``
    * - ``tuser`` while a line is incomplete
      - ``truncated_long``, ``short_frames``, ``random``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``short_frames`` 16 and ``random``. ``truncated_long`` 7
+       is a known failure.
    * - Short frame (SHORT_FRAME)
-     - ``truncated_long``, ``short_frames``, ``random``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - ``truncated_long``, ``short_frames``, ``random``, ``status_traffic``,
+       ``status_random``
+     - Covered by ``short_frames`` 16, ``status_traffic`` 49 and
+       ``status_random``. ``truncated_long`` 7 is a known failure.
    * - Long frame (LONG_FRAME)
-     - ``truncated_long``, ``random``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - ``truncated_long``, ``random``, ``status_random``
+     - Covered by ``status_random`` on the default and min builds.
+       ``truncated_long`` 7 is a known failure.
    * - The frame after an errored frame is restarted
      - ``short_lines``, ``long_lines``, ``truncated_long``,
        ``tsh_ctrl_chk.commit_restart``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``short_lines`` 5, ``long_lines`` 6 and the control
+       checker
    * - A fifth start of frame waits until the oldest frame has left
      - ``short_frames``, ``tsh_ctrl_chk.no_start_while_full``,
        ``tsh_ingress_chk.start_not_full``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``short_frames`` 16
    * - Write response other than OKAY (WRITE)
      - ``write_error``, ``status_traffic``, ``tsh_writer_chk.a_write_error``,
        cover ``c_write_error``. ``aux_errors`` for spectra.
-     - Covered for reference tiles, decimated luma and vector records. Not
-       yet covered for spectra (correlation).
+     - Covered for reference tiles, decimated luma and vector records by
+       ``write_error`` 25 and 26 and ``status_traffic`` 49, and for spectra
+       by ``aux_errors`` 48
    * - Read error on a reference line (REF_READ)
-     - ``read_error`` 12 and 42
-     - Not yet covered in RTL (cache, filter)
+     - ``read_error`` 12 and 42, ``status_random``
+     - Covered by ``read_error`` 12 and 42 and ``status_random``
    * - Read error on decimated luma, spectra or vectors (AUX_READ)
      - ``read_error`` drives the VEC and DEC error ranges, ``aux_errors``
        the DEC and SPEC ranges. The model's rules are checked by its
        self-test (cases DEC and SPEC read errors, SPEC write error).
-     - Not yet covered in RTL (matcher for VEC, correlation for DEC and
-       SPEC)
+     - Covered by ``read_error`` 12 and 42 and ``aux_errors`` 48. No test
+       gives a vector read error to a frame restarted by a scene cut.
    * - More than 16 errored reference lines (ERROR_TABLE_FULL)
-     - Murphi message model, with a one-entry table. The model's rule is
-       checked by its self-test (case Error table full).
-     - Not yet covered in RTL (cache). No top-level test programs more
-       than 16 errored lines, because the lines that the block's prefetch
-       counts are not visible at the ports.
+     - Cache unit test ``error_table``. ``status_random``, in which frames 1
+       and 4 lose more reference lines than the table holds, compared
+       bit-exact with the model. Murphi message model, with a one-entry
+       table. The model's rule is checked by its self-test (case Error
+       table full).
+     - Covered by ``error_table`` on three builds and by ``status_random``
+       on the default and min builds. The cover point
+       ``cover_error_table_full`` is not reached by the coverage list, which
+       leaves out ``status_random``.
    * - APB transfer to an unmapped address
      - ``registers``, ``random``, every test at its end,
        ``tsh_ctrl_chk.apb_error_decode``, ``apb_error_reads_zero``,
@@ -991,8 +1071,8 @@ Specification errors and special cases
      - Covered
    * - APB transfer with ``paddr`` bits 1 and 0 not zero
      - ``tsh_ctrl_chk.apb_error_decode``
-     - Not yet covered. No test issues such an address, and the model
-       ignores the two bits.
+     - Not covered. No test issues such an address, and the model ignores
+       the two bits.
    * - Outputs low after reset
      - ``reset_traffic`` and the reset of every test,
        ``tsh_axi_chk.reset_idle``, ``tsh_axis_chk.reset_idle``,
@@ -1014,12 +1094,10 @@ Requests that meet
      - Checked but not forced
    * - Start of frame between the LO and HI writes of a base
      - ``base_midframe``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``base_midframe`` 9
    * - HI written again without a new LO
      - ``base_midframe``
-     - Was covered on the pass-through path. The tests now fail at their
-       first searched frame until the filter is built.
+     - Covered by ``base_midframe`` 9
    * - RESTART with EN in one write, or written twice before a commit
      - ``registers``, ``ctrl_toggle``, ``tsh_ctrl_chk.restart_kept``,
        ``restart_consumed``, ``commit_restart``
@@ -1028,8 +1106,9 @@ Requests that meet
      - ``ctrl_toggle`` at random, ``tsh_ctrl_chk.commit_restart``
      - Checked but not forced
    * - Hardware sets an ERROR or IRQ_STATUS bit as software clears it
-     - ``tsh_ctrl_chk.error_w1c``, ``irq_status_w1c``
-     - Checked but not forced
+     - ``tsh_ctrl_chk.error_w1c``, ``irq_status_w1c``, ``status_random``
+     - Checked but not forced. ``status_random`` clears both registers under
+       memory errors, but no test places a set and a clear in one clock.
    * - Read in the clock in which a status register changes
      - ``histogram`` reads one HIST entry in every third clock, and the
        status reads under traffic of ``scene_cut``, ``pan_restart``,
@@ -1037,18 +1116,22 @@ Requests that meet
        accept only the values of the model's publications in order.
        ``histogram`` 60 finds the reads in the clock of a publication with
        ``tsh_tb_stats_probe`` and requires one.
-     - Checked for HIST. The publication clock is taken from the
-       statistics unit's outputs, so a publication that changes none of
-       them is not seen.
+     - Covered for HIST by ``histogram`` 60. The publication clock is taken
+       from the statistics unit's outputs, so a publication that changes
+       none of them is not seen, and whether a read falls in that clock
+       depends on the seed.
    * - A counter register wraps
      - none
-     - Not yet covered. It needs 65,536 frames.
+     - Not covered, because it needs 65,536 frames
    * - Buffers or slots that overlap in memory
      - Not tested, because the order of the writes is free
      - Excluded
 
 Targets
 -------
+
+Every figure below was measured on the default build by ``make test``,
+except where the row names another target.
 
 .. list-table::
    :header-rows: 1
@@ -1059,84 +1142,80 @@ Targets
      - State
    * - Throughput of a sustained four pixels per clock with 128 clocks of
        read latency and no output backpressure
-     - ``throughput``
-     - Not yet measured with the filtered path. The test filters its second
-       and third frames and fails until the matcher, cache, MC fetch and
-       filter are built.
+     - ``throughput`` (``+PERF``)
+     - Met. The input was never held off in three frames at the 1080p480
+       raster, with 10.15 reads in flight on average and 24 at most.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
        58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
        sequence), ``make model`` (replacement trace)
-     - Not yet measured in RTL (cache, matcher). The trace model estimates
-       it. Its figures are in the Reference tile cache document, section
-       Replacement trace, where the (+40, −20) pan misses the pan target.
-       The RTL tests fail until the cache, the matcher and the correlation
-       unit are in the top.
+     - Met on the pans at the four vertical phases (``traffic`` 50 to 53)
+       and on the multi-object sequence (``traffic`` 54). Missed on the
+       vertical and diagonal pans of 24 lines, where ``traffic`` 55 to 58
+       are known failures. The trace model's figures are in the Reference
+       tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
      - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
        cut)
-     - Not yet measured in RTL (matcher, cache, MC fetch, filter,
-       correlation). The tests fail at the first filtered frame until the
-       filter is built. On the model alone ``filter_pan`` 4 reaches 7.0 dB
-       and ``pan_restart`` 6.5 dB at both points.
+     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB and
+       ``pan_restart`` 6.46 dB. Missed on the half-pel pan of
+       ``filter_pan`` 43, a known failure at 1.55 dB.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``pan_restart``
-     - Not yet measured in RTL (matcher, correlation). On the model alone
-       ``filter_pan`` 4 reaches 100% and ``pan_restart`` 98% or more.
+     - Met. ``filter_pan`` 4 and 43 reach 100% and ``pan_restart`` 99.2%.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
-     - ``make synth``
-     - Not yet measured. The synthesis report gives cell and macro area per
-       unit but not SRAM bits, and the cache is not built.
+     - ``make synth``, outside CI
+     - Met on the last synthesis, 1,769,856 macro bits over all units, which
+       was run before the decimated-luma queue moved into SRAM. With that
+       queue the Memories document gives 1,802,624 bits, not yet
+       synthesized. Standard-cell area is reported per unit.
    * - FFT at least 60 dB SQNR against double precision, checked with NumPy
-     - none
-     - Not yet measured (FFT). The NumPy check of the model's correlation
-       peaks does not exist yet either (correlation).
+     - ``make test-numpy`` (``check_fft``)
+     - Met. The lowest window of any class reaches 69.4 dB forward and
+       74.9 dB inverse.
 
 Not verified yet
 ----------------
 
-* The cache, matcher, MC fetch, filter, correlation unit and statistics
-  unit are not in the top, which passes every frame through. The model
-  filters every frame that the specification filters, so every test with a
-  searched frame fails against the present RTL at its first searched frame:
-  ``bypass``, ``filter_pan``, ``pan``, ``fallback``, ``traffic``,
-  ``throughput``, ``read_error``, ``fast_pan``, ``objects``, ``short_lines``,
-  ``long_lines``, ``truncated_long``, ``reg_midframe``, ``base_midframe``,
-  ``ctrl_toggle``, ``reset_traffic``, ``restart_layout``, ``short_frames``,
-  ``histogram``, ``status_traffic`` and all ``random`` seeds except 103.
-  ``scene_cut``, ``pan_restart``, ``peak_late`` and ``aux_errors`` fail at
-  their start while the correlation unit is not in the build. The tests that
-  filter no frame (``en_clear``, ``first_frame_layout``, ``registers``,
-  ``write_error`` and ``random`` 103) pass.
-* Until the correlation unit is in the build, the model writes no spectrum
-  and gives no window a valid peak, so the peak candidates, the zero test,
-  the scene cut and PEAK_LATE are checked against the RTL by no test.
+* Seven lines of the test list are known failures, each with its reason in
+  the known issues of the overview. ``truncated_long`` default 7 holds the
+  input off on 128-pixel lines. ``filter_pan`` default 43 gains 1.55 dB on a
+  half-pel pan against 6 dB. ``pan`` max 40 differs from the model at frame
+  1 on the 4096-pixel build, not yet diagnosed. ``traffic`` default 55 to 58
+  miss 1.35 frame sizes on 24-line vertical and diagonal pans.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a
   window that is late anyway only changes which peaks the model expects.
+  Late windows are reached only on frames of one window row (``peak_late``,
+  ``stats_pan`` 62).
 * The mapping of ``req_tag`` to frames and of ``req_window`` to window row
   and column is taken from the Correlation and peak unit and Control
   documents. A different encoding shows as a failed test.
-* No unit issues reads, so the AXI read channel, read reordering and
-  interleaving and every read error are not exercised in simulation. The
-  read half of the arbiter has a formal proof at 8 IDs only. ``CACHE_KB`` and
-  ``MAX_OUTSTANDING_READS`` change nothing that the top-level tests observe,
-  and only the corners of each range are built.
+* ``CACHE_KB`` and ``MAX_OUTSTANDING_READS`` are built only at the corners
+  of each range. The widest frame of the cache unit testbench is 1920
+  pixels.
 * No test issues an APB address with bits 1 and 0 set or wraps a counter.
-  A read in the clock of a publication is not known to happen.
-* Coverage is not collected. There is no line, branch or cover-point
-  report, and the cover properties above are not known to be reached.
-* No make target runs the formal proof. The write half of the arbiter and
-  every other unit have no formal proof.
-* The mutation run left three test weaknesses and five mutants argued
-  equivalent without a proof. There is no gate-level test of the
-  synthesized netlist.
-* None of the targets of the requirements is measured in RTL with the
-  filtered path.
+  No test combines a vector read error with a frame restarted by a scene
+  cut.
+* The write stall limit is measured at one phase only (line 515 of a
+  restarted frame), and no test fills the decimated-luma sample queue to
+  its limit.
+* The 2160p120 engine load (``fft_busy`` max 62) is on the long list and
+  has not been run.
+* ``make coverage`` is not part of ``make ci``, and its target fails. Its
+  figures, its missed cover points and the untested state of its build
+  half are given in Coverage.
+* Only the read half of the arbiter has a formal proof. The write half and
+  every other unit have none.
+* The ``mutants`` target is not part of the build. The 30 mutants of the
+  test mutants document were drawn from the pixel path of an earlier state
+  only, and the cache, matcher, search, MC fetch, filter, statistics, FFT
+  and correlation units have no mutants yet. There is no gate-level test
+  of the synthesized netlist, and ``make pnr`` does not exist yet.
 
 Correlation path checks
 -----------------------
@@ -1418,11 +1497,12 @@ Not covered by these checks:
 
 * The correlation unit (``tsh_corr``) has no testbench of its own. Its
   arithmetic is checked only in the model, and its RTL only through the
-  top-level tests once the frame model calls ``tsh_corr_window``.
+  top-level tests, where the frame model calls ``tsh_corr_window``.
 * The FFT testbench runs one seed in ``make test-fft``, and it does not
   measure coverage.
 * The NumPy checks compare the model with double precision, not the RTL.
-  The RTL is tied to the model by the FFT testbench only.
+  The FFT RTL is compared with the model point by point only in the FFT
+  testbench, and otherwise through the output of the top-level tests.
 
 Cache unit testbench
 --------------------
