@@ -48,21 +48,21 @@ Peak table monitor
 ~~~~~~~~~~~~~~~~~~
 
 ``tsh_tb_peak_monitor`` watches the top's ``peaks`` interface instance
-(``req_valid``, ``req_tag``, ``req_window``, ``rsp_valid`` and
-``rsp_ready``), which is the one place where a check of the testbench
-depends on a signal inside the block. Every response is reported to the model in request order with its
-frame, its window and ``rsp_ready``, and the model applies the late-window
-rule to them. The tag of a request is mapped to the newest frame that
-committed with that tag, since tags follow the commits modulo four, and
-``req_window`` is read as the window row above the window column. The
-monitor also counts the late windows of every frame on its own. It takes
-the block of each request from its number within the frame (three requests
-per block in block order) and counts a window once when it is not ready at
-the own request of its first block, except in a frame whose predecessor was
-restarted at its commit. It counts separately the not-ready answers to
-blocks that come before the window's first block. Every test checks at its
-end that PEAK_LATE equals the monitor's count for the last published frame
-and that the model could apply every answer.
+(``req_valid``, ``req_tag``, ``req_window``, ``rsp_valid`` and ``rsp_ready``),
+which is the one place where a check of the testbench depends on a signal
+inside the block. Every response is reported to the model in request order
+with its frame, its window and ``rsp_ready``, and the model applies the
+late-window rule to them. The tag of a request is mapped to the newest frame
+that committed with that tag, since tags follow the commits modulo four, and
+``req_window`` is read as the window row above the window column. The monitor
+also counts the late windows of every frame on its own. It takes the block of
+each request from its number within the frame (three requests per block in
+block order) and counts a window once when it is not ready at the own request
+of its first block, except in a frame whose predecessor was restarted at its
+commit. It counts separately the not-ready answers to blocks that come before
+the window's first block. Every test checks at its end that PEAK_LATE equals
+the monitor's count for the last published frame and that the model could
+apply every answer.
 
 ``tsh_tb_stats_probe`` is bound to ``tsh_stats`` and samples its
 ``confidence_mean``, ``confidence_low`` and ``peak_late_count`` outputs and
@@ -70,7 +70,7 @@ the APB port in one process. A change of those outputs marks a publication,
 and every HIST read is recorded with its clock, so a test can find the reads
 that fell in the clock of a publication. The peak table monitor is built
 only when ``rtl/tsh.f`` lists the correlation unit (``TB_CORRELATION``),
-which it does in every build.
+which it does.
 
 FFT engine monitor
 ~~~~~~~~~~~~~~~~~~
@@ -237,13 +237,14 @@ write data against its address, one read per ID, responses matched to
 requests, ``rready`` and ``bready`` high). ``tsh_axis_chk`` covers both video
 streams and, on the output, the frame and line structure. ``tsh_apb_chk``
 covers the APB protocol, no wait states, zero data on an error and ``irq``.
-Unit checkers are bound by module name to every unit (``tsh_ingress`` and
-its ``tsh_dec_writer``, ``tsh_linebuf``, ``tsh_matcher``, ``tsh_search``,
+Unit checkers are bound by module name to every unit (``tsh_ingress`` and its
+``tsh_dec_writer``, ``tsh_linebuf``, ``tsh_matcher``, ``tsh_search``,
 ``tsh_cache``, ``tsh_mcfetch``, ``tsh_filter``, ``tsh_stats``, ``tsh_fft``,
 ``tsh_corr``, ``tsh_writer``, ``tsh_ctrl`` and ``tsh_axi_arb``) and to
-``tsh_fifo`` and ``tsh_skid``. The control checker keeps its own copy of the restart rule and the buffer
-rotation and checks every commit against it. A failed assertion raises a
-simulator error, and the watchdog ends the test on the first one.
+``tsh_fifo`` and ``tsh_skid``. The control checker keeps its own copy of the
+restart rule and the buffer rotation and checks every commit against it. A
+failed assertion raises a simulator error, and the watchdog ends the test on
+the first one.
 
 Cover properties are written in the line buffer checker (``ring_full``,
 ``shared_ports_collide``, ``refused_for_stream``) and the writer checker
@@ -607,12 +608,13 @@ width by height in pixels.
        checkers print.
      - Throughput target with two searched frames
    * - ``write_stall``
-     - default 60 (``+STALL_CYCLES=4480``), 61 (``+STALL_CYCLES=4520
-       +OVER``)
+     - default 60 (``+STALL_CYCLES=4480``), 61
+       (``+STALL_CYCLES=4520 +OVER``)
      - 1920 x 1080 at the 1080p480 raster, one restarted frame of a (4, 2)
        pan with noise of sigma 32 codes, read latency 128, output always
-       ready. AW and W are held low for ``+STALL_CYCLES`` clocks from the
-       first push into the ingress's decimated-luma queue at line 515.
+       ready. ``awready`` and ``wready`` are held low for
+       ``+STALL_CYCLES`` clocks from the first push into the ingress's
+       decimated-luma queue at line 515.
      - Without ``+OVER`` the input is never held off. The peak fill of the
        decimated-luma queue, read inside the block, and the clocks with the
        input held off are reported (``measure write stall``).
@@ -854,8 +856,9 @@ Invariants and corner cases
        ``a_vec_b_count``, ``tsh_ingress_chk.b_not_ahead`` and the burst
        counts at the end of every test. For reads ``tsh_axi_chk.r_matches``,
        ``ar_unique``, ``r_last``, ``tsh_axi_arb_chk.r_to_issuer``,
-       ``r_only_from_port``, ``busy_count``, ``tsh_cache_chk.r_for_outstanding``,
-       ``r_last_exact`` and the formal proof.
+       ``r_only_from_port``, ``busy_count``,
+       ``tsh_cache_chk.r_for_outstanding``, ``r_last_exact`` and the formal
+       proof.
      - Covered for writes and for the reads of the cache, the matcher and
        the correlation unit by every passing test. The read half of the
        arbiter is also proved at 8 IDs (``make formal``). The write half has
