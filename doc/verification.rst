@@ -791,9 +791,9 @@ width by height in pixels.
        partial strobes under traffic, more errored reference lines than
        the error table holds
    * - ``fft_busy``
-     - default 61 (1920 x 1080, three frames), max 62 (3840 x 2160, two
-       frames, ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``), min 63
-       (640 x 1080, three frames)
+     - default 61 (1920 x 1080, three frames), min 63 (640 x 1080, three
+       frames), and on the long list max 62 (3840 x 2160, two frames,
+       ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``)
      - The raster of 1080p480 or 2160p120 (45 blank lines for every 1,080
        active ones), or the 1080p480 line ratio on a narrower frame, a
        (4, 2) pixel pan with noise of sigma 32 codes, read latency 128,
