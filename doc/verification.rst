@@ -919,8 +919,8 @@ The rows follow the tables of the Design review document.
    * - The predictor chain exceeds the 34-clock budget
      - ``throughput`` reports the figures that the matcher and search
        checkers print
-     - Measured, not checked. ``throughput`` reports 33.4 clocks per block
-       in the matcher of a searched frame.
+     - Measured, not checked. ``throughput`` reports 33.4 and 31.7 clocks
+       per block in the matcher of its two searched frames.
    * - The shared band of lines was undercounted
      - ``traffic`` 50 to 54, ``make model`` (replacement trace on pans at
        the four vertical phases and on a multi-object sequence)
@@ -936,7 +936,7 @@ The rows follow the tables of the Design review document.
        same property. Reads in flight in ``throughput``, six-beat share in
        the cache unit test ``full_load``.
      - The ID limit is covered by the checker in every test and proved at 8
-       IDs. ``throughput`` reports 10.15 reads in flight on average and 24 at
+       IDs. ``throughput`` reports 10.05 reads in flight on average and 24 at
        most. On the cache unit test's multi-object stream only 13% of the
        fills are six-beat reads, so the pixel-class IDs limit the fill rate.
    * - A base rewritten mid-frame, and a start of frame between the halves
@@ -978,8 +978,8 @@ The rows follow the tables of the Design review document.
    * - The FFT engine load is about 77%, not 37%
      - ``fft_busy`` 61 and 63, and 62 in ``make test-long``
      - Covered at 1080p480 by ``fft_busy`` 61, which measured 80.5% of the
-       frame time, and on 640-pixel lines by ``fft_busy`` 63. The 2160p120
-       load (``fft_busy`` 62) has not been run.
+       frame time, and on 640-pixel lines by ``fft_busy`` 63 with at most
+       83.4%. The 2160p120 load (``fft_busy`` 62) has not been run.
    * - A restarted frame leaves no peaks, and a fast pan then declares a
        scene cut on every frame
      - ``pan_restart``, ``scene_cut``, ``fast_pan``, bit-exact against the
@@ -1147,27 +1147,30 @@ except where the row names another target.
        read latency and no output backpressure
      - ``throughput`` (``+PERF``)
      - Met. The input was never held off in three frames at the 1080p480
-       raster, with 10.15 reads in flight on average and 24 at most.
+       raster, with 10.05 reads in flight on average and 24 at most.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
        58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
        sequence), ``make model`` (replacement trace)
-     - Met on the pans at the four vertical phases (``traffic`` 50 to 53)
-       and on the multi-object sequence (``traffic`` 54). Missed on the
-       vertical and diagonal pans of 24 lines, where ``traffic`` 55 to 58
-       are known failures. The trace model's figures are in the Reference
-       tile cache document, section Replacement trace.
+     - Met on the pans at the four vertical phases with 1.257, 1.229, 1.224
+       and 1.333 frame sizes (``traffic`` 50 to 53), and on the multi-object
+       sequence with 1.437 (``traffic`` 54). Missed on the vertical and
+       diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
+       (``traffic`` 55 to 58, known failures). The trace model's figures
+       are in the Reference tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
      - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
        cut)
      - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB and
-       ``pan_restart`` 6.46 dB. Missed on the half-pel pan of
-       ``filter_pan`` 43, a known failure at 1.55 dB.
+       ``pan_restart`` 6.46 dB from reset and 6.47 dB after the cut. Missed
+       on the half-pel pan of ``filter_pan`` 43, a known failure at
+       1.55 dB.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``pan_restart``
-     - Met. ``filter_pan`` 4 and 43 reach 100% and ``pan_restart`` 99.2%.
+     - Met. ``filter_pan`` 4 and 43 reach 100%, and ``pan_restart`` 99.2%
+       from reset and 98.8% after the cut.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth``, outside CI
