@@ -188,6 +188,6 @@ third is not yet fixed.
        near zero, and the next frame still reads the zero-vector band
        through those temporal candidates. A run of three frames from reset
        therefore still misses the figure (``make test``, test ``traffic``,
-       seed 55, 1.718 frame sizes).
+       seed 55, 1.719 frame sizes).
      - Top-level ``traffic`` tests on vertical and diagonal pans of 24
        lines, listed with the known issues.
