@@ -979,7 +979,8 @@ The rows follow the tables of the Design review document.
      - ``fft_busy`` 61 and 63, and 62 in ``make test-long``
      - Covered at 1080p480 by ``fft_busy`` 61, which measured 80.5% of the
        frame time, and on 640-pixel lines by ``fft_busy`` 63 with at most
-       83.4%. The 2160p120 load (``fft_busy`` 62) has not been run.
+       83.4%. The 2160p120 load (``fft_busy`` 62) fails on an output pixel of
+       frame 1 before its share is reported, a known failure.
    * - A restarted frame leaves no peaks, and a fast pan then declares a
        scene cut on every frame
      - ``pan_restart``, ``scene_cut``, ``fast_pan``, bit-exact against the
@@ -1210,8 +1211,8 @@ Not verified yet
 * The write stall limit is measured at one phase only (line 515 of a
   restarted frame), and no test fills the decimated-luma sample queue to
   its limit.
-* The 2160p120 engine load (``fft_busy`` max 62) is on the long list and
-  has not been run.
+* The 2160p120 engine load (``fft_busy`` max 62, on the long list) differs
+  from the model at frame 1, line 1016, and is a known failure.
 * ``make coverage`` is not part of ``make ci``, and its target fails. Its
   figures, its missed cover points and the untested state of its build
   half are given in Coverage.
