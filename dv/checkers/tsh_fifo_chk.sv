@@ -51,37 +51,28 @@ module tsh_fifo_chk #(
   else $error("head changed without a pop");
 
   // reference queue, so that every entry leaves once and in order
-  localparam int unsigned INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-
-  logic [WIDTH-1:0] model[DEPTH];
-  logic [INDEX_BITS-1:0] model_head;
-  logic [INDEX_BITS-1:0] model_tail;
   logic [COUNT_WIDTH-1:0] model_count;
+  logic [WIDTH-1:0] model_head;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      model_head  <= '0;
-      model_tail  <= '0;
-      model_count <= '0;
-    end else begin
-      if (push && 32'(model_count) < DEPTH) begin
-        model[model_tail] <= push_data;
-        model_tail <= (32'(model_tail) == DEPTH - 1) ? '0 : model_tail + 1'b1;
-      end
-      if (pop && model_count != '0) begin
-        model_head <= (32'(model_head) == DEPTH - 1) ? '0 : model_head + 1'b1;
-      end
-      model_count <= model_count + COUNT_WIDTH'(push && 32'(model_count) < DEPTH) -
-          COUNT_WIDTH'(pop && model_count != '0);
-    end
-  end
+  tsh_ref_queue #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_model (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_data),
+      .pop      (pop),
+      .count    (model_count),
+      .head     (model_head)
+  );
 
   count_matches_model :
   assert property (count == model_count)
   else $error("count %0d, %0d entries pushed and not popped", count, model_count);
 
   head_is_oldest :
-  assert property (!empty |-> pop_data == model[model_head])
+  assert property (!empty |-> pop_data == model_head)
   else $error("head differs from the oldest entry pushed");
 
 endmodule

@@ -19,7 +19,6 @@ module tsh_ingress_queue_chk
 );
 
   localparam int unsigned MODEL_DEPTH = SAMPLE_DEPTH + 4;
-  localparam int unsigned MODEL_INDEX_BITS = $clog2(MODEL_DEPTH);
   localparam int unsigned MODEL_COUNT_BITS = $clog2(MODEL_DEPTH + 1);
 
   default clocking @(posedge clk);
@@ -49,36 +48,28 @@ module tsh_ingress_queue_chk
   else $error("room disagrees with the sample count");
 
   // reference queue, so that every beat leaves once and in order
-  axi_data_t                        model       [MODEL_DEPTH];
-  logic      [MODEL_INDEX_BITS-1:0] model_head;
-  logic      [MODEL_INDEX_BITS-1:0] model_tail;
   logic      [MODEL_COUNT_BITS-1:0] model_count;
+  axi_data_t                        model_head;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      model_head  <= '0;
-      model_tail  <= '0;
-      model_count <= '0;
-    end else begin
-      if (sample_push && 32'(model_count) < MODEL_DEPTH) begin
-        model[model_tail] <= sample_data;
-        model_tail <= (32'(model_tail) == MODEL_DEPTH - 1) ? '0 : model_tail + 1'b1;
-      end
-      if (sample_pop && model_count != '0) begin
-        model_head <= (32'(model_head) == MODEL_DEPTH - 1) ? '0 : model_head + 1'b1;
-      end
-      model_count <= model_count + MODEL_COUNT_BITS'(sample_push && 32'(model_count) < MODEL_DEPTH) -
-          MODEL_COUNT_BITS'(sample_pop && model_count != '0);
-    end
-  end
+  tsh_ref_queue #(
+      .DEPTH(MODEL_DEPTH),
+      .WIDTH(AXI_DATA_BITS)
+  ) u_model (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sample_push),
+      .push_data(sample_data),
+      .pop      (sample_pop),
+      .count    (model_count),
+      .head     (model_head)
+  );
 
   count_matches_model :
   assert property (32'(sample_count) == 32'(model_count))
   else $error("sample count %0d, %0d beats pushed and not popped", sample_count, model_count);
 
   pop_matches_model :
-  assert property (sample_pop |-> !sample_empty && model_count != '0 &&
-      sample_head == model[model_head])
+  assert property (sample_pop |-> !sample_empty && model_count != '0 && sample_head == model_head)
   else $error("decimated luma beat lost, repeated or reordered");
 
   // stall depth

@@ -11,7 +11,7 @@ FFT_RTL := $(addprefix $(FFT_ROOT)/rtl/,pkg/tsh_pkg.sv if/tsh_fft_if.sv common/t
   $(filter %_pkg.sv,$(sort $(wildcard $(FFT_ROOT)/rtl/fft/*.sv))) \
   $(filter-out %_pkg.sv,$(sort $(wildcard $(FFT_ROOT)/rtl/fft/*.sv)))
 FFT_CHECKERS := $(addprefix $(FFT_ROOT)/dv/checkers/,tsh_fft_chk.sv tsh_fft_binds.sv \
-  tsh_fifo_chk.sv tsh_skid_chk.sv tsh_common_binds.sv)
+  tsh_ref_queue.sv tsh_fifo_chk.sv tsh_skid_chk.sv tsh_common_binds.sv)
 FFT_TB := $(FFT_ROOT)/dv/unit/fft/tsh_fft_tb.sv
 FFT_DPI := $(FFT_ROOT)/dv/unit/fft/tsh_fft_tb_dpi.cpp
 FFT_MODEL := $(addprefix $(FFT_ROOT)/dv/model/,tsh_model_fft.c tsh_model_corr.c)

@@ -11,7 +11,7 @@ RAM_WRAPPERS := $(addprefix $(RAM_ROOT)/rtl/common/,tsh_ram_sp.sv tsh_ram_sp_mac
 RAM_TB_SOURCES := $(RAM_WRAPPERS) $(addprefix $(RAM_ROOT)/dv/unit/ram/,tsh_unit_rand_pkg.sv \
   tsh_ram_sp_test.sv tsh_ram_1r1w_test.sv tsh_ram_tb.sv)
 FIFO_TB_SOURCES := $(addprefix $(RAM_ROOT)/,rtl/common/tsh_fifo.sv rtl/common/tsh_skid.sv \
-  dv/checkers/tsh_fifo_chk.sv dv/checkers/tsh_skid_chk.sv dv/checkers/tsh_common_binds.sv \
+  dv/checkers/tsh_ref_queue.sv dv/checkers/tsh_fifo_chk.sv dv/checkers/tsh_skid_chk.sv dv/checkers/tsh_common_binds.sv \
   dv/unit/ram/tsh_unit_rand_pkg.sv dv/unit/ram/tsh_fifo_test.sv dv/unit/ram/tsh_skid_test.sv \
   dv/unit/ram/tsh_fifo_tb.sv)
 
