@@ -83,3 +83,12 @@ bind tsh_top tsh_apb_chk u_apb_chk (
     .pslverr(pslverr),
     .irq(irq)
 );
+
+bind tsh_top tsh_top_chk u_top_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ingress_events(ingress_events),
+    .writer_events(writer_events),
+    .corr_events(corr_events),
+    .top_events(top_events)
+);
