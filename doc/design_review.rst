@@ -146,7 +146,9 @@ Second review
 
 A later reading of the plan found three more faults. The first two were
 fixed in the specification before the units concerned were written. The
-third is not yet fixed.
+third is not yet fixed. The fourth row comes from the change that lets the
+tile writer follow the filter through a block row, and was fixed in the
+specification with that change.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +193,19 @@ third is not yet fixed.
        seed 55, 1.719 frame sizes).
      - Top-level ``traffic`` tests on vertical and diagonal pans of 24
        lines, listed with the known issues.
+   * - Tiling a block row only after its last block delays the release of
+       line 8\ *m* by about 1,930 clocks, more than the slack of row 0, so
+       the tile writer starts on a row while the filter is still working
+       through it. A tile read that waits only for the row to reach
+       ``processed`` then reads word *bx* of the row's lines before the
+       filter has written block *bx* back, and unfiltered pixels enter the
+       next reference.
+     - high
+     - The filter counts the retired blocks of the row at ``processed`` in
+       ``processed_cols``, which returns to zero whenever ``processed``
+       grows. A block retires only after all its write-backs are granted,
+       and blocks retire in column order. The writer reads tile column *bx*
+       of that row only once ``processed_cols`` is above *bx*.
+     - ``throughput`` top-level test (default build, seed 1) and the writer
+       checker's assertion that a tile read of the row at ``processed`` is
+       in a column below ``processed_cols`` (``a_tile_processed``).
