@@ -258,47 +258,123 @@ flip-flops and are not counted as SRAM.
      - 8,832 (93%)
      - 6 fakeregfile_32x46
      - 8,832 (93%)
-   * - FFT transpose buffer
-     - 1024 x 36
-     - 36,864
-     - 10 fakeram_512x8
-     - 40,960 (90%)
-     - 32 fakeregfile_32x46
-     - 47,104 (78%)
-   * - Previous-spectrum staging
-     - 1024 x 32
-     - 32,768
-     - 4 fakeram7_256x32
-     - 32,768 (100%)
-     - 4 fakeregfile_128x64, folded by 2
-     - 32,768 (100%)
-   * - Peak table
-     - 256 x 48
-     - 12,288
-     - 8 fakeram7_64x25
-     - 12,800 (96%)
-     - 2 fakeregfile_128x64
-     - 16,384 (75%)
+   * - Previous vectors, MAX_LINE_WIDTH 1920
+     - 30 x 136
+     - 4,080
+     - flip-flops
+     - none
+     - flip-flops
+     - none
+   * - Previous vectors, MAX_LINE_WIDTH 4096
+     - 64 x 136
+     - 8,704
+     - 5 fakeram7_64x28
+     - 8,960 (97%)
+     - 6 fakeregfile_32x46
+     - 8,832 (99%)
+   * - Final records of the row above, MAX_LINE_WIDTH 640
+     - 80 x 18
+     - 1,440
+     - flip-flops
+     - none
+     - flip-flops
+     - none
+   * - Final records of the row above, MAX_LINE_WIDTH 1920
+     - 240 x 18
+     - 4,320
+     - 4 fakeram_64x20
+     - 5,120 (84%)
+     - 4 fakeregfile_32x46, folded by 2
+     - 5,888 (73%)
+   * - Final records of the row above, MAX_LINE_WIDTH 4096
+     - 512 x 18
+     - 9,216
+     - 3 fakeram_512x8
+     - 12,288 (75%)
+     - 8 fakeregfile_32x46, folded by 2
+     - 11,776 (78%)
+   * - Histogram counts
+     - 512 x 16
+     - 8,192
+     - 2 fakeram_512x8
+     - 8,192 (100%)
+     - 1 fakeregfile_128x64, folded by 4
+     - 8,192 (100%)
+   * - Prediction store
+     - 36 x 408
+     - 14,688
+     - 2 fakeram7_64x256
+     - 32,768 (45%)
+     - 7 fakeregfile_64x64
+     - 28,672 (51%)
+   * - Error row, MAX_LINE_WIDTH 640
+     - 160 x 48
+     - 7,680
+     - 6 fakeram7_64x25
+     - 9,600 (80%)
+     - 3 fakeregfile_64x64
+     - 12,288 (62%)
    * - Error row, MAX_LINE_WIDTH 1920
-     - 1920 x 10
-     - 19,200
-     - 8 fakeram_512x8
-     - 32,768 (59%)
-     - 15 fakeregfile_32x46, folded by 4
-     - 22,080 (87%)
+     - 480 x 48
+     - 23,040
+     - 6 fakeram_512x8
+     - 24,576 (94%)
+     - 4 fakeregfile_128x64
+     - 32,768 (70%)
    * - Error row, MAX_LINE_WIDTH 4096
-     - 4096 x 10
+     - 1024 x 48
+     - 49,152
+     - 12 fakeram_512x8
+     - 49,152 (100%)
+     - 8 fakeregfile_128x64
+     - 65,536 (75%)
+   * - FFT transpose buffer
+     - 1024 x 40
      - 40,960
-     - 16 fakeram_512x8
-     - 65,536 (62%)
-     - 32 fakeregfile_32x46, folded by 4
+     - 10 fakeram_512x8
+     - 40,960 (100%)
+     - 32 fakeregfile_32x46
      - 47,104 (87%)
+   * - Correlation staging words
+     - 128 x 256
+     - 32,768
+     - 2 fakeram7_64x256
+     - 32,768 (100%)
+     - 4 fakeregfile_128x64
+     - 32,768 (100%)
+   * - Peak table, MAX_LINE_WIDTH 640
+     - 320 x 128
+     - 40,960
+     - 6 fakeram7_128x64
+     - 49,152 (83%)
+     - 10 fakeregfile_64x64
+     - 40,960 (100%)
+   * - Peak table, MAX_LINE_WIDTH 1920
+     - 960 x 128
+     - 122,880
+     - 4 fakeram_256x128
+     - 131,072 (94%)
+     - 30 fakeregfile_64x64
+     - 122,880 (100%)
+   * - Peak table, MAX_LINE_WIDTH 4096
+     - 2048 x 128
+     - 262,144
+     - 8 fakeram_256x128
+     - 262,144 (100%)
+     - 32 fakeregfile_128x64
+     - 262,144 (100%)
 
-No single-port macro fits a narrow, deep array well, because the single-port
-macros have no write mask and cannot be folded. The error row therefore costs
-far less in ``tsh_ram_1r1w``. The 40-word line-buffer slot is tiled from 14
-narrow macros, because every macro with a depth of 64 is either narrow or
-256 bits wide.
+Only the line-buffer slots and the cache luma banks are built on
+``tsh_ram_sp``. Every other store is a ``tsh_ram_1r1w``, and its
+``tsh_ram_sp`` column is given for comparison. Summed over the instances of
+the default build (20 line-buffer slots, 16 luma and 8 chroma cache banks and
+one of every other store), the table gives 1,802,624 instantiated bits.
+
+Only the register files can be folded, because the single-port macros have
+no write mask. The 40-word line-buffer slot is tiled from 14 narrow macros,
+because every macro with a depth of 64 is either narrow or 256 bits wide. For
+the same reason the 36-word prediction store fills only about half of its
+macros.
 
 Flip-flop queues
 ----------------
@@ -329,9 +405,12 @@ Verification
 
 The ``test-ram`` make target runs the wrapper testbench twice, once on the
 behavioural arrays and once with ``TSH_USE_MACROS``, against a model of the
-array in the testbench. Every shape in the table is run through both wrappers
-with random traffic, as are a few odd shapes that exercise the tiling. One
-read in four of ``tsh_ram_1r1w`` addresses the word being written. The same
+array in the testbench. The line-buffer, decimation-accumulator, cache and
+partial-row shapes of the table are run through both wrappers with random
+traffic, as are a few odd shapes that exercise the tiling. The other shapes
+of the table are not yet in the testbench, which still runs the earlier
+shapes 1024 x 36, 1024 x 32, 256 x 48, 1920 x 10 and 4096 x 10 in their
+place. One read in four of ``tsh_ram_1r1w`` addresses the word being written. The same
 target runs ``tsh_fifo`` and ``tsh_skid`` against a queue model with the
 checkers bound, with resets under traffic and streaming phases at full rate.
 The target ends with a line that gives the number of passed and failed
