@@ -7,6 +7,11 @@ known_list=$3
 log_dir=$4
 jobs=${5:-$(nproc)}
 test_timeout=${TB_TEST_TIMEOUT:-900}
+binary=${TB_BINARY:-Vtsh_tb_top}
+label=${TB_RESULT_LABEL:+$TB_RESULT_LABEL: }
+# The top-level testbench counts simulator errors and fails on them itself. A
+# testbench that does not must run with a limit of 1, so the first error stops it.
+error_limit=${TB_ERROR_LIMIT:-100}
 
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log "$log_dir"/*.result
@@ -16,7 +21,7 @@ run_one() {
   shift 4
   local tag="${name}_${build}_${seed}"
   local log="$log_dir/$tag.log"
-  local bin="$build_root/$build/Vtsh_tb_top"
+  local bin="$build_root/$build/$binary"
   local line rc arg limit=$test_timeout
   # a long test names its own wall-clock limit
   for arg in "$@"; do
@@ -25,7 +30,7 @@ run_one() {
     esac
   done
   if [ ! -x "$bin" ]; then
-    echo "FAIL $name: no testbench build $build" > "$log_dir/$index.result"
+    echo "FAIL $name: no testbench build $build [$build seed $seed]" > "$log_dir/$index.result"
     return
   fi
   local coverage=()
@@ -33,13 +38,13 @@ run_one() {
     coverage=(+verilator+coverage+file+"$TB_COVERAGE_DIR/$tag.dat")
   fi
   timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+error+limit+100 "${coverage[@]}" "$@" > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" "${coverage[@]}" "$@" > "$log" 2>&1
   rc=$?
   line=$(grep -m1 -E "^(PASS $name\$|FAIL $name:)" "$log")
   if [ "$rc" -eq 124 ]; then
     line="FAIL $name: killed after ${limit} s"
   elif [ -z "$line" ]; then
-    line="FAIL $name: no result line, exit $rc, $(grep -m1 '%Error' "$log" | cut -c1-160)"
+    line="FAIL $name: no result line, exit $rc, $(grep -m1 -E '%Error|Assertion' "$log" | cut -c1-160)"
   elif [ "$rc" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
     line="FAIL $name: exit $rc after its PASS line"
   fi
@@ -47,7 +52,7 @@ run_one() {
   grep '^measure' "$log" | sed 's/^/  /' >> "$log_dir/$index.result"
 }
 export -f run_one
-export build_root log_dir test_timeout
+export build_root log_dir test_timeout binary error_limit
 
 grep -v -E '^[[:space:]]*(#|$)' "$test_list" | nl -w1 -s' ' |
   xargs -P "$jobs" -L1 bash -c 'run_one "$@"' _
@@ -69,6 +74,8 @@ for index in $(seq 1 "$count"); do
   where=$(echo "$line" | sed -n 's/.*\[\([^ ]*\) seed \([0-9]*\)\]$/\1 \2/p')
   if [ "${line#PASS}" != "$line" ]; then
     passed=$((passed + 1))
+  elif [[ $line == *": no testbench build "* ]]; then
+    failed=$((failed + 1))
   elif awk '!/^[[:space:]]*#/ && NF >= 3 {print $1, $2, $3}' "$known_list" 2>/dev/null |
       grep -q -x -F "$name $where"; then
     known=$((known + 1))
@@ -76,6 +83,7 @@ for index in $(seq 1 "$count"); do
     failed=$((failed + 1))
   fi
 done
-echo "$passed passed, $((failed + known)) failed"
+echo "$label$passed passed, $((failed + known)) failed"
 [ "$known" -eq 0 ] || echo "$known of the failures are listed as known failures"
-[ "$failed" -eq 0 ]
+[ "$count" -gt 0 ] || echo "${label}the test list is empty"
+[ "$failed" -eq 0 ] && [ "$count" -gt 0 ]

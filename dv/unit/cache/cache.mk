@@ -1,6 +1,8 @@
 CACHE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 CACHE_BUILD := $(CACHE_ROOT)/build/cache_tb
 CACHE_TESTS := $(CACHE_ROOT)/dv/unit/cache/tests.list
+CACHE_TEST_TIMEOUT ?= 600
+CACHE_TEST_JOBS ?= 2
 
 # build name: CACHE_KB MAX_OUTSTANDING_READS
 CACHE_BUILDS := default small large
@@ -48,8 +50,12 @@ $(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
 	    > $(CACHE_BUILD)/$*/build.log 2>&1 || { tail -n 30 $(CACHE_BUILD)/$*/build.log; exit 1; }
 	@cp $(CACHE_BUILD)/$*/obj/Vtsh_cache_tb $@
 
+# The cache testbench does not count simulator errors, so the first one must
+# stop it (error limit 1). The cache tests have no known failures.
 test-cache: cache-build
-	$(CACHE_ROOT)/dv/unit/cache/run_cache_tests.sh $(CACHE_BUILD) $(CACHE_TESTS)
+	TB_BINARY=Vtsh_cache_tb TB_RESULT_LABEL=cache TB_ERROR_LIMIT=1 \
+	  TB_TEST_TIMEOUT=$(CACHE_TEST_TIMEOUT) $(CACHE_ROOT)/dv/tb/run_tests.sh \
+	  $(CACHE_BUILD) $(CACHE_TESTS) /dev/null $(CACHE_BUILD)/logs $(CACHE_TEST_JOBS)
 
 # Generic gate counts of the default build, one line per module instance. The
 # macros are black boxes, as in the flow.
