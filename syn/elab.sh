@@ -49,10 +49,13 @@ export TMPDIR=/tmp
 netlist=$(mktemp /tmp/elab.XXXXXX.il)
 trap 'rm -f "$netlist"' EXIT
 
+# check runs before opt_clean as well, because opt_clean removes an undriven
+# net whose readers drive nothing, and the second check would not see it.
 yosys -q ${ELAB_LOG:+-l "$ELAB_LOG"} -p "
   read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $top ${options[*]} ${sources[*]}
   hierarchy -check -top $top
   proc
+  check -assert
   write_rtlil $netlist
   flatten
   opt_clean
@@ -62,15 +65,16 @@ yosys -q ${ELAB_LOG:+-l "$ELAB_LOG"} -p "
 "
 
 # The frontend ties a variable that nothing assigns to x through a buffer,
-# which check does not report, so such buffers are listed here.
+# which check does not report, so such buffers are listed here. The buffers
+# carry no source attribute, so the variable is named by its module.
 undriven=$(awk '
-  /^ *attribute \\src/ { source = $3 }
+  /^module / { module = $2; sub(/^\\/, "", module) }
   /^ *cell \$buf / { buffer = 1 }
   /^ *end$/ { buffer = 0 }
   buffer && /connect \\A .*[0-9]+\047[01xz]*x/ {
     getline
     sub(/^ *connect \\Y /, "")
-    print "  " $0 " at " source
+    print "  " $0 " in " module
   }' "$netlist")
 if [ -n "$undriven" ]; then
   echo "elab: undriven in $top:" >&2
