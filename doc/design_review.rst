@@ -193,13 +193,13 @@ specification with that change.
        seed 55, 1.719 frame sizes).
      - Top-level ``traffic`` tests on vertical and diagonal pans of 24
        lines, listed with the known issues.
-   * - Tiling a block row only after its last block delays the release of
-       line 8\ *m* by about 1,930 clocks, more than the slack of row 0, so
-       the tile writer starts on a row while the filter is still working
-       through it. A tile read that waits only for the row to reach
-       ``processed`` then reads word *bx* of the row's lines before the
-       filter has written block *bx* back, and unfiltered pixels enter the
-       next reference.
+   * - Tiling a block row only after its last block has retired takes
+       about 1,930 clocks, and in row 0 line 8\ *m* is then released after
+       line 8\ *m* + 20 asks for its slot. The tile writer therefore starts
+       on a row while the filter is still working through it. A tile read
+       that waits only for the row to reach ``processed`` then reads word
+       *bx* of the row's lines before the filter has written block *bx*
+       back, and unfiltered pixels enter the next reference.
      - high
      - The filter counts the retired blocks of the row at ``processed`` in
        ``processed_cols``, which returns to zero whenever ``processed``
