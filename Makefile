@@ -18,9 +18,9 @@ params.r32 := 1920 64 32
 gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 
-.PHONY: all ci lint elab test formal
+.PHONY: all ci lint elab test formal mutants
 all: ci
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -50,3 +50,7 @@ formal:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/prove tsh_axi_arb.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
+
+# every mutant of the table against its own test, in one copy of the tree
+mutants:
+	dv/mutants/run_mutants.sh

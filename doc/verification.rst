@@ -531,14 +531,15 @@ width by height in pixels.
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
-       min 39 (640 x 128, (7, −1)), max 40 (4096 x 128, (−3, 1))
+       64 (0, 64), min 39 (640 x 128, (7, −1)), max 40 (4096 x 128, (−3, 1))
      - 256 x 128 unless given, four to six frames of a textured pan in half
        pixels per frame with noise of sigma 32 codes, 1080p480 line ratio
        with blanking for the correlation, output ready 90%, busy memory
      - Share of the vectors within half a pixel of the pan, reported
      - Filtered output, reference tiles and vector fields at integer and
        half-pixel velocities, vectors pointing off each frame edge, content
-       moving by the range limit
+       moving by the range limit, and vertical motion beyond it, whose peaks
+       the range gate must drop (64)
    * - ``fallback``
      - default 41
      - 256 x 128, six frames of a still background with noise of sigma 8

@@ -11,9 +11,9 @@ random_stream() {
 }
 
 # candidate lines as file:line:text, leaving out the macro models because
-# they stand in for the SRAM macros
-find rtl/ingress rtl/linebuf rtl/writer rtl/ctrl rtl/axi rtl/common \
-  -path rtl/common/macros -prune -o -name '*.sv' -print | LC_ALL=C sort |
+# they stand in for the SRAM macros, and the lint waivers
+find rtl \
+  \( -path rtl/common/macros -o -path rtl/lint \) -prune -o -name '*.sv' -print | LC_ALL=C sort |
   xargs awk '
     FNR == 1 { in_block = 0; in_type = 0; in_constant = 0 }
     {
@@ -57,6 +57,11 @@ find rtl/ingress rtl/linebuf rtl/writer rtl/ctrl rtl/axi rtl/common \
       if (text ~ /^[ \t]*[A-Za-z_][A-Za-z_0-9.]*([ \t]*\[[^]]*\])*[ \t]+[A-Za-z_][A-Za-z_0-9]*([ \t]*\[[^]]*\])*[ \t]*[;,]?[ \t]*$/ &&
           text !~ /^[ \t]*(return|assign)[ \t]/) next
       if (text ~ /^[ \t]*tsh_[A-Za-z_0-9]*[ \t]*(#|u_|\()/) next
+      if (text ~ /^[ \t]*tsh_[A-Za-z_0-9]*_if[ \t]+[A-Za-z_0-9]+[ \t]*\([ \t]*\)[ \t]*;/) next
+
+      # generate conditions and loops are fixed at elaboration, so the
+      # mutant build cannot switch them at run time
+      if (text ~ /begin[ \t]*:[ \t]*g_[A-Za-z_0-9]*[ \t]*$/) next
       if (text ~ /^[ \t]*\)[ \t]*u_[A-Za-z_0-9]*[ \t]*\(/) next
       if (text ~ /^[ \t]*\.[A-Za-z_0-9]+[ \t]*\(/) {
         body = text

@@ -1,160 +1,154 @@
 #!/usr/bin/env bash
-# usage: run_mutants.sh ID...
+# usage: run_mutants.sh [ID...]
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
-source_tree=${TSH_MUTANT_SOURCE:-$root}
 work=${TSH_MUTANT_WORK:-$root/build/mutants}
-build_jobs=${TSH_MUTANT_BUILD_JOBS:-1}
+jobs=${TSH_MUTANT_JOBS:-$(nproc)}
 test_timeout=${TSH_MUTANT_TIMEOUT:-600}
+tree=$work/tree
+results=$work/results
+max_waived=2
 
-[ $# -gt 0 ] || { echo "usage: run_mutants.sh ID..."; exit 2; }
-for tool in rsync make timeout flock md5sum; do
-  command -v "$tool" > /dev/null || { echo "run_mutants: $tool not found"; exit 2; }
+for tool in rsync make timeout python3 verilator; do
+  command -v "$tool" > /dev/null || { echo "mutants: $tool not found"; exit 1; }
 done
-[ -f "$table" ] || { echo "run_mutants: no $table"; exit 2; }
-mkdir -p "$work"
+[ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
 
-tree_sum() {
-  (cd "$1" && find rtl dv -type f ! -path 'dv/mutants/*' -print0 | LC_ALL=C sort -z |
-    xargs -0 md5sum | md5sum | cut -d' ' -f1)
+rows() {
+  awk -F'\t' 'NR > 1 && NF' "$table" |
+    if [ $# -gt 0 ]; then awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")'; else cat; fi
 }
 
-copy_tree() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  rsync -a --exclude=/build --exclude=/.git "$source_tree/" "$1/"
-}
+# one copy of the tree carries every mutant behind its +MUTANT select
+rm -rf "$tree" "$results"
+mkdir -p "$tree" "$results"
+rsync -a --exclude=/build --exclude=/.git "$root/" "$tree/"
+python3 "$here/switch.py" "$table" "$tree" || { echo "mutants: the table does not apply"; exit 1; }
 
-# builds are made once per tree and kept without their object files
-build_once() {
-  local tree=$1 name=$2
-  [ -x "$tree/build/tb/$name/Vtsh_tb_top" ] && return 0
-  [ -f "$tree/build/tb-$name.failed" ] && return 1
-  mkdir -p "$tree/build"
-  if make -C "$tree" -f dv/tb/tb.mk TB_JOBS="$build_jobs" "tb-build-$name" \
-      > "$tree/build/tb-$name.log" 2>&1; then
-    rm -rf "$tree/build/tb/$name/obj"
-    return 0
+# the harnesses and builds that the named tests need
+harnesses=$(rows "$@" | awk -F'\t' '{ split($8, t, " ")
+  if (t[1] == "top") print "top", t[3]; else if (t[1] == "cache") print "cache", t[3];
+  else print t[1] }' | sort -u)
+# the builds run side by side
+pids=()
+logs=()
+while read -r harness build; do
+  [ -n "$harness" ] || continue
+  case $harness in
+    top) target=(-f dv/tb/tb.mk TB_JOBS="$jobs" "tb-build-$build") ;;
+    cache) target=("cache-build-$build") ;;
+    fft) target=(fft-build) ;;
+    ram) target=(test-ram) ;;
+    *) echo "mutants: no harness named $harness"; exit 1 ;;
+  esac
+  log=$work/build-$harness${build:+-$build}.log
+  make -C "$tree" "${target[@]}" > "$log" 2>&1 &
+  pids+=($!)
+  logs+=("$log")
+done <<< "$harnesses"
+build_failed=0
+for index in "${!pids[@]}"; do
+  # test-ram also runs the unmutated RAM tests, and its count line shows that they ran
+  if ! wait "${pids[$index]}" && ! grep -q '^[0-9]* passed, 0 failed' "${logs[$index]}"; then
+    echo "mutants: a build of the mutant tree failed, see ${logs[$index]}"
+    build_failed=1
   fi
-  touch "$tree/build/tb-$name.failed"
-  return 1
-}
+done
+[ "$build_failed" -eq 0 ] || exit 1
 
-# prints pass, timeout, or fail with the first failure and assertion message
+# prints pass, fail with the first failure, or timeout
 run_test() {
-  local tree=$1 name=$2 build=$3 seed=$4
-  shift 4
-  local log="$tree/build/logs/${name}_${build}_${seed}.log"
-  local rc reason assertion
-  mkdir -p "$tree/build/logs"
-  timeout "$test_timeout" "$tree/build/tb/$build/Vtsh_tb_top" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+100 "$@" \
-    > "$log" 2>&1
+  local mutant=$1 harness=$2
+  shift 2
+  local log=$results/$mutant-$(echo "$*" | tr ' +=/' '____').log rc bin name
+  case $harness in
+    top)
+      name=$1
+      bin=$tree/build/tb/$2/Vtsh_tb_top
+      timeout "$test_timeout" "$bin" +TEST="$1" +SEED="$3" +verilator+seed+"$3" \
+        +verilator+rand+reset+2 +verilator+error+limit+100 "${@:4}" +MUTANT="$mutant" > "$log" 2>&1
+      ;;
+    cache)
+      name=$1
+      bin=$tree/build/cache_tb/$2/Vtsh_cache_tb
+      timeout "$test_timeout" "$bin" +TEST="$1" +SEED="$3" +verilator+seed+"$3" \
+        +verilator+rand+reset+2 +MUTANT="$mutant" > "$log" 2>&1
+      ;;
+    fft)
+      name=$1
+      bin=$tree/build/fft_tb/tsh_fft_tb
+      timeout "$test_timeout" "$bin" +TEST="$1" +SEED="$2" +verilator+seed+"$2" \
+        +verilator+rand+reset+2 +MUTANT="$mutant" > "$log" 2>&1
+      ;;
+    ram)
+      name=
+      bin=$tree/build/ram/$1/$([ "$1" = fifo ] && echo tsh_fifo_tb || echo tsh_ram_tb)
+      timeout "$test_timeout" "$bin" +MUTANT="$mutant" > "$log" 2>&1
+      ;;
+  esac
   rc=$?
   if [ "$rc" -eq 124 ]; then
-    echo "timeout"
-  elif [ "$rc" -eq 0 ] && grep -q -x "PASS $name" "$log"; then
+    echo "timeout after $test_timeout s"
+  elif [ "$rc" -eq 0 ] && { if [ -n "$name" ]; then grep -q -x "PASS $name" "$log"
+      else grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; fi; }; then
     echo "pass"
   else
-    reason=$(grep -m1 "^FAIL $name:" "$log" | cut -c1-160)
-    assertion=$(grep -m1 '%Error' "$log" | cut -c1-200)
-    [ -n "$reason" ] || reason="exit $rc"
-    echo "fail $reason${assertion:+, $assertion}"
+    echo "fail $(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-180)"
   fi
 }
+export -f run_test
+export tree results test_timeout
 
-test_lines() {
-  grep -v -E '^[[:space:]]*(#|$)' "$1/dv/tests/tests.list"
+# a test that fails without a fault cannot catch one
+run_baseline() {
+  echo "$1"$'\t'"$(run_test 0 $1)"
 }
+export -f run_baseline
+baseline=$(rows "$@" | cut -f8 | sort -u | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_baseline "$1"' _)
 
-# A test that fails without a mutant cannot kill one, so the unmutated tree
-# is built and run once and its result kept until the tree changes.
-ensure_baseline() {
-  local base=$work/base sum line status
-  sum=$(tree_sum "$source_tree")
-  if [ "$(cat "$base/source.sum" 2> /dev/null)" != "$sum" ]; then
-    copy_tree "$base"
-    echo "$sum" > "$base/source.sum"
+run_row() {
+  local id=$1 spec=$2 status
+  status=$(run_test "$id" $spec)
+  echo "$status" > "$results/$id.status"
+}
+export -f run_row
+rows "$@" | awk -F'\t' '{print $1 "\t" $8}' | xargs -P "$jobs" -d '\n' -n 1 \
+  bash -c 'IFS=$'"'"'\t'"'"' read -r id spec <<< "$1"; run_row "$id" "$spec"' _
+
+killed=0 proved=0 waived=0 survived=0 not_run=0
+while IFS=$'\t' read -r id unit class file line old new spec outcome; do
+  base=$(awk -F'\t' -v s="$spec" '$1 == s {print $2}' <<< "$baseline")
+  status=$(cat "$results/$id.status" 2> /dev/null || echo "no result")
+  if [ "$base" != pass ]; then
+    verdict="not run, $spec fails unmutated: $base"
+    not_run=$((not_run + 1))
+  elif [ "${status#fail}" != "$status" ]; then
+    verdict="killed by $spec:${status#fail}"
+    killed=$((killed + 1))
+  elif [ "$status" != pass ]; then
+    verdict="not run, $spec: $status"
+    not_run=$((not_run + 1))
+  elif [ "$outcome" = proved ]; then
+    if "$here/prove_mutant.sh" "$id" > "$results/$id.proof" 2>&1; then
+      verdict="survived $spec, proved equivalent ($(tail -n 1 "$results/$id.proof"))"
+      proved=$((proved + 1))
+    else
+      verdict="survived $spec, proof failed, see $results/$id.proof"
+      survived=$((survived + 1))
+    fi
+  elif [ "$outcome" = waived ]; then
+    verdict="survived $spec, waived"
+    waived=$((waived + 1))
+  else
+    verdict="survived $spec"
+    survived=$((survived + 1))
   fi
-  [ -f "$base/baseline.txt" ] && return 0
-  echo "run_mutants: building and running the unmutated tree in $base"
-  : > "$base/baseline.tmp"
-  while read -r line; do
-    set -- $line
-    if ! build_once "$base" "$2"; then
-      echo "run_mutants: the unmutated tree does not build ($base/build/tb-$2.log)"
-      return 1
-    fi
-    status=$(run_test "$base" "$@")
-    printf '%s %s %s\t%s\n' "$1" "$2" "$3" "$status" >> "$base/baseline.tmp"
-  done < <(test_lines "$base")
-  mv "$base/baseline.tmp" "$base/baseline.txt"
-}
+  printf '%3s %-8s %-8s %s\n' "$id" "$unit" "$class" "$verdict"
+done < <(rows "$@")
 
-baseline_passes() {
-  grep -q -x -F "$1"$'\t'"pass" "$work/base/baseline.txt"
-}
-
-run_mutant() {
-  local id=$1 row file line old new named tree actual spec status passed skipped
-  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
-  [ -n "$row" ] || { echo "$id not run: no such row in the table"; return 1; }
-  IFS=$'\t' read -r _ file line old new named _ <<< "$row"
-  tree=$work/$id
-  copy_tree "$tree"
-
-  actual=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  if [ "$actual" != "$old" ]; then
-    echo "$id not run: $file:$line reads \"$actual\""
-    return 1
-  fi
-  NEW_TEXT=$new awk -v n="$line" \
-    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] } { print }' \
-    "$tree/$file" > "$tree/$file.mutant" && mv "$tree/$file.mutant" "$tree/$file"
-
-  # the named test first, then the list in its own order
-  named=$(echo "$named" | awk '$1 != "survived" {print $1, $2, $3}')
-  passed=0
-  skipped=0
-  while read -r spec; do
-    set -- $spec
-    if ! baseline_passes "$1 $2 $3"; then
-      skipped=$((skipped + 1))
-      continue
-    fi
-    if ! build_once "$tree" "$2"; then
-      echo "$id not run: build error in $2 ($tree/build/tb-$2.log)"
-      return 1
-    fi
-    status=$(run_test "$tree" "$@")
-    case $status in
-      pass) passed=$((passed + 1)) ;;
-      timeout)
-        echo "$id not run: time-out after $test_timeout s in $1 $2 $3"
-        return 1
-        ;;
-      *)
-        echo "$id killed by $1 $2 $3: ${status#fail }"
-        return 0
-        ;;
-    esac
-  done < <({
-    if [ -n "$named" ]; then test_lines "$tree" | awk -v n="$named" '$1 " " $2 " " $3 == n'; fi
-    test_lines "$tree" | awk -v n="$named" '$1 " " $2 " " $3 != n'
-  } | awk '!seen[$1 " " $2 " " $3]++')
-  echo "$id survived: $passed tests passed, $skipped skipped because they fail unmutated"
-}
-
-(
-  flock 9
-  ensure_baseline
-) 9> "$work/base.lock" || exit 1
-
-for id in "$@"; do
-  result=$(run_mutant "$id")
-  echo "$result"
-  echo "$result" > "$work/$id.result"
-done
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_run not run"
+[ "$waived" -le "$max_waived" ] || echo "mutants: $waived waived, more than $max_waived"
+[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$waived" -le "$max_waived" ]
