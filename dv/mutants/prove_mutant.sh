@@ -44,6 +44,6 @@ depth 5
 CONFIG
 
 cd "$work"
-TMPDIR=/tmp eqy -f mutant.eqy > eqy.log 2>&1 || { tail -n 20 eqy.log; exit 1; }
+TMPDIR=/tmp timeout "${TSH_PROOF_TIMEOUT:-600}" eqy -f mutant.eqy > eqy.log 2>&1 || { tail -n 20 eqy.log; exit 1; }
 grep -q "Successfully proved designs equivalent" eqy.log || { tail -n 20 eqy.log; exit 1; }
 echo "eqy proved $top equivalent, sat strategy"

@@ -92,7 +92,7 @@ run_test() {
   rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "timeout after $test_timeout s"
-  elif [ "$rc" -eq 0 ] && { if [ -n "$name" ]; then grep -q -x "PASS $name" "$log"
+  elif [ "$rc" -eq 0 ] && { if [ -n "$name" ]; then grep -q -E "^PASS $name(:|\$)" "$log"
       else grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; fi; }; then
     echo "pass"
   else
