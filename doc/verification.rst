@@ -1219,11 +1219,10 @@ Not verified yet
   half are given in Coverage.
 * Only the read half of the arbiter has a formal proof. The write half and
   every other unit have none.
-* The ``mutants`` target is not part of the build. The 30 mutants of the
-  test mutants document were drawn from the pixel path of an earlier state
-  only, and the cache, matcher, search, MC fetch, filter, statistics, FFT
-  and correlation units have no mutants yet. There is no gate-level test
-  of the synthesized netlist, and ``make pnr`` does not exist yet.
+* Each mutant of the test mutants document runs against one test only, so
+  the table shows which test catches it, not which other tests would. There
+  is no gate-level test of the synthesized netlist, and ``make pnr`` does
+  not exist yet.
 
 Correlation path checks
 -----------------------

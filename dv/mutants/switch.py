@@ -163,7 +163,10 @@ def main():
         number = int(row["line"]) - 1
         text = lines[number]
         if text.strip() != row["old text"]:
-            print(f"mutant {row['id']}: {row['file']}:{row['line']} reads \"{text.strip()}\"")
+            found = [str(index + 1) for index, other in enumerate(lines)
+                     if other.strip() == row["old text"]]
+            print(f"mutant {row['id']}: {row['file']}:{row['line']} reads \"{text.strip()}\", "
+                  f"the old text is at line {', '.join(found) or 'none'}")
             failed = True
             continue
         select = f"tsh_mutant_pkg::active == 32'd{row['id']}"
