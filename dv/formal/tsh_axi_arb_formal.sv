@@ -57,6 +57,7 @@ module tsh_axi_arb_formal
   logic      [            3:0] ar_ready;
   logic      [            3:0] r_valid;
   logic      [            3:0] r_last;
+  rd_tag_t   [            3:0] r_tag;
 
   for (genvar client = 0; client < 4; client++) begin : g_client
     assign rd[client].ar_valid = ar_valid[client];
@@ -66,6 +67,7 @@ module tsh_axi_arb_formal
     assign ar_ready[client]    = rd[client].ar_ready;
     assign r_valid[client]     = rd[client].r_valid;
     assign r_last[client]      = rd[client].r_last;
+    assign r_tag[client]       = rd[client].r_tag;
 
     assign wr[client].aw_valid = 1'b0;
     assign wr[client].aw_addr  = '0;
@@ -158,6 +160,7 @@ module tsh_axi_arb_formal
 
   // reads granted and not yet on the port, in order
   logic [1:0] queue_client[2];
+  rd_tag_t queue_tag[2];
   logic [1:0] queue_fill;
   logic [1:0] granted;
   logic take;
@@ -175,6 +178,7 @@ module tsh_axi_arb_formal
   // reads on the port, by id
   logic [ID_SPACE-1:0] issued;
   logic [1:0] issuer[ID_SPACE];
+  rd_tag_t issuer_tag[ID_SPACE];
   logic port_ar;
   logic port_r;
 
@@ -190,6 +194,7 @@ module tsh_axi_arb_formal
   // routed beat one clock after the port
   logic beat_owned;
   logic [1:0] beat_issuer;
+  rd_tag_t beat_issuer_tag;
 
   // pixel-class reads, from grant to routed last beat
   count_t pixel_held;
@@ -221,18 +226,22 @@ module tsh_axi_arb_formal
       pixel_held   <= '0;
     end else begin
       if (port_ar) begin
-        issuer[m_axi_arid] <= queue_client[0];
-        issued[m_axi_arid] <= 1'b1;
-        queue_client[0]    <= queue_client[1];
+        issuer[m_axi_arid]     <= queue_client[0];
+        issuer_tag[m_axi_arid] <= queue_tag[0];
+        issued[m_axi_arid]     <= 1'b1;
+        queue_client[0]        <= queue_client[1];
+        queue_tag[0]           <= queue_tag[1];
       end
       if (take) begin
         queue_client[write_slot] <= granted;
+        queue_tag[write_slot]    <= ar_tag[granted];
       end
       queue_fill <= queue_fill + 2'(take) - 2'(port_ar);
 
       if (port_r && m_axi_rlast) issued[m_axi_rid] <= 1'b0;
       beat_owned <= port_r;
       beat_issuer <= issuer[m_axi_rid];
+      beat_issuer_tag <= issuer_tag[m_axi_rid];
       beat_id <= id_t'(m_axi_rid);
       allocated <= (allocated | allocate_mask) & ~release_mask;
 
@@ -261,6 +270,7 @@ module tsh_axi_arb_formal
       port_ids_busy : assert ((issued[IDS-1:0] & ~u_arb.u_rd.busy) == '0);
       one_client_per_beat : assert ((r_valid & (r_valid - 1'b1)) == '0);
       beat_to_issuer : assert (!beat_owned || r_valid == 4'(1 << beat_issuer));
+      beat_tag_of_issuer : assert (!beat_owned || r_tag[beat_issuer] == beat_issuer_tag);
       no_beat_without_read : assert (beat_owned || r_valid == '0);
       beat_to_held_id : assert (r_valid == '0 || allocated[beat_id]);
       pixel_count_agrees : assert (pixel_held == count_t'(u_arb.u_rd.pixel_count));
@@ -297,16 +307,19 @@ module tsh_axi_arb_formal
       assert (queue_fill == 2'(m_axi_arvalid) + 2'(skid_valid) && (m_axi_arvalid || !skid_valid));
       slice_out_held :
       assert (!m_axi_arvalid || (u_arb.u_rd.busy[id_t'(out_id)]
-          && !issued[out_id] && 2'(u_arb.u_rd.owner[id_t'(out_id)]) == queue_client[0]));
+          && !issued[out_id] && 2'(u_arb.u_rd.owner[id_t'(out_id)]) == queue_client[0]
+          && u_arb.u_rd.owner_tag[id_t'(out_id)] == queue_tag[0]));
       slice_skid_held :
       assert (!skid_valid || (32'(skid_id) < IDS
           && u_arb.u_rd.busy[id_t'(skid_id)] && !issued[skid_id] && skid_id != out_id
-          && 2'(u_arb.u_rd.owner[id_t'(skid_id)]) == queue_client[1]));
+          && 2'(u_arb.u_rd.owner[id_t'(skid_id)]) == queue_client[1]
+          && u_arb.u_rd.owner_tag[id_t'(skid_id)] == queue_tag[1]));
       beat_registered : assert (beat_owned == u_arb.u_rd.beat_valid);
       beat_id_registered :
       assert (!beat_owned || (u_arb.u_rd.beat_id == AXI_ID_BITS'(beat_id)
           && u_arb.u_rd.busy[beat_id]
           && beat_issuer == 2'(u_arb.u_rd.owner[beat_id])
+          && beat_issuer_tag == u_arb.u_rd.owner_tag[beat_id]
           && issued[beat_id] == !u_arb.u_rd.beat_last));
       pixel_count_owned : assert (pixel_owned == count_t'(u_arb.u_rd.pixel_count));
       wait_tracks_grant :
@@ -327,7 +340,8 @@ module tsh_axi_arb_formal
     always_comb begin
       if (rst_n) begin
         issued_owned :
-        assert (!issued[id] || (u_arb.u_rd.busy[id] && issuer[id] == 2'(u_arb.u_rd.owner[id])));
+        assert (!issued[id] || (u_arb.u_rd.busy[id] && issuer[id] == 2'(u_arb.u_rd.owner[id])
+            && issuer_tag[id] == u_arb.u_rd.owner_tag[id]));
         busy_accounted :
         assert (!u_arb.u_rd.busy[id] || issued[id]
             || (m_axi_arvalid && out_id == AXI_ID_BITS'(id))
