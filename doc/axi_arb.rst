@@ -177,10 +177,11 @@ for IDs on the port. Every property is a one-expression immediate assertion.
    * - ``pool_matches_reads``, ``chosen_free``, ``release_allocated``
      - The busy bitmap equals the IDs granted and not yet released, a grant
        takes a free ID and a last beat frees a held one
-   * - ``beat_to_issuer``, ``one_client_per_beat``, ``no_beat_without_read``,
-       ``beat_to_held_id``
-     - Each beat reaches the one client that was granted its ID, and no
-       client sees a beat without an outstanding read
+   * - ``beat_to_issuer``, ``beat_tag_of_issuer``, ``one_client_per_beat``,
+       ``no_beat_without_read``, ``beat_to_held_id``
+     - Each beat reaches the one client that was granted its ID, with the
+       tag of that request, and no client sees a beat without an
+       outstanding read
    * - ``pixel_count_agrees``, ``pixel_within_limit``
      - The pixel class holds at most ``MAX_OUTSTANDING_READS`` − 2 IDs
    * - ``other_within_wait``

@@ -348,8 +348,10 @@ Runs
      - yes
      - The ``prove`` task of ``dv/formal/tsh_axi_arb.sby`` proves the read
        half of the AXI arbiter by k-induction at depth 4 with
-       ``MAX_OUTSTANDING_READS`` = 8, and the ``cover`` task looks for a
-       full ID pool, a full pixel class and the wait limit within 16 steps.
+       ``MAX_OUTSTANDING_READS`` = 8, including that every beat reaches the
+       client that took its ID with the tag of that request, and the
+       ``cover`` task looks for a full ID pool, a full pixel class and the
+       wait limit within 16 steps.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -856,7 +858,7 @@ Invariants and corner cases
        ``a_vec_b_count``, ``tsh_ingress_chk.b_not_ahead`` and the burst
        counts at the end of every test. For reads ``tsh_axi_chk.r_matches``,
        ``ar_unique``, ``r_last``, ``tsh_axi_arb_chk.r_to_issuer``,
-       ``r_only_from_port``, ``busy_count``,
+       ``r_tag_of_issuer``, ``r_only_from_port``, ``busy_count``,
        ``tsh_cache_chk.r_for_outstanding``, ``r_last_exact`` and the formal
        proof.
      - Covered for writes and for the reads of the cache, the matcher and
