@@ -145,8 +145,15 @@ wall-clock limit is not a kill and fails the run.
 
 A mutant that survives its test is accepted only with outcome ``proved`` or
 ``waived``. ``dv/mutants/prove_mutant.sh`` writes the mutant plainly into a
-copy of its file and proves the module equivalent with eqy, and the run
-fails if the proof does not close. At most two mutants may be waived, each
+copy of its file and tries eqy on the module first, which proves it when
+every register matches by name and every partition is equal. A fault in a
+reset value leaves one register different, so the script then builds a
+miter of the two modules with Yosys, starts both copies from the state after
+reset with every register that has no reset at zero in both, and proves with
+abc pdr that no input sequence makes an output differ. The run fails if
+neither proof closes. Both proofs were checked to fail on faults that the
+tests kill (mutant 6 under eqy, a wrong line length in the framer under the
+miter). At most two mutants may be waived, each
 with its reason below. The script prints one line per mutant and the counts,
 and fails on a survivor that is neither proved nor waived.
 
@@ -190,13 +197,13 @@ mutant that passed all of them is a survivor. The first failure, by kind:
    * - Datapath
      - 15
      - 13
-     - 1
-     - 1
+     - 2
+     - 0
    * - Total
      - 30
      - 27
-     - 1
      - 2
+     - 1
 
 Survivors
 ---------
@@ -223,10 +230,9 @@ Survivors
        descriptor, and every field of the descriptor is assigned after it.
    * - 23
      - ``tsh_ingress_framer.sv`` 271
-     - Waived. The fault changes the reset value of ``last_beat``. A frame
-       start loads it before it is read: ``at_last`` is used only in the
-       LINE and PAD states, which only a start reaches, and ``word_last`` is
-       masked in the clock of the start. The two designs differ in a
-       register value that no output depends on, so eqy cannot match their
-       registers, and a sequential miter needs the invariant above as a
-       lemma, which was not written.
+     - Proved equivalent from reset by a SymbiYosys miter (abc pdr,
+       unbounded). The fault changes the reset value of ``last_beat``, and
+       a frame start loads it before it is read: ``at_last`` is used only in
+       the LINE and PAD states, which only a start reaches, and
+       ``word_last`` is masked in the clock of the start. eqy cannot match
+       the two ``last_beat`` registers, so its proof does not close.

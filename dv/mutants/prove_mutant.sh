@@ -6,7 +6,9 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 id=${1:?usage: prove_mutant.sh ID}
 work=${TSH_MUTANT_WORK:-$root/build/mutants}/proof/$id
-command -v eqy > /dev/null || { echo "prove: eqy not found"; exit 1; }
+for tool in eqy sby yosys; do
+  command -v "$tool" > /dev/null || { echo "prove: $tool not found"; exit 1; }
+done
 
 IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$here/mutants.tsv")
 [ -n "${file:-}" ] || { echo "prove: no mutant $id"; exit 1; }
@@ -43,7 +45,53 @@ use sat
 depth 5
 CONFIG
 
+# registers that match by name and partitions that are equal prove the
+# designs equivalent in every state
 cd "$work"
-TMPDIR=/tmp timeout "${TSH_PROOF_TIMEOUT:-600}" eqy -f mutant.eqy > eqy.log 2>&1 || { tail -n 20 eqy.log; exit 1; }
-grep -q "Successfully proved designs equivalent" eqy.log || { tail -n 20 eqy.log; exit 1; }
-echo "eqy proved $top equivalent, sat strategy"
+limit=${TSH_PROOF_TIMEOUT:-600}
+if TMPDIR=/tmp timeout "$limit" eqy -f mutant.eqy > eqy.log 2>&1 &&
+    grep -q "Successfully proved designs equivalent" eqy.log; then
+  echo "eqy proved $top equivalent, sat strategy"
+  exit 0
+fi
+
+# A fault in a reset value leaves one register different, so eqy cannot
+# close. The miter then starts both copies from the state after reset, with
+# every register that has no reset at zero in both, and abc pdr proves that
+# no input sequence makes an output differ.
+sed "s/^module $top\b/module ${top}_gate/" gate.sv > gate_renamed.sv
+cat > miter.ys <<SCRIPT
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top --top ${top}_gate $(sources "$root/$file") $work/gate_renamed.sv
+proc
+opt_expr
+opt_clean
+memory_map
+opt_clean
+miter -equiv -flatten -make_assert -ignore_gold_x $top ${top}_gate miter
+hierarchy -top miter
+flatten
+opt_clean
+sim -clock in_clk -resetn in_rst_n -rstlen 2 -n 2 -w miter
+setundef -zero -init
+write_rtlil miter.il
+SCRIPT
+cat > miter.sby <<SCRIPT
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+hierarchy -top miter
+
+[files]
+miter.il
+SCRIPT
+TMPDIR=/tmp timeout "$limit" yosys -q -l miter.log miter.ys > /dev/null 2>&1 ||
+  { echo "prove: the miter of $top did not build, see $work/miter.log"; exit 1; }
+TMPDIR=/tmp timeout "$limit" sby -f miter.sby > sby.log 2>&1
+grep -q "DONE (PASS" sby.log ||
+  { tail -n 5 sby.log; echo "prove: neither eqy nor the miter proved $top equivalent"; exit 1; }
+echo "abc pdr proved $top equivalent from reset"

@@ -281,9 +281,8 @@ run in every `make test` and are reported as failures without failing it.
   `cover_chroma_set_pinned`, `cover_error_table_full`,
   `cover_rotation_with_fills`), so the target fails. Its build half has not
   run end to end with the flags it now uses.
-- Two of the 30 test mutants are waived: the reset value of the cache's
-  `forced_valid` (lookups before the first rotation are not defined) and
-  the reset value of the framer's `last_beat` (loaded at every frame start
-  before it is read). The second has no proof, because eqy cannot match
-  registers whose reset values differ and no sequential miter was written.
-  Each mutant runs against one test only. `make pnr` does not exist yet.
+- One of the 30 test mutants is waived: the reset value of the cache's
+  `forced_valid`, because lookups before the first rotation after reset
+  are not defined. The proof of the framer's reset-value mutant assumes
+  that every register without a reset starts at zero in both copies. Each
+  mutant runs against one test only. `make pnr` does not exist yet.
