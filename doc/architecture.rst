@@ -99,22 +99,27 @@ read slot addresses of DEC, SPEC and VEC, with the slot offset already added.
 Line buffer ports
 -----------------
 
-The line buffer is a ring of ``LB_LINES`` (20) line slots. Each slot is one
-single-port RAM of ``MAX_LINE_WIDTH``/16 words of 16 pixels (384 bits, a
-pixel packed as in the stream), so a word is four stream beats.
+The line buffer is a ring of ``LB_LINES`` (80) line slots stored in
+``LB_BANKS`` (20) banks. Each bank is one single-port RAM of
+``MAX_LINE_WIDTH``/16 words of 16 pixels (384 bits, a pixel packed as in the
+stream), so a word is four stream beats. A bank holds one line of a frame
+wider than ``MAX_LINE_WIDTH``/2, two lines of a frame up to half that width
+and four lines of a frame up to a quarter of it, so the buffer holds 20, 40
+or 80 lines of a frame.
 
 The ingress writes through ``tsh_lb_wr_if``. It presents words of one line in
 column order, with ``meta`` (tag, line number, and ``eof`` when the line is
 line HEIGHT − 1) on every word and ``last`` on the line's last word. The line
-buffer picks the slot. ``ready`` is low while every slot holds a line that has
-not been released, and a word is written in the clock of ``valid`` and
-``ready``. At ``last`` the slot's ``meta`` is recorded and ``written`` (the
+buffer picks the slot. ``ready`` is low while the buffer holds as many lines
+as the layout of the frame allows, or while a line of a frame of another
+layout waits for the buffer to empty, and a word is written in the clock of
+``valid`` and ``ready``. At ``last`` the slot's ``meta`` is recorded and ``written`` (the
 count of completed lines, modulo 2^16) increments. ``mark_eof`` sets ``eof``
 in the meta of the most recently completed line, for a frame ended early. It
 is never raised in the clock of a ``last``.
 
-Line *n* of the unbounded line count lives in slot *n* mod 20. The 16-bit
-counts wrap at a value that is not a multiple of 20, so every client keeps
+Line *n* of the unbounded line count lives in slot *n* mod 80. The 16-bit
+counts wrap at a value that is not a multiple of 80, so every client keeps
 its own wrapping slot counter beside its line count. Readers and the filter
 use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a write
 ``req_write`` and ``req_wdata``) is taken in the clock of ``req_valid`` and
@@ -123,7 +128,7 @@ use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a write
 response, and only the filter port writes. ``req_ready`` depends on the other
 ports' requests in the same clock, so a client must not make ``req_valid``
 depend on ``req_ready``. The ingress write
-always wins its slot, then the writer's raster port, then the other ports in
+always wins its bank, then the writer's raster port, then the other ports in
 round-robin order. A port may only touch lines that have been written and not
 released.
 

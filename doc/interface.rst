@@ -150,6 +150,15 @@ once, in raster order. The output may be held off by ``m_axis_tready`` for any
 time. Once the line buffer is full, the hold-off reaches the input as
 ``s_axis_tready`` low, and no pixel is lost.
 
+The line buffer holds 20 lines of a frame wider than ``MAX_LINE_WIDTH``/2, 40
+lines of a frame up to ``MAX_LINE_WIDTH``/2 wide and 80 lines of a frame up to
+``MAX_LINE_WIDTH``/4 wide. When a frame's width lies in another of these three
+ranges than the width of the frame before it, the frame's first line waits
+with ``s_axis_tready`` low until every line of the earlier frames has left
+``m_axis`` and, for a frame with EN set, has been read for its reference
+tiles. The first beats of that line, up to one line buffer word of 16 pixels,
+can be accepted before the wait.
+
 Frame format and length checks
 ------------------------------
 
