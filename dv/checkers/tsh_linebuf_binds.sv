@@ -3,6 +3,7 @@ bind tsh_linebuf tsh_linebuf_chk #(
 ) u_linebuf_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .ctx(ctx),
     .wr(wr),
     .status(status),
     .raster(raster),

@@ -5,6 +5,7 @@ module tsh_linebuf_chk
 ) (
     input logic                    clk,
     input logic                    rst_n,
+          tsh_ctx_if.unit          ctx,
           tsh_lb_wr_if.linebuf     wr,
           tsh_lb_status_if.linebuf status,
           tsh_lb_port_if.linebuf   raster,
@@ -13,8 +14,7 @@ module tsh_linebuf_chk
           tsh_lb_port_if.linebuf   filter
 );
 
-  localparam int unsigned SLOT_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
-  localparam int unsigned WORD_ADDR_BITS = $clog2(SLOT_WORDS);
+  localparam int unsigned BANK_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
   localparam int unsigned PORTS = 4;
   localparam int unsigned RASTER = 0;
   localparam int unsigned TILE = 1;
@@ -23,8 +23,22 @@ module tsh_linebuf_chk
   localparam int unsigned GRANT_COUNT_BITS = $clog2(PORTS + 2);
   localparam lb_slot_t LAST_SLOT = lb_slot_t'(LB_LINES - 1);
 
-  function automatic logic column_in_range(input lb_col_t col);
-    return 32'(col) < SLOT_WORDS;
+  function automatic lb_layout_e layout_of(input dim_t width);
+    if (32'(width) * 4 <= MAX_LINE_WIDTH) return LB_LAYOUT_QUARTER;
+    if (32'(width) * 2 <= MAX_LINE_WIDTH) return LB_LAYOUT_HALF;
+    return LB_LAYOUT_FULL;
+  endfunction
+
+  function automatic int unsigned lines_per_bank(input lb_layout_e layout);
+    return (layout == LB_LAYOUT_QUARTER) ? 4 : (layout == LB_LAYOUT_HALF) ? 2 : 1;
+  endfunction
+
+  function automatic logic column_in_range(input lb_col_t col, input lb_layout_e layout);
+    return 32'(col) < BANK_WORDS / lines_per_bank(layout);
+  endfunction
+
+  function automatic int unsigned bank_of(input lb_slot_t slot);
+    return 32'(slot) % LB_BANKS;
   endfunction
 
   default clocking @(posedge clk);
@@ -44,6 +58,14 @@ module tsh_linebuf_chk
   logic     read_grant[PORTS];
   logic     in_range  [PORTS];
 
+  // layout kept from the first word of every line
+  lb_layout_e layout;
+  lb_layout_e frame_layout;
+  line_seq_t  capacity;
+
+  assign frame_layout = layout_of(ctx.ctx[wr.meta.tag].width);
+  assign capacity = line_seq_t'(LB_BANKS * lines_per_bank(layout));
+
   assign port_valid = '{raster.req_valid, tile.req_valid, matcher.req_valid, filter.req_valid};
   assign port_ready = '{raster.req_ready, tile.req_ready, matcher.req_ready, filter.req_ready};
   assign port_write = '{raster.req_write, tile.req_write, matcher.req_write, filter.req_write};
@@ -56,7 +78,8 @@ module tsh_linebuf_chk
     for (int unsigned port = 0; port < PORTS; port++) begin
       port_grant[port] = port_valid[port] && port_ready[port];
       read_grant[port] = port_grant[port] && !port_write[port];
-      in_range[port]   = port_slot[port] < lb_slot_t'(LB_LINES) && column_in_range(port_col[port]);
+      in_range[port]   = port_slot[port] < lb_slot_t'(LB_LINES) &&
+          column_in_range(port_col[port], layout);
     end
   end
 
@@ -88,6 +111,7 @@ module tsh_linebuf_chk
       done_slot    <= LAST_SLOT;
       release_slot <= '0;
       in_line      <= 1'b0;
+      layout       <= LB_LAYOUT_FULL;
       for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
         in_use[slot]   <= 1'b0;
         complete[slot] <= 1'b0;
@@ -99,6 +123,7 @@ module tsh_linebuf_chk
       end
       if (line_start) begin
         in_use[write_slot] <= 1'b1;
+        layout             <= frame_layout;
       end
       if (line_done) begin
         written              <= written + 1'b1;
@@ -130,20 +155,27 @@ module tsh_linebuf_chk
   else $error("release_line with no line held");
 
   held_within_ring :
-  assert property (held <= line_seq_t'(LB_LINES))
-  else $error("%0d lines held", held);
+  assert property (held <= capacity)
+  else $error("%0d lines held, %0d slots", held, capacity);
 
   // write port
   ready_while_slot_free :
-  assert property (wr.ready == (held < line_seq_t'(LB_LINES)))
-  else $error("ready %0b with %0d lines held", wr.ready, held);
+  assert property (wr.ready == (held < capacity && (frame_layout == layout || held == '0)))
+  else
+    $error(
+        "ready %0b with %0d of %0d lines held, layout %0d for %0d", wr.ready, held, capacity,
+        frame_layout, layout);
+
+  layout_changes_empty :
+  assert property (line_start && frame_layout != layout |-> held == '0)
+  else $error("layout %0d to %0d with %0d lines held", layout, frame_layout, held);
 
   no_slot_overrun :
   assert property (line_start |-> !in_use[write_slot])
   else $error("line %0d overruns slot %0d before its release", written, write_slot);
 
   write_column_in_range :
-  assert property (wr.valid |-> column_in_range(wr.col))
+  assert property (wr.valid |-> column_in_range(wr.col, frame_layout))
   else $error("write column %0d beyond the slot", wr.col);
 
   mark_eof_not_with_last :
@@ -194,31 +226,31 @@ module tsh_linebuf_chk
     else $error("write on read-only port %0d", port);
   end
 
-  // one access per slot
-  logic [GRANT_COUNT_BITS-1:0] slot_grants[LB_LINES];
+  // one access per bank
+  logic [GRANT_COUNT_BITS-1:0] bank_grants[LB_BANKS];
 
   always_comb begin
-    for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
-      slot_grants[slot] = GRANT_COUNT_BITS'(write_fire && write_slot == lb_slot_t'(slot));
+    for (int unsigned bank = 0; bank < LB_BANKS; bank++) begin
+      bank_grants[bank] = GRANT_COUNT_BITS'(write_fire && bank_of(write_slot) == bank);
       for (int unsigned port = 0; port < PORTS; port++) begin
-        slot_grants[slot] += GRANT_COUNT_BITS'(port_grant[port] &&
-                                               port_slot[port] == lb_slot_t'(slot));
+        bank_grants[bank] += GRANT_COUNT_BITS'(port_grant[port] && bank_of(port_slot[port]) == bank);
       end
     end
   end
 
   // The raster port yields only to the ingress, and a shared port with no
-  // other request on its slot is granted in the same clock.
+  // other request on its bank is granted in the same clock.
   for (genvar port = 0; port < PORTS; port++) begin : g_progress
     logic ingress_on_slot;
     logic rival;
 
     always_comb begin
-      ingress_on_slot = write_fire && write_slot == port_slot[port];
+      ingress_on_slot = write_fire && bank_of(write_slot) == bank_of(port_slot[port]);
       rival = 1'b0;
       if (port != RASTER) begin
         for (int unsigned other = 0; other < PORTS; other++) begin
-          if (other != port && port_valid[other] && port_slot[other] == port_slot[port]) begin
+          if (other != port && port_valid[other] &&
+              bank_of(port_slot[other]) == bank_of(port_slot[port])) begin
             rival = 1'b1;
           end
         end
@@ -231,34 +263,34 @@ module tsh_linebuf_chk
     else $error("port %0d refused at slot %0d with no rival", port, port_slot[port]);
   end
 
-  for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_slot
-    one_access_per_slot :
-    assert property (slot_grants[slot] <= 1)
-    else $error("%0d accesses to slot %0d in one clock", slot_grants[slot], slot);
+  for (genvar bank = 0; bank < LB_BANKS; bank++) begin : g_bank
+    one_access_per_bank :
+    assert property (bank_grants[bank] <= 1)
+    else $error("%0d accesses to bank %0d in one clock", bank_grants[bank], bank);
   end
 
   // mirror every write and compare each read with the word last written at
   // its address, skipping words not written since reset
-  lb_word_t                      shadow      [LB_LINES] [SLOT_WORDS];
-  logic                          shadow_known[LB_LINES] [SLOT_WORDS];
-  lb_word_t                      expect_d1   [   PORTS];
-  logic     [WORD_ADDR_BITS-1:0] write_word;
-  logic     [WORD_ADDR_BITS-1:0] port_word   [   PORTS];
-  lb_word_t                      expect_d2   [   PORTS];
-  logic                          known_d1    [   PORTS];
-  logic                          known_d2    [   PORTS];
+  lb_word_t shadow      [LB_LINES] [BANK_WORDS];
+  logic     shadow_known[LB_LINES] [BANK_WORDS];
+  lb_word_t expect_d1   [   PORTS];
+  lb_col_t  write_word;
+  lb_col_t  port_word   [   PORTS];
+  lb_word_t expect_d2   [   PORTS];
+  logic     known_d1    [   PORTS];
+  logic     known_d2    [   PORTS];
 
   always_comb begin
-    write_word = wr.col[WORD_ADDR_BITS-1:0];
+    write_word = wr.col;
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_word[port] = port_col[port][WORD_ADDR_BITS-1:0];
+      port_word[port] = port_col[port];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
-        for (int unsigned word = 0; word < SLOT_WORDS; word++) begin
+        for (int unsigned word = 0; word < BANK_WORDS; word++) begin
           shadow_known[slot][word] <= 1'b0;
         end
       end
@@ -276,7 +308,7 @@ module tsh_linebuf_chk
         expect_d2[port] <= expect_d1[port];
         known_d2[port]  <= known_d1[port];
       end
-      if (write_fire && column_in_range(wr.col)) begin
+      if (write_fire && column_in_range(wr.col, frame_layout)) begin
         shadow[write_slot][write_word]       <= wr.data;
         shadow_known[write_slot][write_word] <= 1'b1;
       end
@@ -298,8 +330,8 @@ module tsh_linebuf_chk
     logic held_by_stream;
 
     assign held_by_stream =
-        (write_fire && write_slot == port_slot[port]) ||
-        (port_valid[RASTER] && port_slot[RASTER] == port_slot[port]);
+        (write_fire && bank_of(write_slot) == bank_of(port_slot[port])) ||
+        (port_valid[RASTER] && bank_of(port_slot[RASTER]) == bank_of(port_slot[port]));
 
     refused_for_stream :
     cover property (port_valid[port] && !port_ready[port] && held_by_stream);
@@ -307,9 +339,13 @@ module tsh_linebuf_chk
 
   shared_ports_collide :
   cover property (tile.req_valid && matcher.req_valid && filter.req_valid &&
-                  tile.req_slot == matcher.req_slot && matcher.req_slot == filter.req_slot);
+                  bank_of(tile.req_slot) == bank_of(matcher.req_slot) &&
+                  bank_of(matcher.req_slot) == bank_of(filter.req_slot));
 
   ring_full :
-  cover property (held == line_seq_t'(LB_LINES) && wr.valid);
+  cover property (held == capacity && wr.valid);
+
+  layout_changed :
+  cover property (line_start && frame_layout != layout);
 
 endmodule

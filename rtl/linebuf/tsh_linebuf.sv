@@ -5,6 +5,7 @@ module tsh_linebuf
 ) (
     input logic                    clk,
     input logic                    rst_n,
+          tsh_ctx_if.unit          ctx,
           tsh_lb_wr_if.linebuf     wr,
           tsh_lb_status_if.linebuf status,
           tsh_lb_port_if.linebuf   raster,
@@ -13,9 +14,11 @@ module tsh_linebuf
           tsh_lb_port_if.linebuf   filter
 );
 
-  localparam int unsigned SLOT_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
-  localparam int unsigned WORD_ADDR_BITS = $clog2(SLOT_WORDS);
+  localparam int unsigned BANK_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
+  localparam int unsigned PART_WORDS = BANK_WORDS / LB_BANK_LINES;
+  localparam int unsigned WORD_ADDR_BITS = $clog2(BANK_WORDS);
   localparam int unsigned HELD_BITS = $clog2(LB_LINES + 1);
+  localparam int unsigned PART_BITS = $clog2(LB_BANK_LINES);
   localparam lb_slot_t LAST_SLOT = lb_slot_t'(LB_LINES - 1);
 
   // port indices
@@ -27,10 +30,53 @@ module tsh_linebuf
   localparam int unsigned SHARED_PORTS = READ_PORTS - 1;
 
   typedef logic [WORD_ADDR_BITS-1:0] word_addr_t;
+  typedef logic [PART_BITS-1:0] part_t;
   typedef logic [SHARED_PORTS-1:0] shared_t;
 
   function automatic lb_slot_t next_slot(input lb_slot_t slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic lb_layout_e layout_of(input dim_t width);
+    if (32'(width) <= MAX_LINE_WIDTH / 4) begin
+      return LB_LAYOUT_QUARTER;
+    end else if (32'(width) <= MAX_LINE_WIDTH / 2) begin
+      return LB_LAYOUT_HALF;
+    end
+    return LB_LAYOUT_FULL;
+  endfunction
+
+  function automatic logic [HELD_BITS-1:0] capacity_of(input lb_layout_e layout);
+    case (layout)
+      LB_LAYOUT_QUARTER: return HELD_BITS'(LB_BANKS * 4);
+      LB_LAYOUT_HALF:    return HELD_BITS'(LB_BANKS * 2);
+      default:           return HELD_BITS'(LB_BANKS);
+    endcase
+  endfunction
+
+  // slot s is part s / 20 of bank s mod 20
+  function automatic part_t slot_part(input lb_slot_t slot);
+    part_t part;
+    part = '0;
+    for (int unsigned index = 1; index < LB_BANK_LINES; index++) begin
+      if (32'(slot) >= index * LB_BANKS) begin
+        part = part_t'(index);
+      end
+    end
+    return part;
+  endfunction
+
+  function automatic lb_bank_t slot_bank(input lb_slot_t slot, input part_t part);
+    return lb_bank_t'(slot - lb_slot_t'(32'(part) * LB_BANKS));
+  endfunction
+
+  // first word of the part that a slot takes in its bank
+  function automatic word_addr_t part_base(input part_t part, input lb_layout_e layout);
+    case (layout)
+      LB_LAYOUT_QUARTER: return word_addr_t'(32'(part) * PART_WORDS);
+      LB_LAYOUT_HALF:    return part[0] ? word_addr_t'(2 * PART_WORDS) : '0;
+      default:           return '0;
+    endcase
   endfunction
 
   // grant the first requester at or after the one named by the one-hot turn
@@ -55,63 +101,48 @@ module tsh_linebuf
     return grant;
   endfunction
 
-  // request fields by port
-  logic       port_valid [READ_PORTS];
-  lb_slot_t   port_slot  [READ_PORTS];
-  word_addr_t port_addr  [READ_PORTS];
-  logic       port_ready [READ_PORTS];
-  logic       port_read  [READ_PORTS];
-  word_addr_t write_addr;
+  // line counts and layout
+  line_seq_t                  written;
+  line_seq_t                  released;
+  logic       [HELD_BITS-1:0] held;
+  logic       [HELD_BITS-1:0] held_next;
+  logic                       slot_free;
+  logic                       empty;
+  lb_layout_e                 layout;
+  lb_layout_e                 layout_next;
+  lb_layout_e                 frame_layout;
+  lb_layout_e                 tag_layout   [CTX_DEPTH];
+  lb_slot_t                   write_slot;
+  lb_slot_t                   done_slot;
+  logic                       write_fire;
+  logic                       line_done;
 
-  // columns stay below SLOT_WORDS, and builds narrower than 4096 pixels leave
-  // the upper column bits unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  lb_col_t    wr_col;
-  lb_col_t    port_col   [READ_PORTS];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign wr_col = wr.col;
-  assign port_valid[RASTER] = raster.req_valid;
-  assign port_valid[TILE] = tile.req_valid;
-  assign port_valid[MATCHER] = matcher.req_valid;
-  assign port_valid[FILTER] = filter.req_valid;
-  assign port_slot[RASTER] = raster.req_slot;
-  assign port_slot[TILE] = tile.req_slot;
-  assign port_slot[MATCHER] = matcher.req_slot;
-  assign port_slot[FILTER] = filter.req_slot;
-  assign port_col[RASTER] = raster.req_col;
-  assign port_col[TILE] = tile.req_col;
-  assign port_col[MATCHER] = matcher.req_col;
-  assign port_col[FILTER] = filter.req_col;
-
-  assign write_addr = wr_col[WORD_ADDR_BITS-1:0];
-  for (genvar port = 0; port < READ_PORTS; port++) begin : g_port_addr
-    assign port_addr[port] = port_col[port][WORD_ADDR_BITS-1:0];
+  // A context is written at the start of its frame, at least three clocks
+  // before the first word of the frame, so the layout of every tag is taken
+  // from a register and ready stays off the width comparators.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
+        tag_layout[tag] <= LB_LAYOUT_FULL;
+      end
+    end else begin
+      for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
+        tag_layout[tag] <= layout_of(ctx.ctx[tag].width);
+      end
+    end
   end
 
-  assign port_read[RASTER] = port_ready[RASTER];
-  assign port_read[TILE] = port_ready[TILE];
-  assign port_read[MATCHER] = port_ready[MATCHER];
-  assign port_read[FILTER] = port_ready[FILTER] && !filter.req_write;
+  assign frame_layout = tag_layout[wr.meta.tag];
 
-  // line counts
-  line_seq_t                 written;
-  line_seq_t                 released;
-  logic      [HELD_BITS-1:0] held;
-  logic      [HELD_BITS-1:0] held_next;
-  logic                      slot_free;
-  lb_slot_t                  write_slot;
-  lb_slot_t                  done_slot;
-  logic                      write_fire;
-  logic                      line_done;
+  // a line starts only with a slot free and the layout its frame needs, and
+  // until its last word the held count can only fall and the layout stays,
+  // so ready needs no per-line state
+  assign wr.ready     = slot_free && (frame_layout == layout || empty);
 
-  assign write_fire = wr.valid && slot_free;
-  assign line_done  = write_fire && wr.last;
-  assign held_next  = held + HELD_BITS'(line_done) - HELD_BITS'(status.release_line);
-
-  // a line starts only with a slot free and the held count can only fall
-  // until its last word, so ready needs no per-line state
-  assign wr.ready   = slot_free;
+  assign write_fire   = wr.valid && wr.ready;
+  assign line_done    = write_fire && wr.last;
+  assign held_next    = held + HELD_BITS'(line_done) - HELD_BITS'(status.release_line);
+  assign layout_next  = write_fire ? frame_layout : layout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,6 +150,8 @@ module tsh_linebuf
       released   <= '0;
       held       <= '0;
       slot_free  <= 1'b1;
+      empty      <= 1'b1;
+      layout     <= LB_LAYOUT_FULL;
       write_slot <= '0;
       done_slot  <= LAST_SLOT;
     end else begin
@@ -131,7 +164,9 @@ module tsh_linebuf
         released <= released + 1'b1;
       end
       held      <= held_next;
-      slot_free <= held_next < HELD_BITS'(LB_LINES);
+      slot_free <= held_next < capacity_of(layout_next);
+      empty     <= held_next == '0;
+      layout    <= layout_next;
     end
   end
 
@@ -160,11 +195,62 @@ module tsh_linebuf
 
   assign status.meta = meta;
 
-  // slot arbitration and storage
-  logic     [READ_PORTS-1:0] slot_grant[LB_LINES];
-  lb_word_t                  slot_rdata[LB_LINES];
+  // request fields by port
+  logic       port_valid [READ_PORTS];
+  lb_slot_t   port_slot  [READ_PORTS];
+  part_t      port_part  [READ_PORTS];
+  lb_bank_t   port_bank  [READ_PORTS];
+  word_addr_t port_addr  [READ_PORTS];
+  logic       port_ready [READ_PORTS];
+  logic       port_read  [READ_PORTS];
+  part_t      write_part;
+  lb_bank_t   write_bank;
+  word_addr_t write_addr;
 
-  for (genvar slot = 0; slot < LB_LINES; slot++) begin : g_slot
+  // columns stay below the part size, and builds narrower than 4096 pixels
+  // leave the upper column bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  lb_col_t    wr_col;
+  lb_col_t    port_col   [READ_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_col = wr.col;
+  assign port_valid[RASTER] = raster.req_valid;
+  assign port_valid[TILE] = tile.req_valid;
+  assign port_valid[MATCHER] = matcher.req_valid;
+  assign port_valid[FILTER] = filter.req_valid;
+  assign port_slot[RASTER] = raster.req_slot;
+  assign port_slot[TILE] = tile.req_slot;
+  assign port_slot[MATCHER] = matcher.req_slot;
+  assign port_slot[FILTER] = filter.req_slot;
+  assign port_col[RASTER] = raster.req_col;
+  assign port_col[TILE] = tile.req_col;
+  assign port_col[MATCHER] = matcher.req_col;
+  assign port_col[FILTER] = filter.req_col;
+
+  // bank and word of every access, the write in the layout of its own frame
+  // because its first word may set the layout
+  assign write_part = slot_part(write_slot);
+  assign write_bank = slot_bank(write_slot, write_part);
+  assign write_addr = part_base(write_part, frame_layout) + wr_col[WORD_ADDR_BITS-1:0];
+
+  for (genvar port = 0; port < READ_PORTS; port++) begin : g_port_addr
+    assign port_part[port] = slot_part(port_slot[port]);
+    assign port_bank[port] = slot_bank(port_slot[port], port_part[port]);
+    assign port_addr[port] = part_base(port_part[port], layout) +
+        port_col[port][WORD_ADDR_BITS-1:0];
+  end
+
+  assign port_read[RASTER] = port_ready[RASTER];
+  assign port_read[TILE] = port_ready[TILE];
+  assign port_read[MATCHER] = port_ready[MATCHER];
+  assign port_read[FILTER] = port_ready[FILTER] && !filter.req_write;
+
+  // bank arbitration and storage
+  logic     [READ_PORTS-1:0] bank_grant[LB_BANKS];
+  lb_word_t                  bank_rdata[LB_BANKS];
+
+  for (genvar bank = 0; bank < LB_BANKS; bank++) begin : g_bank
     logic                        ingress_hit;
     logic       [READ_PORTS-1:0] request;
     logic                        shared_open;
@@ -176,11 +262,11 @@ module tsh_linebuf
     word_addr_t                  ram_addr;
     lb_word_t                    ram_wdata;
 
-    assign ingress_hit = write_fire && write_slot == lb_slot_t'(slot);
+    assign ingress_hit = write_fire && write_bank == lb_bank_t'(bank);
 
     always_comb begin
       for (int unsigned port = 0; port < READ_PORTS; port++) begin
-        request[port] = port_valid[port] && port_slot[port] == lb_slot_t'(slot);
+        request[port] = port_valid[port] && port_bank[port] == lb_bank_t'(bank);
       end
     end
 
@@ -188,7 +274,7 @@ module tsh_linebuf
     assign shared_open = !ingress_hit && !request[RASTER];
     assign shared_request = request[FILTER:TILE];
     assign shared_grant = shared_open ? rotate_grant(shared_request, turn) : '0;
-    assign slot_grant[slot] = {shared_grant, request[RASTER] && !ingress_hit};
+    assign bank_grant[bank] = {shared_grant, request[RASTER] && !ingress_hit};
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -202,18 +288,18 @@ module tsh_linebuf
     always_comb begin
       ram_addr = ingress_hit ? write_addr : '0;
       for (int unsigned port = 0; port < READ_PORTS; port++) begin
-        if (slot_grant[slot][port]) begin
+        if (bank_grant[bank][port]) begin
           ram_addr = ram_addr | port_addr[port];
         end
       end
     end
 
-    assign ram_en = ingress_hit || slot_grant[slot] != '0;
-    assign ram_we = ingress_hit || (slot_grant[slot][FILTER] && filter.req_write);
+    assign ram_en = ingress_hit || bank_grant[bank] != '0;
+    assign ram_we = ingress_hit || (bank_grant[bank][FILTER] && filter.req_write);
     assign ram_wdata = ingress_hit ? wr.data : filter.req_wdata;
 
     tsh_ram_sp #(
-        .DEPTH(SLOT_WORDS),
+        .DEPTH(BANK_WORDS),
         .WIDTH(LB_WORD_BITS)
     ) u_ram (
         .clk  (clk),
@@ -221,15 +307,15 @@ module tsh_linebuf
         .we   (ram_we),
         .addr (ram_addr),
         .wdata(ram_wdata),
-        .rdata(slot_rdata[slot])
+        .rdata(bank_rdata[bank])
     );
   end
 
   always_comb begin
     for (int unsigned port = 0; port < READ_PORTS; port++) begin
       port_ready[port] = 1'b0;
-      for (int unsigned slot = 0; slot < LB_LINES; slot++) begin
-        port_ready[port] = port_ready[port] || slot_grant[slot][port];
+      for (int unsigned bank = 0; bank < LB_BANKS; bank++) begin
+        port_ready[port] = port_ready[port] || bank_grant[bank][port];
       end
     end
   end
@@ -241,7 +327,7 @@ module tsh_linebuf
 
   // read responses
   logic     read_issued[READ_PORTS];
-  lb_slot_t read_slot  [READ_PORTS];
+  lb_bank_t read_bank  [READ_PORTS];
   logic     rsp_valid  [READ_PORTS];
   lb_word_t rsp_data   [READ_PORTS];
 
@@ -262,10 +348,10 @@ module tsh_linebuf
   always_ff @(posedge clk) begin
     for (int unsigned port = 0; port < READ_PORTS; port++) begin
       if (port_read[port]) begin
-        read_slot[port] <= port_slot[port];
+        read_bank[port] <= port_bank[port];
       end
       if (read_issued[port]) begin
-        rsp_data[port] <= slot_rdata[read_slot[port]];
+        rsp_data[port] <= bank_rdata[read_bank[port]];
       end
     end
   end

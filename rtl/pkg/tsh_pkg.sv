@@ -37,8 +37,11 @@ package tsh_pkg;
   typedef logic [BLOCK_ROW_BITS-1:0] block_row_t;
 
   // line buffer
-  localparam int unsigned LB_LINES = 20;
-  localparam int unsigned LB_SLOT_BITS = 5;
+  localparam int unsigned LB_BANKS = 20;
+  localparam int unsigned LB_BANK_BITS = 5;
+  localparam int unsigned LB_BANK_LINES = 4;
+  localparam int unsigned LB_LINES = LB_BANKS * LB_BANK_LINES;
+  localparam int unsigned LB_SLOT_BITS = 7;
   localparam int unsigned LB_WORD_PIXELS = 16;
   localparam int unsigned LB_WORD_BITS = LB_WORD_PIXELS * PIXEL_BITS;
   localparam int unsigned LB_COL_BITS = 8;
@@ -49,6 +52,14 @@ package tsh_pkg;
   typedef logic [LB_COL_BITS-1:0] lb_col_t;
   typedef logic [LB_WORD_BITS-1:0] lb_word_t;
   typedef logic [LINE_SEQ_BITS-1:0] line_seq_t;
+  typedef logic [LB_BANK_BITS-1:0] lb_bank_t;
+
+  // lines per bank of a frame, from its width
+  typedef enum logic [1:0] {
+    LB_LAYOUT_FULL = 2'd0,
+    LB_LAYOUT_HALF = 2'd1,
+    LB_LAYOUT_QUARTER = 2'd2
+  } lb_layout_e;
 
   // frame contexts
   localparam int unsigned CTX_DEPTH = 4;

@@ -235,6 +235,7 @@ module tsh_top
   ) u_linebuf (
       .clk(clk),
       .rst_n(rst_n),
+      .ctx(ctx_bus.unit),
       .wr(lb_wr.linebuf),
       .status(lb_status.linebuf),
       .raster(lb_raster.linebuf),
