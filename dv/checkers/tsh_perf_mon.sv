@@ -14,6 +14,7 @@ module tsh_perf_mon
     input logic       wr_ready,
     input logic       wr_last,
     input line_meta_t wr_meta,
+    input lb_layout_e lb_layout,
     input line_seq_t  processed,
     input line_seq_t  released,
 
@@ -71,6 +72,7 @@ module tsh_perf_mon
   localparam int unsigned FRAMES = 8;
   localparam int unsigned ROWS = 272;
   localparam int unsigned LINES = 65536;
+  int line_capacity[LINES];
   localparam int unsigned STAGES = 3;
   localparam int unsigned MATCH = 0;
   localparam int unsigned MC = 1;
@@ -271,6 +273,8 @@ module tsh_perf_mon
           if (frame < FRAMES) frame_first_input[frame] = line_request[in_line];
         end
         line_done[in_line] = now;
+        line_capacity[in_line] = LB_BANKS *
+            ((lb_layout == LB_LAYOUT_QUARTER) ? 4 : (lb_layout == LB_LAYOUT_HALF) ? 2 : 1);
         line_frame[in_line] = frame;
         line_row[in_line] = int'(wr_meta.y) / BLOCK_HEIGHT;
         if (frame >= 0 && frame < FRAMES && int'(wr_meta.y) % BLOCK_HEIGHT == 0) begin
@@ -401,7 +405,7 @@ module tsh_perf_mon
       $display("perf columns: clocks from the row's line 8m+7 (E), m0/m1 matcher jobs out, c0/c1");
       $display("perf columns: mc fetch jobs in, f0/f1 filter jobs in, w0/w1 filter write-back,");
       $display("perf columns: p processed, t0/t1 tile reads, o0/o1 output beats, r line 8m released,");
-      $display("perf columns: slack from that release to line 8m+20 asking for its slot,");
+      $display("perf columns: slack from that release to line 8m+C asking for its slot (C lines held),");
       $display("perf columns: m/c/f clocks per block, b blocked clocks per stage, pin cache stalls");
       for (int frame = 0; frame < FRAMES; frame++) begin
         real stage_sum[STAGES];
@@ -422,7 +426,7 @@ module tsh_perf_mon
           first = row_first_line[frame][row];
           if (first < 0) continue;
           last = (first + BLOCK_HEIGHT - 1) % LINES;
-          next = (first + LB_LINES) % LINES;
+          next = (first + line_capacity[first]) % LINES;
           eligible = line_done[last];
           slack = (line_request[next] == NONE || line_released[first] == NONE) ? NONE :
               line_request[next] - line_released[first];
@@ -507,6 +511,7 @@ bind tsh_top tsh_perf_mon u_perf_mon (
     .wr_ready        (lb_wr.ready),
     .wr_last         (lb_wr.last),
     .wr_meta         (lb_wr.meta),
+    .lb_layout       (u_linebuf.layout),
     .processed       (lb_status.processed),
     .released        (lb_status.released),
     .match_valid     (jobs_match.valid),

@@ -332,6 +332,11 @@ task automatic test_throughput();
   for (int k = 0; k < frames; k++) send(textured(k, 4, 2, 32));
 endtask
 
+// lines the line buffer holds in the layout of the last frame
+function automatic int lb_capacity();
+  return int'(tsh_tb_top.u_dut.u_linebuf.u_linebuf_chk.capacity);
+endfunction
+
 task automatic check_throughput();
   int frames;
   longint in_length;
@@ -371,8 +376,8 @@ task automatic check_throughput();
   end
   $display(
       "measure line buffer: at most %0d of %0d slots held, minimum slack %0d lines (%0.0f clocks)",
-      tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES, tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max,
-      real'(tsh_pkg::LB_LINES - tsh_tb_top.lb_held_max) * line_period);
+      tsh_tb_top.lb_held_max, lb_capacity(), lb_capacity() - tsh_tb_top.lb_held_max,
+      real'(lb_capacity() - tsh_tb_top.lb_held_max) * line_period);
   $display(
       "measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average while the frames ran",
       tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
@@ -1321,7 +1326,7 @@ task automatic check_write_stall();
   $display(
       "measure write stall: s_axis_tready low %0d clocks with a beat offered, %0d clocks in all, first at line %0d, line buffer at most %0d of %0d slots",
       tsh_tb_top.u_src.frame_stall[0], tsh_tb_top.u_src.frame_ready_low[0], stall_ready_low_line,
-      tsh_tb_top.lb_held_max, tsh_pkg::LB_LINES);
+      tsh_tb_top.lb_held_max, lb_capacity());
   // a longer stall may hold the input off, and the scoreboard and memory checks still apply
   if (!stall_over && tsh_tb_top.u_src.frame_ready_low[0] != 0) begin
     tb_fail($sformatf(
