@@ -300,13 +300,15 @@ Pipeline timing
 At the 1080p480 raster a line lasts 592.6 clocks and a block row of eight
 lines 4,741 clocks, so each of the 120 blocks of a 1920-pixel row gets 39.5
 clocks while lines arrive. The vertical blanking of 45 lines raises the
-average to the 41 clocks of the requirements, but the 20-line buffer cannot
-hold the lag that a slower unit would build up over a frame. The matcher, the
+average to the 41 clocks of the requirements, but the 20 lines that the line
+buffer holds of such a frame cannot hold the lag that a slower unit would
+build up over a frame. The matcher, the
 MC fetch and the filter must each sustain 39.5 clocks per block or less.
 
 The line buffer sets the latency limit. Block row *m* becomes eligible at
-time *E*, when line 8\ *m* + 7 has been written. Line 8\ *m* + 20 needs the
-slot of line 8\ *m* and asks for it about 7,200 clocks after *E*. Before
+time *E*, when line 8\ *m* + 7 has been written. With *C* lines held in the
+layout of the frame (20 at 1920 pixels), line 8\ *m* + *C* needs the slot of
+line 8\ *m*, and at 1920 pixels it asks for it about 7,200 clocks after *E*. Before
 that the last block of row *m* must retire in the filter, and line 8\ *m*
 must leave ``m_axis`` (480 clocks) and be tiled. Because the tile writer
 follows ``processed_cols``, tiling adds only a few clocks after the row's
@@ -369,6 +371,19 @@ a frame.
    * - Filter (jobs in)
      - 32.9
      - 40.9
+
+Narrow frames have few blocks per row, so the latency from *E* to the first
+job and the work at the start of every row weigh more. On the 128-pixel
+frames of the test ``truncated_long`` (39.5 clocks a line, 316 clocks a block
+row, ``make test``, which runs it with ``+PERF``), the rows of its last
+searched frame are processed between 910 and 3,575 clocks after *E*. The
+matcher waits for the search engine and averages 56.3 clocks per block, so a
+row of eight blocks takes about 490 clocks against the 316 clocks of its
+input, and the lag grows by about 180 clocks a row. The QUARTER layout holds
+80 lines of such a frame, and the 128-line frame holds at most 65 of them
+without holding the input off. At the same rate a second searched frame of
+that size directly after it would fill the buffer within a few block rows.
+No test runs such a sequence.
 
 Pass rows, as in a restarted frame, take 5 clocks per block in every stage
 and are processed 623 clocks after *E*. The tile writer then needs about

@@ -199,8 +199,9 @@ block at the 1080p480 raster, so the tile writer keeps up with the filter and
 a searched row is tiled a few clocks after its last block retires. A pass
 row, which the filter retires in about 600 clocks, is tiled at the tile
 writer's own rate of at least 1,920 clocks for 120 tiles. The tile port loses
-the clocks in which the raster port or another shared port is granted the
-same slot, and the clocks in which the write channel holds its data off.
+the clocks in which the ingress, the raster port or another shared port is
+granted the same line buffer bank, and the clocks in which the write channel
+holds its data off.
 The row's lines are counted as tiled (``tile_free``) when the response to its
 last read returns. Rows that are passed over advance ``tile_free`` through
 the same two-stage pipeline, so it moves in line order.
@@ -323,7 +324,7 @@ State
      - Frame order pointers of the retire tracker
 
 Line counts wrap at 2\ :sup:`16`. Every slot is kept by a counter that
-wraps at 20 and is not derived from a line count. Comparisons between line
+wraps at ``LB_LINES`` (80) and is not derived from a line count. Comparisons between line
 counts take the difference and its sign bit.
 
 Limits
