@@ -46,6 +46,14 @@ module tsh_linebuf_chk
 
   default disable iff (!rst_n);
 
+  // layout kept from the first word of every line
+  lb_layout_e layout;
+  lb_layout_e frame_layout;
+  line_seq_t  capacity;
+
+  assign frame_layout = layout_of(ctx.ctx[wr.meta.tag].width);
+  assign capacity = line_seq_t'(LB_BANKS * lines_per_bank(layout));
+
   // port fields by index
   logic     port_valid[PORTS];
   logic     port_ready[PORTS];
@@ -57,14 +65,7 @@ module tsh_linebuf_chk
   logic     port_grant[PORTS];
   logic     read_grant[PORTS];
   logic     in_range  [PORTS];
-
-  // layout kept from the first word of every line
-  lb_layout_e layout;
-  lb_layout_e frame_layout;
-  line_seq_t  capacity;
-
-  assign frame_layout = layout_of(ctx.ctx[wr.meta.tag].width);
-  assign capacity = line_seq_t'(LB_BANKS * lines_per_bank(layout));
+  int       port_bank [PORTS];
 
   assign port_valid = '{raster.req_valid, tile.req_valid, matcher.req_valid, filter.req_valid};
   assign port_ready = '{raster.req_ready, tile.req_ready, matcher.req_ready, filter.req_ready};
@@ -78,7 +79,8 @@ module tsh_linebuf_chk
     for (int unsigned port = 0; port < PORTS; port++) begin
       port_grant[port] = port_valid[port] && port_ready[port];
       read_grant[port] = port_grant[port] && !port_write[port];
-      in_range[port]   = port_slot[port] < lb_slot_t'(LB_LINES) &&
+      port_bank[port] = int'(bank_of(port_slot[port]));
+      in_range[port] = port_slot[port] < lb_slot_t'(LB_LINES) &&
           column_in_range(port_col[port], layout);
     end
   end
@@ -94,6 +96,7 @@ module tsh_linebuf_chk
   logic       in_use       [LB_LINES];
   logic       complete     [LB_LINES];
   line_meta_t meta         [LB_LINES];
+  int         write_bank;
   logic       write_fire;
   logic       line_start;
   logic       line_done;
@@ -102,6 +105,7 @@ module tsh_linebuf_chk
   assign write_fire = wr.valid && wr.ready;
   assign line_start = write_fire && !in_line;
   assign line_done = write_fire && wr.last;
+  assign write_bank = int'(bank_of(write_slot));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,8 +167,13 @@ module tsh_linebuf_chk
   assert property (wr.ready == (held < capacity && (frame_layout == layout || held == '0)))
   else
     $error(
-        "ready %0b with %0d of %0d lines held, layout %0d for %0d", wr.ready, held, capacity,
-        frame_layout, layout);
+        "ready %0b with %0d of %0d lines held, layout %0d for %0d",
+        wr.ready,
+        held,
+        capacity,
+        frame_layout,
+        layout
+    );
 
   layout_changes_empty :
   assert property (line_start && frame_layout != layout |-> held == '0)
@@ -231,9 +240,9 @@ module tsh_linebuf_chk
 
   always_comb begin
     for (int unsigned bank = 0; bank < LB_BANKS; bank++) begin
-      bank_grants[bank] = GRANT_COUNT_BITS'(write_fire && bank_of(write_slot) == bank);
+      bank_grants[bank] = GRANT_COUNT_BITS'(write_fire && write_bank == bank);
       for (int unsigned port = 0; port < PORTS; port++) begin
-        bank_grants[bank] += GRANT_COUNT_BITS'(port_grant[port] && bank_of(port_slot[port]) == bank);
+        bank_grants[bank] += GRANT_COUNT_BITS'(port_grant[port] && port_bank[port] == bank);
       end
     end
   end
@@ -245,12 +254,11 @@ module tsh_linebuf_chk
     logic rival;
 
     always_comb begin
-      ingress_on_slot = write_fire && bank_of(write_slot) == bank_of(port_slot[port]);
+      ingress_on_slot = write_fire && write_bank == port_bank[port];
       rival = 1'b0;
       if (port != RASTER) begin
         for (int unsigned other = 0; other < PORTS; other++) begin
-          if (other != port && port_valid[other] &&
-              bank_of(port_slot[other]) == bank_of(port_slot[port])) begin
+          if (other != port && port_valid[other] && port_bank[other] == port_bank[port]) begin
             rival = 1'b1;
           end
         end
@@ -330,8 +338,8 @@ module tsh_linebuf_chk
     logic held_by_stream;
 
     assign held_by_stream =
-        (write_fire && bank_of(write_slot) == bank_of(port_slot[port])) ||
-        (port_valid[RASTER] && bank_of(port_slot[RASTER]) == bank_of(port_slot[port]));
+        (write_fire && write_bank == port_bank[port]) ||
+        (port_valid[RASTER] && port_bank[RASTER] == port_bank[port]);
 
     refused_for_stream :
     cover property (port_valid[port] && !port_ready[port] && held_by_stream);
@@ -339,8 +347,7 @@ module tsh_linebuf_chk
 
   shared_ports_collide :
   cover property (tile.req_valid && matcher.req_valid && filter.req_valid &&
-                  bank_of(tile.req_slot) == bank_of(matcher.req_slot) &&
-                  bank_of(matcher.req_slot) == bank_of(filter.req_slot));
+                  port_bank[TILE] == port_bank[MATCHER] && port_bank[MATCHER] == port_bank[FILTER]);
 
   ring_full :
   cover property (held == capacity && wr.valid);

@@ -237,8 +237,9 @@ module tsh_linebuf
   for (genvar port = 0; port < READ_PORTS; port++) begin : g_port_addr
     assign port_part[port] = slot_part(port_slot[port]);
     assign port_bank[port] = slot_bank(port_slot[port], port_part[port]);
-    assign port_addr[port] = part_base(port_part[port], layout) +
-        port_col[port][WORD_ADDR_BITS-1:0];
+    assign port_addr[port] = part_base(
+        port_part[port], layout
+    ) + port_col[port][WORD_ADDR_BITS-1:0];
   end
 
   assign port_read[RASTER] = port_ready[RASTER];
