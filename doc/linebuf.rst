@@ -142,10 +142,6 @@ before the ingress can reach the slot.
      - 2
      - FULL
      - Layout of the lines held
-   * - ``tag_layout``
-     - 4 x 2
-     - FULL
-     - Layout of the width in each frame context
    * - ``slot_free``
      - 1
      - 1
@@ -275,16 +271,17 @@ that the wrapper chooses at three sizes.
 Timing
 ------
 
-``wr.ready`` is the ``slot_free`` and ``empty`` registers combined with
-``tag_layout`` at ``wr.meta.tag``, a four-to-one multiplexer of two bits and
-one comparison. It depends on ``wr.meta`` in the same clock and never on
-``wr.valid``. ``tag_layout`` follows ``ctx[].width`` one clock late, which is
-safe because a context is written in the clock of its frame's start and the
-first word of the frame follows at least four clocks later. The bank and part decode of each port's slot, the part offset
-adder, the grant and the RAM address and write-data multiplexers lie between
-the port requests and the macro inputs in clock 0, and the four 20-to-1
-response multiplexers lie between the macro outputs and the response
-registers in clock 1. Clients should drive ``req_valid``, ``req_slot`` and
+``wr.ready`` is the ``slot_free`` and ``empty`` registers combined with the
+layout of ``ctx[wr.meta.tag].width``. The layout of each of the four contexts
+is decoded from its width in parallel, so a four-to-one multiplexer of two
+bits and one comparison follow the tag. ``wr.ready`` depends on ``wr.meta``
+in the same clock and never on ``wr.valid``.
+
+The bank and part decode of each port's slot, the part offset adder, the
+grant and the RAM address and write-data multiplexers lie between the port
+requests and the macro inputs in clock 0, and the four 20-to-1 response
+multiplexers lie between the macro outputs and the response registers in
+clock 1. Clients should drive ``req_valid``, ``req_slot`` and
 ``req_col`` from registers, because ``req_ready`` returns to them in the same
 clock.
 

@@ -117,18 +117,11 @@ module tsh_linebuf
   logic                       write_fire;
   logic                       line_done;
 
-  // A context is written at the start of its frame, at least three clocks
-  // before the first word of the frame, so the layout of every tag is taken
-  // from a register and ready stays off the width comparators.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
-        tag_layout[tag] <= LB_LAYOUT_FULL;
-      end
-    end else begin
-      for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
-        tag_layout[tag] <= layout_of(ctx.ctx[tag].width);
-      end
+  // the layout of every context is decoded in parallel, so only a
+  // four-to-one multiplexer lies between the word's tag and ready
+  always_comb begin
+    for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
+      tag_layout[tag] = layout_of(ctx.ctx[tag].width);
     end
   end
 
