@@ -99,22 +99,27 @@ read slot addresses of DEC, SPEC and VEC, with the slot offset already added.
 Line buffer ports
 -----------------
 
-The line buffer is a ring of ``LB_LINES`` (20) line slots. Each slot is one
-single-port RAM of ``MAX_LINE_WIDTH``/16 words of 16 pixels (384 bits, a
-pixel packed as in the stream), so a word is four stream beats.
+The line buffer is a ring of ``LB_LINES`` (80) line slots stored in
+``LB_BANKS`` (20) banks. Each bank is one single-port RAM of
+``MAX_LINE_WIDTH``/16 words of 16 pixels (384 bits, a pixel packed as in the
+stream), so a word is four stream beats. A bank holds one line of a frame
+wider than ``MAX_LINE_WIDTH``/2, two lines of a frame up to half that width
+and four lines of a frame up to a quarter of it, so the buffer holds 20, 40
+or 80 lines of a frame.
 
 The ingress writes through ``tsh_lb_wr_if``. It presents words of one line in
 column order, with ``meta`` (tag, line number, and ``eof`` when the line is
 line HEIGHT − 1) on every word and ``last`` on the line's last word. The line
-buffer picks the slot. ``ready`` is low while every slot holds a line that has
-not been released, and a word is written in the clock of ``valid`` and
-``ready``. At ``last`` the slot's ``meta`` is recorded and ``written`` (the
+buffer picks the slot. ``ready`` is low while the buffer holds as many lines
+as the layout of the frame allows, or while a line of a frame of another
+layout waits for the buffer to empty, and a word is written in the clock of
+``valid`` and ``ready``. At ``last`` the slot's ``meta`` is recorded and ``written`` (the
 count of completed lines, modulo 2^16) increments. ``mark_eof`` sets ``eof``
 in the meta of the most recently completed line, for a frame ended early. It
 is never raised in the clock of a ``last``.
 
-Line *n* of the unbounded line count lives in slot *n* mod 20. The 16-bit
-counts wrap at a value that is not a multiple of 20, so every client keeps
+Line *n* of the unbounded line count lives in slot *n* mod 80. The 16-bit
+counts wrap at a value that is not a multiple of 80, so every client keeps
 its own wrapping slot counter beside its line count. Readers and the filter
 use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a write
 ``req_write`` and ``req_wdata``) is taken in the clock of ``req_valid`` and
@@ -123,7 +128,7 @@ use ``tsh_lb_port_if``: a request (``req_slot``, ``req_col``, and for a write
 response, and only the filter port writes. ``req_ready`` depends on the other
 ports' requests in the same clock, so a client must not make ``req_valid``
 depend on ``req_ready``. The ingress write
-always wins its slot, then the writer's raster port, then the other ports in
+always wins its bank, then the writer's raster port, then the other ports in
 round-robin order. A port may only touch lines that have been written and not
 released.
 
@@ -295,13 +300,15 @@ Pipeline timing
 At the 1080p480 raster a line lasts 592.6 clocks and a block row of eight
 lines 4,741 clocks, so each of the 120 blocks of a 1920-pixel row gets 39.5
 clocks while lines arrive. The vertical blanking of 45 lines raises the
-average to the 41 clocks of the requirements, but the 20-line buffer cannot
-hold the lag that a slower unit would build up over a frame. The matcher, the
+average to the 41 clocks of the requirements, but the 20 lines that the line
+buffer holds of such a frame cannot hold the lag that a slower unit would
+build up over a frame. The matcher, the
 MC fetch and the filter must each sustain 39.5 clocks per block or less.
 
 The line buffer sets the latency limit. Block row *m* becomes eligible at
-time *E*, when line 8\ *m* + 7 has been written. Line 8\ *m* + 20 needs the
-slot of line 8\ *m* and asks for it about 7,200 clocks after *E*. Before
+time *E*, when line 8\ *m* + 7 has been written. With *C* lines held in the
+layout of the frame (20 at 1920 pixels), line 8\ *m* + *C* needs the slot of
+line 8\ *m*, and at 1920 pixels it asks for it about 7,200 clocks after *E*. Before
 that the last block of row *m* must retire in the filter, and line 8\ *m*
 must leave ``m_axis`` (480 clocks) and be tiled. Because the tile writer
 follows ``processed_cols``, tiling adds only a few clocks after the row's
@@ -364,6 +371,19 @@ a frame.
    * - Filter (jobs in)
      - 32.9
      - 40.9
+
+Narrow frames have few blocks per row, so the latency from *E* to the first
+job and the work at the start of every row weigh more. On the 128-pixel
+frames of the test ``truncated_long`` (39.5 clocks a line, 316 clocks a block
+row, ``make test``, which runs it with ``+PERF``), the rows of its last
+searched frame are processed between 910 and 3,575 clocks after *E*. The
+matcher waits for the search engine and averages 56.3 clocks per block, so a
+row of eight blocks takes about 490 clocks against the 316 clocks of its
+input, and the lag grows by about 180 clocks a row. The QUARTER layout holds
+80 lines of such a frame, and the 128-line frame holds at most 65 of them
+without holding the input off. At the same rate a second searched frame of
+that size directly after it would fill the buffer within a few block rows.
+No test runs such a sequence.
 
 Pass rows, as in a restarted frame, take 5 clocks per block in every stage
 and are processed 623 clocks after *E*. The tile writer then needs about
