@@ -148,7 +148,8 @@ A later reading of the plan found three more faults. The first two were
 fixed in the specification before the units concerned were written. The
 third is not yet fixed. The fourth row comes from the change that lets the
 tile writer follow the filter through a block row, and was fixed in the
-specification with that change.
+specification with that change. The last two rows come from the change that
+lets the line buffer hold 40 or 80 lines of a narrow frame.
 
 .. list-table::
    :header-rows: 1
@@ -209,3 +210,22 @@ specification with that change.
      - ``throughput`` top-level test (default build, seed 1) and the writer
        checker's assertion that a tile read of the row at ``processed`` is
        in a column below ``processed_cols`` (``a_tile_processed``).
+   * - A 640-pixel frame follows a 1920-pixel one in the default build. The
+       new frame's slots map two lines to each bank, so its first line lands
+       in the bank and words of a 1920-pixel line that the writer has not
+       yet tiled, and that line's right half is overwritten.
+     - high
+     - The layout is taken from the width of the frame whose line is
+       offered, and a line whose layout differs from the buffer's waits
+       with ready low until every held line has been released.
+     - The line buffer checker's ``layout_changes_empty`` and its per-word
+       copy of every slot, ``random`` on the min build and
+       ``reg_midframe``. No listed test measures the length of the wait.
+   * - In the 40- and 80-line layouts, slots 20 apart share a bank, so the
+       ingress writing slot *s* + 20 and the raster reading slot *s* meet on
+       one single-port bank.
+     - low
+     - The ingress write wins and the raster read waits one clock. At the
+       widths that use these layouts a line takes at most half of the
+       full-width line time, so the output has the clocks to spare.
+     - Not measured. The bubbles are not counted by any test.

@@ -874,10 +874,9 @@ Invariants and corner cases
      - Covered by ``scene_cut`` 13 and 44 and ``pan_restart`` 45
    * - A truncated frame followed by a long one
      - ``truncated_long``
-     - Not covered. ``truncated_long`` default 7 is a known failure, because
-       its input is held off for up to 3,746 clocks on 128-pixel lines.
-       ``random`` cuts and extends frames at random and passes, without the
-       hold-off check.
+     - Covered by ``truncated_long`` 7, which holds the input off only for
+       the padding of the cut line, and by ``random``, which cuts and
+       extends frames at random without the hold-off check.
    * - Vectors pointing off the frame edge
      - ``pan`` 33 to 38 (pans towards and away from each edge, and content
        moving by the range limit) and ``fast_pan``, compared bit-exact with
@@ -917,8 +916,8 @@ The rows follow the tables of the Design review document.
        ``tsh_linebuf_chk.no_slot_overrun``, cover ``ring_full``
      - Covered at the 1080p480 raster by ``throughput``, which held at most
        18 of the 20 line slots and never held the input off. On 128-pixel
-       lines the input is held off (``truncated_long`` default 7, a known
-       failure).
+       lines the buffer holds 80 lines, and ``truncated_long`` 7 held at most
+       65 of them.
    * - The predictor chain exceeds the 34-clock budget
      - ``throughput`` reports the figures that the matcher and search
        checkers print
@@ -961,9 +960,8 @@ The rows follow the tables of the Design review document.
    * - An early start of frame padded to full height holds off the next
        frame
      - ``truncated_long``
-     - Not covered. ``truncated_long`` default 7 is a known failure, because
-       its input is held off for 1,037, 334 and 3,746 clocks in frames 1, 2
-       and 5.
+     - Covered by ``truncated_long`` 7, whose input is held off in no frame
+       beyond the padding of the cut line.
    * - The temporal candidate leaves the vector range on a fast pan
      - ``fast_pan`` and ``pan`` 37 and 38, bit-exact against the model,
        ``tsh_matcher_chk.a_candidates_in_range``
@@ -1015,8 +1013,8 @@ Specification errors and special cases
        line, are dropped
      - ``reset_traffic``, ``truncated_long``, ``random``,
        ``tsh_axis_chk.first_is_start``
-     - Covered by ``reset_traffic`` 11 and 111 and ``random``.
-       ``truncated_long`` 7 is a known failure.
+     - Covered by ``reset_traffic`` 11 and 111, ``truncated_long`` 7 and
+       ``random``
    * - Short line (SHORT_LINE)
      - ``short_lines``, ``long_lines``, ``random``, ``status_traffic``,
        ``status_random``, ``tsh_ingress_chk.lb_line_length``
@@ -1026,17 +1024,16 @@ Specification errors and special cases
      - Covered by ``long_lines`` 6 and ``random``
    * - ``tuser`` while a line is incomplete
      - ``truncated_long``, ``short_frames``, ``random``
-     - Covered by ``short_frames`` 16 and ``random``. ``truncated_long`` 7
-       is a known failure.
+     - Covered by ``short_frames`` 16, ``truncated_long`` 7 and ``random``
    * - Short frame (SHORT_FRAME)
      - ``truncated_long``, ``short_frames``, ``random``, ``status_traffic``,
        ``status_random``
-     - Covered by ``short_frames`` 16, ``status_traffic`` 49 and
-       ``status_random``. ``truncated_long`` 7 is a known failure.
+     - Covered by ``short_frames`` 16, ``truncated_long`` 7,
+       ``status_traffic`` 49 and ``status_random``
    * - Long frame (LONG_FRAME)
      - ``truncated_long``, ``random``, ``status_random``
-     - Covered by ``status_random`` on the default and min builds.
-       ``truncated_long`` 7 is a known failure.
+     - Covered by ``truncated_long`` 7 and by ``status_random`` on the
+       default and min builds
    * - The frame after an errored frame is restarted
      - ``short_lines``, ``long_lines``, ``truncated_long``,
        ``tsh_ctrl_chk.commit_restart``

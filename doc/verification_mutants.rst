@@ -176,10 +176,11 @@ and fails on a survivor that is neither proved nor waived.
 Results
 -------
 
-To choose the tests, each mutant was first run against a list of up to 33
-default-build top-level tests in order, or against the unit's own testbench,
-until one failed, and the first test that failed was named in the table. A
-mutant that passed all of them is a survivor. The first failure, by kind:
+To choose the tests, each mutant was first run against the unit's own
+testbench, or else against a list of up to 33 default-build top-level tests
+in order, until one failed, and the first test that failed was named in the
+table. A mutant that passed all of them is a survivor, and a survivor that a
+later test kills names that test.
 
 .. list-table::
    :header-rows: 1

@@ -35,8 +35,8 @@ still fails.
 - Video input checking against the programmed format: short lines padded,
   long lines cut, short frames ended after their last line with the next
   frame accepted at once, long frames cut at the programmed height.
-- A 20-line pixel buffer on single-port SRAM macros, written and read at
-  four pixels per clock, with backpressure from the output reaching the
+- A pixel buffer of 20 single-port SRAM banks that holds 20, 40 or 80
+  lines by frame width, written and read at four pixels per clock, with backpressure from the output reaching the
   input and no pixel lost.
 - Motion search per 16x8 block over up to eight candidates (the zero
   vector where the window admits the static fallback, the previous frame's
@@ -191,13 +191,17 @@ run in every `make test` and are reported as failures without failing it.
   through those temporal candidates. On a five-frame run of seed 55 the
   frames after that settle at about 1.16 frame sizes, so the miss is the
   start-up of a pan.
-- `truncated_long` (seed 7, a known failure) holds the input off for
-  1,037, 334 and 3,746 clocks in frames 1, 2 and 5. Its lines are 128
-  pixels (39.5 clocks each), so the 20-line buffer allows a block row about
-  474 clocks from its last line to the reuse of its first, and a searched
-  row of eight blocks takes 800 to 900 clocks, with the filter at 46 to 63
-  clocks per block. The latency of the matcher, MC fetch and filter per row
-  has to come down for narrow frames.
+- On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
+  the search engine, so a searched row of eight blocks takes about 490
+  clocks against 316 of input and the line buffer's lag grows by about 180
+  clocks a row. One 128-line frame fits in the 80-line layout
+  (`truncated_long` held at most 65 lines), but a run of searched narrow
+  frames would hold the input off. This is extrapolated from the measured
+  rate, and no test runs such a sequence.
+- The line buffer's 40- and 80-line layouts have not been synthesized with
+  the rest of the design (line meta of 80 entries, 80-to-1 selection in
+  every client), and the drain at a layout change is exercised only by
+  `random` on the min build.
 - `pan` on the 4096-pixel build (seed 40, 4096 x 128, a known failure)
   differs from the model at frame 1, line 0, beat 1016 (pixels 4064 to
   4067, block column 254). Frame 1 follows a restarted frame and searches
