@@ -50,6 +50,8 @@ formal:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/prove tsh_axi_arb.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_prove tsh_stats.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_cover tsh_stats.sby cover
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:
