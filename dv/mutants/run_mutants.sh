@@ -42,6 +42,7 @@ while read -r harness build; do
     cache) target=("cache-build-$build") ;;
     fft) target=(fft-build) ;;
     ram) target=(test-ram) ;;
+    formal) continue ;;
     *) echo "mutants: no harness named $harness"; exit 1 ;;
   esac
   log=$work/build-$harness${build:+-$build}.log
@@ -88,6 +89,17 @@ run_test() {
       bin=$tree/build/ram/$1/$([ "$1" = fifo ] && echo tsh_fifo_tb || echo tsh_ram_tb)
       timeout "$test_timeout" "$bin" +MUTANT="$mutant" > "$log" 2>&1
       ;;
+    formal)
+      name=
+      timeout "$test_timeout" "$here/formal_mutant.sh" "$mutant" "$1" "$2" > "$log" 2>&1
+      rc=$?
+      # a proof that could not run is no kill
+      if [ "$rc" -ne 0 ] && [ "$rc" -ne 1 ] && [ "$rc" -ne 124 ]; then
+        echo "no proof result, $(head -n 1 "$log")"
+        return
+      fi
+      (exit "$rc")
+      ;;
   esac
   rc=$?
   if [ "$rc" -eq 124 ]; then
@@ -100,7 +112,7 @@ run_test() {
   fi
 }
 export -f run_test
-export tree results test_timeout
+export tree results test_timeout here
 
 # a test that fails without a fault cannot catch one
 run_baseline() {
