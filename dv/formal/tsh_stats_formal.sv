@@ -178,7 +178,7 @@ module tsh_stats_formal
     end
   end
 
-  // the bound is reached within the depth of the proof
+  // a full queue is reachable
   always_comb begin
     if (rst_n) cover (u_stats.u_hist.queue_full);
   end
