@@ -350,6 +350,9 @@ Runs
        half of the AXI arbiter by k-induction at depth 4 with
        ``MAX_OUTSTANDING_READS`` = 8, and the ``cover`` task looks for a
        full ID pool, a full pixel class and the wait limit within 16 steps.
+       The ``prove`` task of ``dv/formal/tsh_stats.sby`` proves by
+       k-induction at depth 24 that the histogram queue of the statistics
+       unit never overflows, and its ``cover`` task fills the queue.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -804,6 +807,18 @@ width by height in pixels.
        busy share, the margin, the clocks per window and the end of the
        last window after the input frame are reported (``measure fft``).
      - FFT engine share of the frame time
+   * - ``hist_lut``
+     - default 65
+     - The scene of ``histogram`` with σ 6, six frames, and a NOISE_LUT
+       written while the frame before is in progress, so that each frame
+       commits its own. Even frames take a sigma of half a code, under
+       which no block is flat, and odd frames 6 codes. HIST entry 129
+       polled.
+     - In the model every even frame publishes an empty histogram, at
+       least two odd frames fill entry 129 with half of the blocks, and the
+       last publication is frame 5 (``measure histogram``). The final
+       register check compares HIST with frame 5.
+     - Statistics read of the noise LUT under the frame's own tag
 
 Cover points
 ------------

@@ -1570,6 +1570,7 @@ task automatic run_test(input string name);
     "fft_busy": test_fft_busy();
     "status_random": test_status_random();
     "stats_pan": test_stats_pan();
+    "hist_lut": test_hist_lut();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1597,6 +1598,87 @@ task automatic check_test(input string name);
     "fft_busy": check_fft_busy();
     "status_random": check_status_random();
     "stats_pan": check_stats_pan();
+    "hist_lut": check_hist_lut();
     default: ;
   endcase
+endtask
+
+// The histogram scene with a NOISE_LUT that changes at every commit. Even frames get a sigma
+// under which no block is flat, odd frames one under which every block is, so each frame's
+// counts show which frame's LUT the statistics unit used.
+localparam int HIST_LUT_FRAMES = 6;
+localparam int HIST_LUT_LOW_SIGMA = 8;
+
+function automatic int hist_lut_sigma(input int frame);
+  return frame % 2 == 1 ? 16 * hist_sigma : HIST_LUT_LOW_SIGMA;
+endfunction
+
+task automatic write_hist_lut(input int frame);
+  for (int k = 0; k < NOISE_LUT_ENTRIES; k++)
+    write(REG_NOISE_LUT + 12'(4 * k), 32'(hist_lut_sigma(frame)));
+endtask
+
+task automatic test_hist_lut();
+  hist_sigma = 6;
+  configure(256, 128, 1'b1);
+  write(REG_STRENGTH, 32'h0040_8080);
+  write(REG_MOTION, 32'h0020_FF40);
+  write_hist_lut(0);
+  random_traffic();
+  busy_memory();
+  poll_list = '{REG_HIST + 12'(4 * hist_expected_entry())};
+  start_polling();
+
+  // each LUT is written while the frame before it is in progress
+  for (int k = 0; k < HIST_LUT_FRAMES; k++) begin
+    tsh_frame frame;
+    if (k > 0) begin
+      wait_line(k - 1, 64);
+      write_hist_lut(k);
+    end
+    frame = new(frame_width, frame_height);
+    frame.pattern = PATTERN_FLAT;
+    frame.flat_luma = HIST_LUMA;
+    frame.noise = hist_sigma;
+    frame.noise_seed = hash32(seed, k, 29);
+    send(frame);
+  end
+endtask
+
+task automatic check_hist_lut();
+  int blocks;
+  int expected_entry;
+  int last;
+  int filled;
+  logic [31:0] seen;
+  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
+  expected_entry = hist_expected_entry();
+  filled = 0;
+
+  // the model must show the pattern that the test relies on
+  for (int p = 0; p < tsh_model_publications(); p++) begin
+    int frame;
+    int total;
+    int count;
+    frame = tsh_model_published_frame(p);
+    if (frame < 0) continue;
+    total = 0;
+    for (int entry = 0; entry < 256; entry++)
+      total += int'(tsh_model_published(p, int'(REG_HIST) + 4 * entry));
+    count = int'(tsh_model_published(p, int'(REG_HIST) + 4 * expected_entry));
+    $display("measure histogram: frame %0d sigma %0d, %0d blocks counted, %0d at entry %0d",
+             frame, hist_lut_sigma(frame), total, count, expected_entry);
+    if (frame % 2 == 0 && total != 0)
+      tb_fail($sformatf("the model counts %0d flat blocks in frame %0d", total, frame));
+    if (frame % 2 == 1 && count >= blocks / 2) filled++;
+  end
+  last = tsh_model_publications() - 1;
+  if (tsh_model_published_frame(last) != HIST_LUT_FRAMES - 1)
+    tb_fail($sformatf("the last publication is frame %0d", tsh_model_published_frame(last)));
+  if (filled < 2)
+    tb_fail($sformatf("only %0d odd frames fill entry %0d", filled, expected_entry));
+
+  read(REG_HIST + 12'(4 * expected_entry), seen);
+  if (seen != tsh_model_published(last, int'(REG_HIST) + 4 * expected_entry))
+    tb_fail($sformatf("HIST entry %0d reads %0d", expected_entry, seen));
 endtask
