@@ -145,17 +145,24 @@ wall-clock limit is not a kill and fails the run.
 
 A mutant that survives its test is accepted only with outcome ``proved`` or
 ``waived``. ``dv/mutants/prove_mutant.sh`` writes the mutant plainly into a
-copy of its file and tries eqy on the module first, which proves it when
-every register matches by name and every partition is equal. A fault in a
-reset value leaves one register different, so the script then builds a
-miter of the two modules with Yosys, starts both copies from the state after
-reset with every register that has no reset at zero in both, and proves with
-abc pdr that no input sequence makes an output differ. The run fails if
+copy of its file and tries eqy on the module first. eqy matches the
+registers of the two designs by name and proves every partition between
+matched points unbounded with abc pdr. Its sat strategy was not used,
+because it passed register faults that reach the outputs. A register that
+differs only while nothing reads it would cut the proof at a false
+difference, so ``dv/mutants/unmatched.tsv`` lists, per mutant, the state
+kept out of the match. Leaving a net out of the match merges partitions and
+never drops an output from the comparison.
+
+A fault in a reset value leaves one register different in every state
+before its first load, so eqy cannot close. The script then builds a miter
+of the two modules with Yosys, starts both copies from the state after
+reset with every register that has no reset at zero in both, and proves
+with abc pdr that no input sequence makes an output differ. The run fails if
 neither proof closes. Both proofs were checked to fail on faults that the
-tests kill (mutant 6 under eqy, a wrong line length in the framer under the
-miter). At most two mutants may be waived, each
-with its reason below. The script prints one line per mutant and the counts,
-and fails on a survivor that is neither proved nor waived.
+tests kill or that reach the outputs (a stuck ``end_pending`` and an
+inverted ``row_tag`` in the row scan under eqy, a wrong line length in the
+framer under the miter).
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +223,14 @@ Survivors
    * - Id
      - Line
      - Outcome and reason
+   * - 2
+     - ``tsh_row_scan.sv`` 168
+     - Proved equivalent by eqy (abc pdr, with ``row_open``, ``end_pending``
+       and ``frame_active`` unmatched). The fault leaves ``row_open`` set
+       after a line with ``eof`` that is not the eighth of its row, but that
+       take also sets ``end_pending``, the frame closes in the next step,
+       and nothing reads ``row_open`` until the next frame's first line
+       writes it.
    * - 3
      - ``tsh_cache.sv`` 133
      - Waived. The fault sets ``forced_valid`` at reset instead of clearing
@@ -223,17 +238,17 @@ Survivors
        cache document leaves lookups and reads before the first rotation
        after reset undefined, and that rotation's invalidation clears
        ``forced_valid``, so no defined lookup sees the reset value. A test
-       would have to use the cache outside its specification.
+       would have to use the cache outside its specification, and the cache
+       is too large for the miter.
    * - 11
      - ``tsh_matcher_rows.sv`` 77
-     - Proved equivalent by eqy (sat strategy, every partition of
-       ``tsh_matcher_rows``). The line only sets the default of the row
-       descriptor, and every field of the descriptor is assigned after it.
+     - Proved equivalent by eqy (abc pdr). The line only sets the default of
+       the row descriptor, and every field of the descriptor is assigned
+       after it.
    * - 23
      - ``tsh_ingress_framer.sv`` 271
-     - Proved equivalent from reset by a SymbiYosys miter (abc pdr,
-       unbounded). The fault changes the reset value of ``last_beat``, and
-       a frame start loads it before it is read: ``at_last`` is used only in
-       the LINE and PAD states, which only a start reaches, and
-       ``word_last`` is masked in the clock of the start. eqy cannot match
-       the two ``last_beat`` registers, so its proof does not close.
+     - Proved equivalent from reset by the miter (abc pdr). The fault changes
+       the reset value of ``last_beat``, and a frame start loads it before
+       it is read: ``at_last`` is used only in the LINE and PAD states,
+       which only a start reaches, and ``word_last`` is masked in the clock
+       of the start.
