@@ -142,6 +142,12 @@ wall-clock limit is not a kill and fails the run.
    * - ``ram <run>``
      - RAM, FIFO and skid buffer testbench of ``make test-ram``
      - The run exits with 0, prints a ``PASS`` line and no ``FAIL`` line
+   * - ``formal <sby file> <task>``
+     - A SymbiYosys task of ``dv/formal``, run by
+       ``dv/mutants/formal_mutant.sh`` on a copy of ``rtl/`` with the mutant
+       written plainly, because a proof cannot read a plusarg
+     - The task ends with PASS. A task that ends without PASS or FAIL is no
+       result and fails the run
 
 A mutant that survives its test is accepted only with outcome ``proved`` or
 ``waived``. ``dv/mutants/prove_mutant.sh`` writes the mutant plainly into a
@@ -199,8 +205,8 @@ later test kills names that test.
      - Waived
    * - Control
      - 15
-     - 14
-     - 0
+     - 13
+     - 1
      - 1
    * - Datapath
      - 15
@@ -209,9 +215,21 @@ later test kills names that test.
      - 0
    * - Total
      - 30
-     - 27
-     - 2
+     - 26
+     - 3
      - 1
+
+Three mutants passed every test that existed when they were drawn and are
+killed by checks written for them. Mutant 15 (the vertical range limit of
+the peak fit) is killed by ``pan`` 64, a vertical pan beyond the range,
+whose peaks the fit must drop. Mutant 5 (the noise LUT of context 0 for
+the statistics) is killed by ``hist_lut`` 65, which commits a new NOISE_LUT
+with every frame. Mutant 28 (the statistics queue hold without the jobs in
+flight) is killed by the statistics unit's proof in
+``dv/formal/tsh_stats.sby``. No top-level input brings that queue within
+four entries of its limit, because its entries come only from filtered
+blocks, which arrive at most about one in ten clocks, so only the unit
+proof with free inputs reaches it.
 
 Survivors
 ---------
