@@ -146,13 +146,13 @@ Standard-cell area per unit at the slow corner, before placement, from
 | tsh_filter | 23,025.6 | 164,979 | 28,113 | 4 | 32,768 | 1,649.1 |
 | tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
 | tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
-| tsh_matcher | 10,548.5 | 74,770 | 12,988 | 4 | 5,888 | 1,297.4 |
-| tsh_linebuf | 7,693.2 | 78,562 | 1,992 | 120 | 983,040 | 1,411.4 |
+| tsh_matcher | 10,791.2 | 77,109 | 13,042 | 4 | 5,888 | 1,297.4 |
+| tsh_linebuf | 8,501.1 | 85,646 | 2,961 | 120 | 983,040 | 1,244.0 |
 | tsh_search | 7,097.7 | 54,944 | 5,562 | 0 | 0 | 1,297.3 |
 | tsh_fft | 6,624.5 | 53,035 | 4,023 | 32 | 47,104 | 1,514.7 |
 | tsh_ingress | 4,207.5 | 29,850 | 5,628 | 1 | 8,192 | 1,599.4 |
 | tsh_ctrl | 3,597.3 | 25,968 | 4,279 | 0 | 0 | 1,615.7 |
-| tsh_writer | 3,267.7 | 23,785 | 4,048 | 0 | 0 | 1,889.0 |
+| tsh_writer | 3,530.0 | 26,564 | 4,062 | 0 | 0 | 1,812.1 |
 | tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
 | tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
 | Total | 148,009.5 | 1,163,419 | 132,899 | 281 | 1,769,856 | |
@@ -198,10 +198,12 @@ run in every `make test` and are reported as failures without failing it.
   (`truncated_long` held at most 65 lines), but a run of searched narrow
   frames would hold the input off. This is extrapolated from the measured
   rate, and no test runs such a sequence.
-- The line buffer's 40- and 80-line layouts have not been synthesized with
-  the rest of the design (line meta of 80 entries, 80-to-1 selection in
-  every client), and the drain at a layout change is exercised only by
-  `random` on the min build.
+- The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
+  buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
+  `synth-unit-tsh_writer`), mostly the 80 entries of line meta and their
+  80-to-1 selection. The drain at a layout change is exercised only by
+  `random` on the min build, its length is not measured, and the clocks the
+  raster loses to the ingress on a shared bank are not counted.
 - `pan` on the 4096-pixel build (seed 40, 4096 x 128, a known failure)
   differs from the model at frame 1, line 0, beat 1016 (pixels 4064 to
   4067, block column 254). Frame 1 follows a restarted frame and searches
@@ -258,12 +260,12 @@ run in every `make test` and are reported as failures without failing it.
   rotation without lookups. The model sets AUX_READ only for searched
   blocks, so a vector read error in such a frame would differ, and no test
   combines the two.
-- The filter's count of retired columns, which lets the tile writer read a
-  column as soon as its block is final, is a new signal between the filter
-  and the writer that the design review table does not yet cover.
-- The Memories document gives the planned array shapes of the FFT
-  buffers, the peak table and the error row. The unit documents give the
-  arrays as built.
+- The RAM wrapper testbench runs the shapes 1024x36, 1024x32, 256x48,
+  1920x10 and 4096x10, not every shape of the Memories table (the 128x256
+  decimated-luma queue among them).
+- The top's checker of the OR-merged event buses holds its own table of
+  which unit owns which field, and nothing checks it against the unit
+  checkers.
 - Frames of one or two windows arriving faster than the FFT engine can
   process them can lose a late peak entry (Correlation and peak unit,
   Throughput). Late windows are reached at the top level only on frames of
@@ -289,4 +291,10 @@ run in every `make test` and are reported as failures without failing it.
   `forced_valid`, because lookups before the first rotation after reset
   are not defined. The proof of the framer's reset-value mutant assumes
   that every register without a reset starts at zero in both copies. Each
-  mutant runs against one test only. `make pnr` does not exist yet.
+  mutant runs against one test only. Mutant 28 (the statistics queue hold)
+  is caught only by the unit's proof, because no top-level input brings the
+  queue within four entries of its limit, and that proof treats the MC
+  fetch as holding any number of jobs. The equivalence proofs compare the
+  module's outputs, not the bound checkers' view of its internal state.
+  The arbiter proof runs at 8 IDs, so the branch that only a 32-ID pool
+  builds is checked in simulation only. `make pnr` does not exist yet.
