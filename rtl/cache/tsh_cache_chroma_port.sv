@@ -96,7 +96,7 @@ module tsh_cache_chroma_port
     if (SPLIT) begin
       if (tag_second) begin
         box.tc_lo = request_box.tc_lo + tc_t'(2);
-      end else if (request_box.tc_hi > request_box.tc_lo + tc_t'(1)) begin
+      end else if ({1'b0, request_box.tc_hi} > {1'b0, request_box.tc_lo} + (TC_BITS + 1)'(1)) begin
         box.tc_hi    = request_box.tc_lo + tc_t'(1);
         more_columns = 1'b1;
       end
@@ -165,11 +165,14 @@ module tsh_cache_chroma_port
   way_t [LINES-1:0] line_way;
   logic [LINES-1:0] line_found;
 
+  // the column is formed one bit wider, so it cannot wrap past the last one
   for (genvar k = 0; k < LINES; k++) begin : g_line
-    line_t line;
-    assign line.hr = box.hr_lo;
-    assign line.tc = box.tc_lo + tc_t'(k);
-    assign line_present[k] = line.tc <= box.tc_hi;
+    wide_line_t wide;
+    line_t      line;
+    assign wide.hr = {1'b0, box.hr_lo};
+    assign wide.tc = {1'b0, box.tc_lo} + (TC_BITS + 1)'(k);
+    assign line = narrow(wide);
+    assign line_present[k] = wide.tc <= {1'b0, box.tc_hi};
     assign line_set[k] = set_t'(set_of(line, 1'b1, QB));
     assign line_found[k] = probe_hit[line_set[k]];
     assign line_way[k] = way_t'(probe_way[line_set[k]]);

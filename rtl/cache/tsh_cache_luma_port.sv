@@ -127,11 +127,16 @@ module tsh_cache_luma_port
   way_t [LINES-1:0] line_way;
   logic [LINES-1:0] line_found;
 
+  // A line past the last tile column or half-tile row of the largest frame
+  // is formed one bit wider, so it cannot wrap to column or row 0 and read
+  // as present.
   for (genvar k = 0; k < LINES; k++) begin : g_line
-    line_t line;
-    assign line.hr = box.hr_lo + hr_t'(k / 3);
-    assign line.tc = box.tc_lo + tc_t'(k % 3);
-    assign line_present[k] = line.hr <= box.hr_hi && line.tc <= box.tc_hi;
+    wide_line_t wide;
+    line_t      line;
+    assign wide.hr = {1'b0, box.hr_lo} + (HR_BITS + 1)'(k / 3);
+    assign wide.tc = {1'b0, box.tc_lo} + (TC_BITS + 1)'(k % 3);
+    assign line = narrow(wide);
+    assign line_present[k] = in_box(wide, box);
     assign line_set[k] = set_t'(set_of(line, 1'b0, QB));
     assign line_found[k] = probe_hit[line_set[k]];
     assign line_way[k] = way_t'(probe_way[line_set[k]]);
