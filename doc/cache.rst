@@ -417,6 +417,11 @@ data         c + 3  select rows and columns with edge clamping
 response     c + 4  ``rsp_valid`` for one clock
 ===========  =====  ===============================================================
 
+The tag stage clamps the region as a lookup does, and the read touches only
+the lines between its clamped corners. At the last tile column or half-tile
+row of the largest frame, the lines beyond the region must not wrap to column
+or row 0, so the port forms them one bit wider than a line address.
+
 The luma port takes one read per clock. ``read_mc`` wins when both clients
 request, and ``read_match.req_ready`` is low in that clock. A read that waits in
 the bank stage holds the stages behind it and deasserts ``req_ready``. The
@@ -430,7 +435,9 @@ Checker
 ``tsh_cache_chk`` is bound to every ``tsh_cache`` by ``tsh_cache_binds``. It
 checks that no line or pin survives rotation, that rotation waits for fills,
 that every clean read touches only valid lines pinned for a block still in
-flight, that the sweep releases every lapsed pin of the set it visits, that an
+flight, that a read finds every line of its region resident unless the line
+is listed, the frame is in pass-through or the block fell back, that the sweep
+releases every lapsed pin of the set it visits, that an
 address has at most one line, that pending lines and busy MSHRs match, that
 every R beat belongs to an outstanding read and RLAST comes exactly on its last
 beat, that no tag is reused while outstanding, that reads in flight stay within

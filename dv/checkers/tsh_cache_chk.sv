@@ -77,6 +77,12 @@ module tsh_cache_chk
     input logic [2:0][CHROMA_SET_BITS-1:0] chroma_set,
     input logic [2:0][CHROMA_WAY_BITS-1:0] chroma_way,
 
+    // reads leaving the tag stage with a line of their region not resident
+    input logic luma_probe,
+    input logic luma_missing,
+    input logic chroma_probe,
+    input logic chroma_missing,
+
     // miss handling
     input logic       [      MSHRS-1:0] mshr_busy,
     input logic       [      MSHRS-1:0] mshr_issued,
@@ -204,6 +210,17 @@ module tsh_cache_chk
       end
     end
   end
+
+  // Only a listed line, pass-through or a fallen-back block may leave a line
+  // of a read out of the cache, so any other missing line is a client read
+  // ahead of its lookup or a line the port formed outside the region.
+  luma_read_resident :
+  assert property (luma_probe |-> !luma_missing)
+  else $error("cache: luma read touches a line that is not resident");
+
+  chroma_read_resident :
+  assert property (chroma_probe |-> !chroma_missing)
+  else $error("cache: chroma read touches a line that is not resident");
 
   luma_read_pinned :
   assert property (!luma_read_bad)
