@@ -10,11 +10,14 @@ module tsh_tb_tests #(
   import tsh_pkg::*;
   import tsh_tb_pkg::*;
 
+  // A reference buffer of a 4096 x 4096 frame takes 64 MiB, so no frame
+  // size lets one buffer run into the next. The span after the three buffers
+  // is left free for the one that a base test moves there.
   localparam longint REF_AREA = 64'h01_0000_0000;
-  localparam longint REF_SPAN = 64'h00_0100_0000;
-  localparam longint DEC_AREA = 64'h01_0400_0000;
-  localparam longint SPEC_AREA = 64'h01_0500_0000;
-  localparam longint VEC_AREA = 64'h01_0600_0000;
+  localparam longint REF_SPAN = 64'h00_0400_0000;
+  localparam longint DEC_AREA = 64'h01_1000_0000;
+  localparam longint SPEC_AREA = 64'h01_1100_0000;
+  localparam longint VEC_AREA = 64'h01_1200_0000;
   localparam int unsigned REG_TOP = 12'h600;
   localparam int PEAK_WINDOW_CLOCKS = 5000;
   localparam int PEAK_ROW_CLOCKS = 5000;
