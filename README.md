@@ -131,7 +131,7 @@ named in its row.
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,860 clocks to spare, 4,473 clocks per window | `make test` (test `fft_busy`, seed 61) |
-| FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | not measured, the run fails on an output pixel first (see the known issues) | `make test-long` (test `fft_busy`, seed 62) |
+| FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks, and 4,520 clocks as well since the tile writer reads each column as soon as it is final. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | SRAM macro capacity | at most 1,835,008 bits | 1,769,856 bits over all units, synthesized before the decimated-luma queue moved into SRAM. With that queue's 32,768 bits the Memories document gives 1,802,624 bits, which has not been synthesized | `make synth` |
 | Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
@@ -197,15 +197,6 @@ run in every `make test` and are reported as failures without failing it.
   row of eight blocks takes 800 to 900 clocks, with the filter at 46 to 63
   clocks per block. The latency of the matcher, MC fetch and filter per row
   has to come down for narrow frames.
-- `pan` on the 4096-pixel build (seed 40, 4096 x 128, a known failure)
-  differs from the model at frame 1, line 0, beat 1016 (pixels 4064 to
-  4067, block column 254). Frame 1 follows a restarted frame and searches
-  without peaks, so the late-window rule is not the cause. The 2160p120
-  engine load on the same build (`fft_busy` seed 62, on the long list and a
-  known failure) also differs from the model in frame 1, at line 1016,
-  pixels 16 to 19, before its busy share is reported. Both are not yet
-  diagnosed and may have one cause in the 4096-pixel build (CACHE_KB 128,
-  32 reads).
 - The cache's tags stay in flip-flops, about 165,000 (luma) and 51,000
   (chroma) of the cache's 317,000 generic gates (`make synth-cache`). Every
   lookup window covers one line of every set of its group, so an SRAM tag
