@@ -978,9 +978,8 @@ The rows follow the tables of the Design review document.
    * - The FFT engine load is about 77%, not 37%
      - ``fft_busy`` 61 and 63, and 62 in ``make test-long``
      - Covered at 1080p480 by ``fft_busy`` 61, which measured 80.5% of the
-       frame time, and on 640-pixel lines by ``fft_busy`` 63 with at most
-       83.4%. The 2160p120 load (``fft_busy`` 62) fails on an output pixel of
-       frame 1 before its share is reported, a known failure.
+       frame time, on 640-pixel lines by ``fft_busy`` 63 with at most
+       83.4%, and at 2160p120 by ``fft_busy`` 62 with 79.9%.
    * - A restarted frame leaves no peaks, and a fast pan then declares a
        scene cut on every frame
      - ``pan_restart``, ``scene_cut``, ``fast_pan``, bit-exact against the
@@ -1187,12 +1186,11 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Seven lines of the test list are known failures, each with its reason in
+* Six lines of the test list are known failures, each with its reason in
   the known issues of the overview. ``truncated_long`` default 7 holds the
   input off on 128-pixel lines. ``filter_pan`` default 43 gains 1.55 dB on a
-  half-pel pan against 6 dB. ``pan`` max 40 differs from the model at frame
-  1 on the 4096-pixel build, not yet diagnosed. ``traffic`` default 55 to 58
-  miss 1.35 frame sizes on 24-line vertical and diagonal pans.
+  half-pel pan against 6 dB. ``traffic`` default 55 to 58 miss 1.35 frame
+  sizes on 24-line vertical and diagonal pans.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a
@@ -1204,15 +1202,13 @@ Not verified yet
   documents. A different encoding shows as a failed test.
 * ``CACHE_KB`` and ``MAX_OUTSTANDING_READS`` are built only at the corners
   of each range. The widest frame of the cache unit testbench is 1920
-  pixels.
+  pixels, except the edge reads of ``edges_wide``.
 * No test issues an APB address with bits 1 and 0 set or wraps a counter.
   No test combines a vector read error with a frame restarted by a scene
   cut.
 * The write stall limit is measured at one phase only (line 515 of a
   restarted frame), and no test fills the decimated-luma sample queue to
   its limit.
-* The 2160p120 engine load (``fft_busy`` max 62, on the long list) differs
-  from the model at frame 1, line 1016, and is a known failure.
 * ``make coverage`` is not part of ``make ci``, and its target fails. Its
   figures, its missed cover points and the untested state of its build
   half are given in Coverage.
@@ -1630,6 +1626,10 @@ Tests
      - Luma and chroma lookups and reads of 20 × 5 regions partly and wholly
        outside a 1280 × 720 frame on every side and at every corner
      - Each lookup completes within 2,000 clocks
+   * - ``edges_wide``
+     - The reads of ``edges`` on a 4096 × 4096 frame, whose last tile
+       column and half-tile row are the largest that a line address holds
+     - As ``edges``
    * - ``random``
      - Three frames of about 240 blocks each (1920 × 1080 block rows 0 and
        1 at one base, rows 66 and 67 at a second base, 1920 × 136 rows 15
@@ -1747,7 +1747,7 @@ Results
 ~~~~~~~
 
 ``make test-cache`` was run on the three builds with the seeds of the test
-list. Every one of the 46 runs passed. Building the three takes about
+list. Every one of the 49 runs passed. Building the three takes about
 3.5 minutes each with ``--build-jobs 2``, and the runs take 71 seconds in
 all.
 
@@ -1759,9 +1759,9 @@ all.
      - default
      - small
      - large
-   * - ``edges``, ``set_full``, ``mshr_full``, ``rotation``, ``m1``, ``m2``,
-       ``p1``, ``p2``, ``p3``, ``p4``, ``error_table``, ``full_load``,
-       ``block_numbers``, ``reset_traffic``
+   * - ``edges``, ``edges_wide``, ``set_full``, ``mshr_full``, ``rotation``,
+       ``m1``, ``m2``, ``p1``, ``p2``, ``p3``, ``p4``, ``error_table``,
+       ``full_load``, ``block_numbers``, ``reset_traffic``
      - pass
      - pass
      - pass

@@ -139,13 +139,22 @@
   endtask
 
   task automatic test_edges();
+    edges_of(1280, 720);
+  endtask
+
+  // the last tile column and half-tile row of the largest frame
+  task automatic test_edges_wide();
+    edges_of(4096, 4096);
+  endtask
+
+  task automatic edges_of(input int frame_width, input int frame_height);
     int frame_index;
     int width;
     int height;
     int xs[5];
     int ys[5];
     int block;
-    frame_index = new_frame(BASE_A, 1280, 720);
+    frame_index = new_frame(BASE_A, frame_width, frame_height);
     width = frames[frame_index].width;
     height = frames[frame_index].height;
     rotate_to(frame_index);
@@ -1089,6 +1098,7 @@
     case (name)
       "random": test_random();
       "edges": test_edges();
+      "edges_wide": test_edges_wide();
       "set_full": test_set_full();
       "mshr_full": test_mshr_full();
       "rotation": test_rotation();
