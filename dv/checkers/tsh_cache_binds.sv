@@ -60,11 +60,11 @@ bind tsh_cache tsh_cache_chk #(
     .chroma_set         (u_chroma_port.bank_set),
     .chroma_way         (u_chroma_port.bank_way),
     .luma_probe         (u_luma_port.tag_valid && u_luma_port.bank_load),
-    .luma_missing       (|(u_luma_port.line_present & ~u_luma_port.line_found) &&
-                         !u_luma_port.listed && !u_luma_port.skipped),
+    .luma_absent        (u_luma_port.line_present & ~u_luma_port.line_found),
+    .luma_excused       (u_luma_port.listed || u_luma_port.skipped),
     .chroma_probe       (u_chroma_port.tag_valid && u_chroma_port.bank_load),
-    .chroma_missing     (|(u_chroma_port.line_present & ~u_chroma_port.line_found) &&
-                         !u_chroma_port.listed && !u_chroma_port.skipped),
+    .chroma_absent      (u_chroma_port.line_present & ~u_chroma_port.line_found),
+    .chroma_excused     (u_chroma_port.listed || u_chroma_port.skipped),
     .mshr_busy          (u_mshr.busy),
     .mshr_issued        (u_mshr.issued),
     .mshr_chroma        (u_mshr.line_chroma),

@@ -78,10 +78,12 @@ module tsh_cache_chk
     input logic [2:0][CHROMA_WAY_BITS-1:0] chroma_way,
 
     // reads leaving the tag stage with a line of their region not resident
-    input logic luma_probe,
-    input logic luma_missing,
-    input logic chroma_probe,
-    input logic chroma_missing,
+    input logic       luma_probe,
+    input logic [5:0] luma_absent,
+    input logic       luma_excused,
+    input logic       chroma_probe,
+    input logic [2:0] chroma_absent,
+    input logic       chroma_excused,
 
     // miss handling
     input logic       [      MSHRS-1:0] mshr_busy,
@@ -215,11 +217,11 @@ module tsh_cache_chk
   // of a read out of the cache, so any other missing line is a client read
   // ahead of its lookup or a line the port formed outside the region.
   luma_read_resident :
-  assert property (luma_probe |-> !luma_missing)
+  assert property (luma_probe && !luma_excused |-> luma_absent == '0)
   else $error("cache: luma read touches a line that is not resident");
 
   chroma_read_resident :
-  assert property (chroma_probe |-> !chroma_missing)
+  assert property (chroma_probe && !chroma_excused |-> chroma_absent == '0)
   else $error("cache: chroma read touches a line that is not resident");
 
   luma_read_pinned :
