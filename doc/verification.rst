@@ -1201,10 +1201,9 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Six lines of the test list are known failures, each with its reason in
-  the known issues of the overview. ``truncated_long`` default 7 holds the
-  input off on 128-pixel lines. ``filter_pan`` default 43 gains 1.55 dB on a
-  half-pel pan against 6 dB. ``traffic`` default 55 to 58 miss 1.35 frame
+* Five lines of the test list are known failures, each with its reason in
+  the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
+  on a half-pel pan against 6 dB. ``traffic`` default 55 to 58 miss 1.35 frame
   sizes on 24-line vertical and diagonal pans.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
