@@ -203,6 +203,14 @@ int tsh_model_commit_status(int frame)
   return tsh_model.commit_status[frame];
 }
 
+/* 1 when the frame was searched, 0 when it was restarted, also by a scene cut, or left unchanged */
+int tsh_model_commit_searched(int frame)
+{
+  if (frame < 0 || frame >= tsh_model.commits || frame >= TSH_COMMIT_HISTORY)
+    return -1;
+  return tsh_model.commit_searched[frame];
+}
+
 const tsh_context_t *tsh_model_context(void)
 {
   return &tsh_model.frame.ctx;

@@ -27,6 +27,7 @@ unsigned tsh_model_published(int index, int addr);
 int tsh_model_published_frame(int index);
 unsigned tsh_model_status_ever(int addr);
 int tsh_model_commit_status(int frame);
+int tsh_model_commit_searched(int frame);
 
 #ifdef __cplusplus
 }

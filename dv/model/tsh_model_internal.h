@@ -225,6 +225,7 @@ typedef struct {
   int committed_any;
   int commits;
   uint8_t commit_status[TSH_COMMIT_HISTORY];
+  uint8_t commit_searched[TSH_COMMIT_HISTORY];
 
   /* rotation */
   int rotation;

@@ -290,8 +290,10 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
   regs->frame_in = (regs->frame_in + 1) & TSH_COUNTER_MASK;
   tsh_model.committed_any = 1;
   next->commit = tsh_model.commits++;
-  if (next->commit < TSH_COMMIT_HISTORY)
+  if (next->commit < TSH_COMMIT_HISTORY) {
     tsh_model.commit_status[next->commit] = (uint8_t)status_value_of(next);
+    tsh_model.commit_searched[next->commit] = next->process == TSH_PROCESS_SEARCH;
+  }
 }
 
 void tsh_regs_error(uint32_t bits)

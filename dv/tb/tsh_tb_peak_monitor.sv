@@ -29,7 +29,6 @@ module tsh_tb_peak_monitor (
   bit late_seen[longint];
   longint requests_total = 0;
   longint not_ready_total = 0;
-  longint late_total = 0;
   longint early_not_ready_total = 0;
 
   // tags follow the commits, so the live frame with a tag is the newest one that has it
@@ -47,13 +46,24 @@ module tsh_tb_peak_monitor (
     return not_ready.exists(frame) ? not_ready[frame] : 0;
   endfunction
 
+  // The model commits a frame only when its input reaches the model, after the
+  // answers, so the frames that cannot be late are left out when the count is read.
   function automatic int late_of(input int frame);
+    if (tsh_model_commit_searched(frame) == 0) return 0;
+    if (frame > 0 && tsh_model_commit_searched(frame - 1) == 0) return 0;
     return late_windows.exists(frame) ? late_windows[frame] : 0;
   endfunction
 
+  function automatic longint late_total();
+    longint total = 0;
+    foreach (late_windows[frame]) total += late_of(frame);
+    return total;
+  endfunction
+
   // A window is late when it is not ready for the own request of its first block. Blocks ask
-  // three times each in block order, so the request number gives the block. Frames after a
-  // restarted commit search without peaks and have no late window.
+  // three times each in block order, so the request number gives the block. A frame that is
+  // not searched, and a frame after one, has no late window. The model says which frames those
+  // are, because a restart by a scene cut is not visible at the ports.
   function automatic void count_late(input request_t request);
     int width;
     int height;
@@ -80,8 +90,8 @@ module tsh_tb_peak_monitor (
     key = longint'(request.frame) * WINDOWS + request.wy * (1 << WINDOW_COL_BITS) + request.wx;
     if (late_seen.exists(key)) return;
     late_seen[key] = 1'b1;
-    late_windows[request.frame] = late_of(request.frame) + 1;
-    late_total++;
+    late_windows[request.frame] = (late_windows.exists(request.frame) ?
+        late_windows[request.frame] : 0) + 1;
   endfunction
 
   final begin

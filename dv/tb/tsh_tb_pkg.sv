@@ -67,6 +67,7 @@ package tsh_tb_pkg;
   import "DPI-C" function int tsh_model_published_frame(input int index);
   import "DPI-C" function int unsigned tsh_model_status_ever(input int addr);
   import "DPI-C" function int tsh_model_commit_status(input int frame);
+  import "DPI-C" function int tsh_model_commit_searched(input int frame);
 
   // simulator error count, so that assertion failures end the test
   import "DPI-C" function int tsh_tb_error_count();

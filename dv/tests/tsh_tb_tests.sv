@@ -530,7 +530,7 @@ module tsh_tb_tests #(
 
   function automatic longint late_windows_seen();
 `ifdef TSH_TB_CORRELATION
-    return tsh_tb_top.u_peaks.late_total;
+    return tsh_tb_top.u_peaks.late_total();
 `else
     return 0;
 `endif
