@@ -28,6 +28,14 @@ mkdir -p "$tree" "$results"
 rsync -a --exclude=/build --exclude=/.git "$root/" "$tree/"
 python3 "$here/switch.py" "$table" "$tree" || { echo "mutants: the table does not apply"; exit 1; }
 
+# the proofs need no build, so they run beside the builds and tests
+proof_pids=()
+while IFS=$'\t' read -r id outcome; do
+  [ "$outcome" = proved ] || continue
+  { "$here/prove_mutant.sh" "$id" > "$results/$id.proof" 2>&1; echo $? > "$results/$id.proof_rc"; } &
+  proof_pids+=($!)
+done < <(rows "$@" | cut -f1,9)
+
 # the harnesses and builds that the named tests need
 harnesses=$(rows "$@" | awk -F'\t' '{ split($8, t, " ")
   if (t[1] == "top") print "top", t[3]; else if (t[1] == "cache") print "cache", t[3];
@@ -130,6 +138,8 @@ export -f run_row
 rows "$@" | awk -F'\t' '{print $1 "\t" $8}' | xargs -P "$jobs" -d '\n' -n 1 \
   bash -c 'IFS=$'"'"'\t'"'"' read -r id spec <<< "$1"; run_row "$id" "$spec"' _
 
+for pid in "${proof_pids[@]}"; do wait "$pid"; done
+
 killed=0 proved=0 waived=0 survived=0 not_run=0
 while IFS=$'\t' read -r id unit class file line old new spec outcome; do
   base=$(awk -F'\t' -v s="$spec" '$1 == s {print $2}' <<< "$baseline")
@@ -144,7 +154,7 @@ while IFS=$'\t' read -r id unit class file line old new spec outcome; do
     verdict="not run, $spec: $status"
     not_run=$((not_run + 1))
   elif [ "$outcome" = proved ]; then
-    if "$here/prove_mutant.sh" "$id" > "$results/$id.proof" 2>&1; then
+    if [ "$(cat "$results/$id.proof_rc" 2> /dev/null)" = 0 ]; then
       verdict="survived $spec, proved equivalent ($(tail -n 1 "$results/$id.proof"))"
       proved=$((proved + 1))
     else
