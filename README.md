@@ -134,7 +134,7 @@ named in its row.
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,860 clocks to spare, 4,473 clocks per window | `make test` (test `fft_busy`, seed 61) |
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks, and 4,520 clocks as well since the tile writer reads each column as soon as it is final. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
-| SRAM macro capacity | at most 1,835,008 bits | 1,769,856 bits over all units, synthesized before the decimated-luma queue moved into SRAM. With that queue's 32,768 bits the Memories document gives 1,802,624 bits, which has not been synthesized | `make synth` |
+| SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits over all units, as the Memories document gives | `make synth` |
 | Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
 
 Standard-cell area per unit at the slow corner, before placement, from
@@ -143,19 +143,19 @@ Standard-cell area per unit at the slow corner, before placement, from
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits | Worst slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
 | tsh_cache | 51,654.5 | 427,312 | 35,832 | 78 | 500,352 | 26.0 |
-| tsh_filter | 23,025.6 | 164,979 | 28,113 | 4 | 32,768 | 1,649.1 |
+| tsh_filter | 23,158.2 | 166,158 | 28,177 | 4 | 32,768 | 1,596.2 |
 | tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
 | tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
 | tsh_matcher | 10,791.2 | 77,109 | 13,042 | 4 | 5,888 | 1,297.4 |
 | tsh_linebuf | 8,501.1 | 85,646 | 2,961 | 120 | 983,040 | 1,244.0 |
 | tsh_search | 7,097.7 | 54,944 | 5,562 | 0 | 0 | 1,297.3 |
 | tsh_fft | 6,624.5 | 53,035 | 4,023 | 32 | 47,104 | 1,514.7 |
-| tsh_ingress | 4,207.5 | 29,850 | 5,628 | 1 | 8,192 | 1,599.4 |
+| tsh_ingress | 4,263.9 | 30,493 | 5,698 | 5 | 40,960 | 1,621.3 |
 | tsh_ctrl | 3,597.3 | 25,968 | 4,279 | 0 | 0 | 1,615.7 |
 | tsh_writer | 3,530.0 | 26,564 | 4,062 | 0 | 0 | 1,812.1 |
 | tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
 | tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
-| Total | 148,009.5 | 1,163,419 | 132,899 | 281 | 1,769,856 | |
+| Total | 149,511.4 | 1,177,443 | 134,070 | 285 | 1,802,624 | |
 
 The noise table in control takes about 2,186 um^2 of control's 3,597 um^2
 (two banks of 1,536 flip-flops with their read and write paths, and the
@@ -227,10 +227,11 @@ run in every `make test` and are reported as failures without failing it.
   cache then completes the oldest block's lookup unplaced after three
   clocks and that block passes through with an error mark, which avoids
   the hang but degrades blocks on adversarial vectors.
-- Synthesis covers each unit as its own top. The matcher was synthesized
-  on the current RTL, the other units before the last changes to the
-  filter's retired-column count, the tile writer and the decimated-luma
-  queue. The whole design
+- Synthesis covers each unit as its own top. The ingress, line buffer,
+  writer, matcher and filter were synthesized on the current RTL, the
+  cache before its read ports formed their lines one bit wider, and the
+  other units before their last changes, none of which touched their
+  RTL. The whole design
   (`make synth-top`) has not been synthesized or timed, so paths across
   units and the few flip-flops of the top are not timed, and the unit runs
   give port-to-port paths 60% of the period. No figure is after placement.
