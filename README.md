@@ -135,27 +135,27 @@ named in its row.
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks, and 4,520 clocks as well since the tile writer reads each column as soon as it is final. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits over all units, as the Memories document gives | `make synth` |
-| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +26.0 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
+| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +494.6 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
 
 Standard-cell area per unit at the slow corner, before placement, from
 `make synth`:
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits | Worst slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 51,654.5 | 427,312 | 35,832 | 78 | 500,352 | 26.0 |
+| tsh_cache | 46,619.4 | 381,570 | 35,832 | 78 | 500,352 | 494.6 |
 | tsh_filter | 23,158.2 | 166,158 | 28,177 | 4 | 32,768 | 1,596.2 |
 | tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
 | tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
 | tsh_matcher | 10,791.2 | 77,109 | 13,042 | 4 | 5,888 | 1,297.4 |
 | tsh_linebuf | 8,501.1 | 85,646 | 2,961 | 120 | 983,040 | 1,244.0 |
-| tsh_search | 7,097.7 | 54,944 | 5,562 | 0 | 0 | 1,297.3 |
+| tsh_search | 7,218.3 | 55,641 | 5,561 | 0 | 0 | 1,427.6 |
 | tsh_fft | 6,624.5 | 53,035 | 4,023 | 32 | 47,104 | 1,514.7 |
 | tsh_ingress | 4,263.9 | 30,493 | 5,698 | 5 | 40,960 | 1,621.3 |
 | tsh_ctrl | 3,597.3 | 25,968 | 4,279 | 0 | 0 | 1,615.7 |
 | tsh_writer | 3,530.0 | 26,564 | 4,062 | 0 | 0 | 1,812.1 |
 | tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
 | tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
-| Total | 149,511.4 | 1,177,443 | 134,070 | 285 | 1,802,624 | |
+| Total | 144,596.9 | 1,132,398 | 134,069 | 285 | 1,802,624 | |
 
 The noise table in control takes about 2,186 um^2 of control's 3,597 um^2
 (two banks of 1,536 flip-flops with their read and write paths, and the
@@ -211,10 +211,12 @@ run in every `make test` and are reported as failures without failing it.
   lookup of up to 81 clocks that breaks the 41-clock block budget, and
   fewer ways miss the traffic target (1.477 at four luma ways on the
   (+8, +7) pan).
-- The cache's worst path before placement has +26.0 ps of slack over 74
-  logic levels (luma tag write way to `pin_chroma.ready`), mapped with the
-  ABC area script because the speed script ran for over an hour. It is
-  likely to fail after placement.
+- The cache's worst path before placement has +494.6 ps of slack over 50
+  logic levels (luma tag decision window to `pin_chroma.ready`), mapped
+  with the ABC area script because the speed script ran for over an hour.
+  The previous run of the same script gave +26.0 ps over 74 levels, so the
+  figure moves by hundreds of picoseconds between runs, and the path may
+  fail after placement.
 - On its own stream of a pan with four moving objects and 128-clock fill
   latency, the cache unit testbench reaches 61.8 clocks per block at 64 KiB
   with 24 reads, against 39.5, at 0.40 fill beats per clock. Only 13 to 20%
@@ -227,11 +229,10 @@ run in every `make test` and are reported as failures without failing it.
   cache then completes the oldest block's lookup unplaced after three
   clocks and that block passes through with an error mark, which avoids
   the hang but degrades blocks on adversarial vectors.
-- Synthesis covers each unit as its own top. The ingress, line buffer,
-  writer, matcher and filter were synthesized on the current RTL, the
-  cache before its read ports formed their lines one bit wider, and the
-  other units before their last changes, none of which touched their
-  RTL. The whole design
+- Synthesis covers each unit as its own top. Every unit but the FFT
+  engine, the correlation unit and the AXI arbiter was synthesized on the
+  current RTL, and those three have not changed since their runs. The
+  whole design
   (`make synth-top`) has not been synthesized or timed, so paths across
   units and the few flip-flops of the top are not timed, and the unit runs
   give port-to-port paths 60% of the period. No figure is after placement.
