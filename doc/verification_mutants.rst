@@ -21,7 +21,7 @@ instance headers, port connections that only name a signal, bare ``begin``
 and ``end`` lines, preprocessor lines and messages are left out. Generate
 conditions and loops (the lines that open a named ``g_`` block) are left out
 as well, because they are fixed at elaboration and the mutant build switches
-faults at run time. This leaves 5,917 lines.
+faults at run time. At the draw this left 5,917 lines.
 
 The 30 mutants are shared among the units in proportion to their candidate
 lines, by largest remainder.
@@ -82,7 +82,10 @@ lines, by largest remainder.
 
 ``shuf`` takes its random bytes from an AES-256-CTR stream keyed by the seed
 (``openssl enc -aes-256-ctr -pass pass:61219 -nosalt </dev/zero``), so the
-same seed and the same RTL give the same order.
+same seed and the same RTL give the same order. The RTL has changed since
+the draw, so the script no longer gives that order. When a change moves a
+mutated line, its row takes the new line number of the same text, and
+``switch.py`` names the line where the old text now stands.
 
 The lines were taken in drawn order and each was sorted by hand into one of
 two classes. Control logic covers state machines, counters, pointers,
