@@ -16,13 +16,9 @@ mkdir -p "$work/tree/dv"
 cp -r "$root/rtl" "$work/tree/rtl"
 cp -r "$root/dv/formal" "$work/tree/dv/formal"
 if [ "$id" != 0 ]; then
-  IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$here/mutants.tsv")
-  [ -n "${file:-}" ] || { echo "formal: no mutant $id"; exit 2; }
-  actual=$(sed -n "${line}p" "$root/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  [ "$actual" = "$old" ] || { echo "formal: $file:$line reads \"$actual\""; exit 2; }
-  NEW_TEXT=$new awk -v n="$line" \
-    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] } { print }' \
-    "$root/$file" > "$work/tree/$file"
+  file=$(python3 "$here/switch.py" "$here/mutants.tsv" "$root" --plain "$id" "$work/mutant.sv") ||
+    { echo "formal: $file"; exit 2; }
+  cp "$work/mutant.sv" "$work/tree/$file"
 fi
 
 cd "$work/tree/dv/formal"

@@ -10,19 +10,13 @@ for tool in eqy sby yosys; do
   command -v "$tool" > /dev/null || { echo "prove: $tool not found"; exit 1; }
 done
 
-IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$here/mutants.tsv")
-[ -n "${file:-}" ] || { echo "prove: no mutant $id"; exit 1; }
-top=$(awk '/^module / { sub(/[ #(].*/, "", $2); print $2; exit }' "$root/$file")
-unmatched=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$here/unmatched.tsv")
-
 # the gate is the design with the mutated line written plainly
 rm -rf "$work"
 mkdir -p "$work"
-actual=$(sed -n "${line}p" "$root/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-[ "$actual" = "$old" ] || { echo "prove: $file:$line reads \"$actual\""; exit 1; }
-NEW_TEXT=$new awk -v n="$line" \
-  'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] } { print }' \
-  "$root/$file" > "$work/gate.sv"
+file=$(python3 "$here/switch.py" "$here/mutants.tsv" "$root" --plain "$id" "$work/gate.sv") ||
+  { echo "prove: $file"; exit 1; }
+top=$(awk '/^module / { sub(/[ #(].*/, "", $2); print $2; exit }' "$root/$file")
+unmatched=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$here/unmatched.tsv")
 
 sources() {
   sed -n 's|^\(rtl/.*\.sv\)$|\1|p' "$root/rtl/tsh.f" | while read -r source; do

@@ -4,6 +4,8 @@
 Each mutated line keeps its original text and gains the faulty text under a
 run-time select, so that one build of the copy runs any mutant:
 +MUTANT=<id> selects one, and no plusarg (or 0) runs the unmutated design.
+With --plain, one mutant's file is written with the new text alone, for a
+proof that cannot read a plusarg.
 """
 import argparse
 import re
@@ -138,19 +140,63 @@ def switch(old, new, select):
     return None
 
 
+def read_table(path):
+    rows = []
+    with open(path) as table:
+        header = table.readline().rstrip("\n").split("\t")
+        for line in table:
+            if line.strip():
+                rows.append(dict(zip(header, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def line_moved(row, lines):
+    """None when the mutant's line still reads as its old text, else the report."""
+    text = lines[int(row["line"]) - 1]
+    if text.strip() == row["old text"]:
+        return None
+    found = [str(index + 1) for index, other in enumerate(lines)
+             if other.strip() == row["old text"]]
+    return (f"mutant {row['id']}: {row['file']}:{row['line']} reads \"{text.strip()}\", "
+            f"the old text is at line {', '.join(found) or 'none'}")
+
+
+def with_indent(text, replacement):
+    return text[:len(text) - len(text.lstrip())] + replacement
+
+
+def write_plain(rows, mutant, tree, output):
+    """Write the mutant's file with the new text in place of the old, for a proof."""
+    row = next((row for row in rows if row["id"] == mutant), None)
+    if row is None:
+        print(f"mutant {mutant}: no such row in the table")
+        sys.exit(1)
+    with open(f"{tree}/{row['file']}") as source:
+        lines = source.read().split("\n")
+    report = line_moved(row, lines)
+    if report:
+        print(report)
+        sys.exit(1)
+    number = int(row["line"]) - 1
+    lines[number] = with_indent(lines[number], row["new text"])
+    with open(output, "w") as target:
+        target.write("\n".join(lines))
+    print(row["file"])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("tree")
     parser.add_argument("--show", action="store_true", help="print every switched line")
+    parser.add_argument("--plain", nargs=2, metavar=("ID", "OUTPUT"),
+                        help="write one mutant plainly into OUTPUT and print its file")
     args = parser.parse_args()
 
-    rows = []
-    with open(args.table) as table:
-        header = table.readline().rstrip("\n").split("\t")
-        for line in table:
-            if line.strip():
-                rows.append(dict(zip(header, line.rstrip("\n").split("\t"))))
+    rows = read_table(args.table)
+    if args.plain:
+        write_plain(rows, args.plain[0], args.tree, args.plain[1])
+        return
 
     edits = {}
     failed = False
@@ -160,23 +206,19 @@ def main():
             with open(path) as source:
                 edits[path] = source.read().split("\n")
         lines = edits[path]
-        number = int(row["line"]) - 1
-        text = lines[number]
-        if text.strip() != row["old text"]:
-            found = [str(index + 1) for index, other in enumerate(lines)
-                     if other.strip() == row["old text"]]
-            print(f"mutant {row['id']}: {row['file']}:{row['line']} reads \"{text.strip()}\", "
-                  f"the old text is at line {', '.join(found) or 'none'}")
+        report = line_moved(row, lines)
+        if report:
+            print(report)
             failed = True
             continue
+        number = int(row["line"]) - 1
         select = f"tsh_mutant_pkg::active == 32'd{row['id']}"
         switched = switch(row["old text"], row["new text"], select)
         if switched is None:
             print(f"mutant {row['id']}: no run-time switch for \"{row['new text']}\"")
             failed = True
             continue
-        indent = text[:len(text) - len(text.lstrip())]
-        lines[number] = indent + switched
+        lines[number] = with_indent(lines[number], switched)
         if args.show:
             print(f"{row['id']:>3} {row['file']}:{row['line']}\n      {switched}")
     if failed:
