@@ -60,7 +60,12 @@ fall into few of them. With ``S`` sets in a group:
 * luma: set = class x S/4 + ((tc / 2 + 4 x (hr / 2)) mod S/4), class = 2 x (hr mod 2) + (tc mod 2)
 * chroma: set = class x S/2 + ((tc / 2 + 4 x hr) mod S/2), class = tc mod 2
 
-Divisions are by powers of two. CACHE_KB sets the group sizes as follows.
+Divisions are by powers of two. The tags of a group are held in one class bank
+per class, each with the S/4 (luma) or S/2 (chroma) sets of its class. The
+index within a bank depends only on ``tc`` / 2 and on ``hr`` / 2 (luma) or
+``hr`` (chroma), so the four lines of a luma quad, two tile columns from an
+even one by two half-tile rows from an even one, share one index in the four
+luma class banks. CACHE_KB sets the group sizes as follows.
 
 ========  ===========  ==========  ============  ===========  ========================
 CACHE_KB  Luma lines   Luma sets   Chroma lines  Chroma sets  Most lines of one
@@ -102,8 +107,8 @@ the matcher interleaves two blocks. A lookup raises the line's pin to the
 requesting block's number and never lowers it, so a lookup that arrives out of
 block order leaves the line pinned for the younger block. Deadlock freedom
 still needs each group's lookups in block order (see Pins). Overlapping
-regions look the same line up several times, which only repeats
-the pin update. The matcher and the MC fetch read a line only after its lookup
+regions of one block name the same line several times, and the repeats are
+dropped (see Duplicate lines). The matcher and the MC fetch read a line only after its lookup
 has completed, and every read must hit a valid line pinned for its block.
 
 A lookup region is clamped to the frame before lines are chosen, so it covers
@@ -113,6 +118,84 @@ zero width or height completes without touching a line. ``ready`` is asserted
 in the clock in which the last line of the region has been decided, and the tag
 writes of that decision land at the end of the next clock, before any read that
 follows the lookup reaches the tags.
+
+Walk order
+~~~~~~~~~~
+
+A region is walked in steps, and every step reads a fixed number of sets from
+each class bank of its group (see Groups and set mapping).
+
+=======  ===========================  ==============================  ===============
+Group    Step (tile columns x         Sets read per class bank        Lines per step
+         half-tile rows)
+=======  ===========================  ==============================  ===============
+luma     4 x 2                        2                               8
+chroma   2 x 2 (CACHE_KB 64 and 128)  2                               4
+chroma   2 x 1 (CACHE_KB 16 and 32)   1                               2
+=======  ===========================  ==============================  ===============
+
+A step starts on an even tile column and, where it spans two half-tile rows,
+on an even half-tile row, so both halves of a tile always share a step. The
+luma step holds two quads, and the four lines of a quad share one set index
+in the four luma class banks. The two quads fall on adjacent indices, which
+differ at every size. A two-row chroma step holds lines whose indices differ
+by 4, which differ only where a chroma class has 8 or more sets, so the
+smaller chroma groups take one row per step.
+
+Steps go from the region's first tile column to its last, then down by one row
+of steps. Within a step the lines are decided in order of tile column, upper
+half first, and a line that misses allocates together with the other half of
+its tile when that also misses. Lines adjacent in one tile row, or whole tiles
+in order of tile column, are therefore allocated in consecutive clocks unless
+a step boundary, a hit or a grant to the other group comes between them.
+
+Duplicate lines
+~~~~~~~~~~~~~~~
+
+Each group remembers the clamped boxes of the last regions of the block it is
+looking up, eight for luma and two for chroma. A line inside a remembered box
+was looked up by an earlier region of the same block, so it is dropped from its
+step and neither pinned again nor allocated. Its pin already names the block,
+and an earlier region completes before the next one is taken. A region that
+lies inside one remembered box is walked as a single empty step. The boxes
+are forgotten when a lookup of another block is taken and at rotation. A block
+with more regions than remembered boxes looks some lines up twice, which only
+repeats the pin update.
+
+Lookup clocks per block
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The first step of a region is read in the clock in which ``valid`` is taken,
+the last step is decided one clock after it is read, and the matcher presents
+the next region in the clock after ``ready``. A region of n steps therefore
+occupies its pin interface for n + 1 clocks when no step allocates more than
+one line or tile, and each further allocation in a step adds a clock.
+
+A luma candidate region is the union of the MC regions within REFINE_REACH
+(3 half-pels) of the candidate, 23 x 13 pixels. It touches at most 3 tile
+columns and 4 half-tile rows, which is one step across and at most 3 steps
+down. The seam region (20 x 5) touches at most 3 tile columns and 2 half-tile
+rows, at most 2 steps. The worst case of the 9 luma regions of a block is
+8 x 3 + 2 = 26 steps and 26 + 9 = 35 clocks, against the 41 clocks of a block.
+It is reached only when no two regions share a step, because duplicate lines
+are dropped but an empty step still takes its clock. Measured in lines, the
+regions of a block reach at most 8 x 12 + 6 = 102 lines and lie in a box of 8
+tile columns by 15 half-tile rows (120 lines), so a walk at four lines a clock
+without step alignment would still need 26 clocks and the region overhead.
+
+A chroma MC or zero-vector region (20 x 10 from an even column) touches at
+most 3 tile columns and 4 half-tile rows, and the chroma seam at most 3 tile
+columns and 2 half-tile rows. At CACHE_KB 64 and 128 that is at most
+2 x 3 + 2 x 3 + 2 x 2 = 16 steps and 19 clocks per block, and at 16 and 32
+2 x 4 + 2 x 4 + 2 x 2 = 20 steps and 23 clocks.
+
+Allocations are limited to one line or one tile per group per clock, as
+before, and only one group allocates in a clock. A block whose footprint
+misses entirely, such as every block of the first block row after a rotation,
+needs at least one clock per missing tile. The luma footprint of such a block
+can miss up to 102 lines, 51 clocks or more, and the matcher absorbs these
+blocks in its PREFETCH_BLOCKS queue. In the steady state of a pan a block
+allocates the few tiles that enter its band.
 
 Pins
 ----
@@ -257,25 +340,32 @@ Lookup pipeline
 ===========  =====  ==============================================================
 Stage        Clock  Action
 ===========  =====  ==============================================================
-tag read     t      read the set's tag entries and the error table
-decide       t + 1  hit, merge or miss, victim choice, MSHR allocation
+tag read     t      read the sets of the step, compare the tags, check the error
+                    table and the remembered boxes
+decide       t + 1  hit, merge or miss per line, victim choice, MSHR allocation
 tag write    t + 2  write the entry (allocation) or the pin fields (hit or merge)
 ===========  =====  ==============================================================
 
-The pipeline follows these rules, each applied per set. How the RTL keeps them
-is described under Lookup windows.
+The pipeline follows these rules. How the RTL keeps them is described under
+Lookup steps.
 
-* The tag write of a clock is forwarded to the decide stage and into the
-  snapshot taken by the tag read stage in the same clock. Without it, two
-  lookups to one set in consecutive clocks choose the same way.
+* The tag write of a clock is forwarded, by line address, to the decide stage
+  and into the snapshot taken by the tag read stage in the same clock. A way
+  that is being allocated is no longer a hit for the line it held. Without
+  this, two lookups to one set in consecutive clocks choose the same way.
 * A hit or merge writes only the pin fields. A fill that completes on the same
   entry in the same clock keeps its state.
-* Fill completions are not forwarded. The decide stage can then only see a
-  line as still pending, which is safe.
-* A lookup that stalls in the decide stage reads its set again every clock, or
-  it would wait on pins and pending states that have since cleared.
-* The read port checks the tag state in the clock it reads, waits while the
-  line is pending and is held off while the fill buffer is full.
+* Fill completions are not forwarded to the lookup. The decide stage can then
+  only see a line as still pending, which is safe.
+* A step that stalls in the decide stage reads the states, pins and ranks of
+  its sets again every clock, or it would wait on pins and pending states that
+  have since cleared. Its hits change only through the group's own
+  allocations, which are forwarded into them every clock.
+* Duplicate lines are dropped only against regions that have completed.
+* The read port reads the tag entries of the sets of its lines in its tag
+  stage, counts a completion of the same clock as done, clears a line's wait
+  on the completion of its set and way, and is held off while the fill buffer
+  is full.
 
 Microarchitecture
 -----------------
@@ -284,8 +374,9 @@ Microarchitecture
 Module                      Contents
 ==========================  =====================================================
 ``tsh_cache``               rotation, block count, fallback mark, error pulses
-``tsh_cache_walk``          region clamp and the windows of a lookup (per group)
-``tsh_cache_tags``          tag entries, lookup pipeline, victims, sweep, read probe
+``tsh_cache_walk``          region clamp, steps and remembered boxes (per group)
+``tsh_cache_tags``          tag entries, lookup pipeline, victims, sweep
+``tsh_cache_probe``         tag read and compare of one set for a read port
 ``tsh_cache_reach``         block position and reach bounds for the ranks
 ``tsh_cache_errtab``        table of errored lines and pass-through
 ``tsh_cache_mshr``          MSHRs, read issue, beat assembly, completions
@@ -293,59 +384,44 @@ Module                      Contents
 ``tsh_cache_banks``         data banks through the RAM wrappers (per group)
 ``tsh_cache_luma_port``     luma read port for the search engine and the MC fetch
 ``tsh_cache_chroma_port``   chroma read port for the MC fetch
-``tsh_cache_line_scan``     pending and error state of the lines of a read (per port)
 ``tsh_cache_assemble``      20 x 5 region from the bank rows, with edge clamping
-``tsh_cache_pkg``           line, window and set mapping types and functions
+``tsh_cache_pkg``           line, step and set mapping types and functions
 ==========================  =====================================================
 
-Lookup windows
-~~~~~~~~~~~~~~
+Lookup steps
+~~~~~~~~~~~~
 
-Tags are held in flip-flops, one bank per set, so every set is compared in the
-same clock. A lookup region is walked in windows that place at most one line in
-each set. With 2^q sets per class, a window spans 2 x min(2^q, 4) tile columns
-and, for luma, 2 x max(2^q / 4, 1) half-tile rows, for chroma max(2^q / 4, 1)
-half-tile rows. Windows start at the region's first tile column and at its
-first half-tile row rounded down to even (for chroma only where a window spans
-two or more rows), so both halves of a tile always share a window. Every set
-computes from the window origin which line of the window it holds and whether
-that line lies in the region. A lookup takes one clock per window in the
-decide stage, plus one clock for every allocation after the first in a window.
+Tags are held in flip-flops in one class bank per class. A step has one slot
+per line position, eight for luma and four or two for chroma, and each slot
+reads the tag entries of one set from its class bank through a multiplexer.
+Only these sets, the set of the sweep and the sets probed by the read ports
+are read in a clock, instead of every set of the group.
 
-============  ===================  ====================
-CACHE_KB      Luma window          Chroma window
-              (columns x rows)     (columns x rows)
-============  ===================  ====================
-16            4 x 2                2 x 1
-32            8 x 2                4 x 1
-64            8 x 4                8 x 2
-128           8 x 8                8 x 4
-============  ===================  ====================
+The walker presents the first step of a region straight from the clamped pin
+inputs in the clock in which ``valid`` is taken and holds later steps in a
+register. A step waits in the tag read stage while the decide stage stalls and
+is compared again every clock. In the decide stage every slot classifies its
+line as dropped (outside the region or inside a remembered box), listed (in
+the error table, or the frame in pass-through, or the block fallen back), hit,
+merge or miss, and every slot computes the victim of its set from the live tag
+state with the tag write of the clock applied. The lowest slot with a miss
+allocates, together with its tile partner in the same step when that also
+misses with a victim and a second MSHR is free. Slots are ordered by tile
+column and then by half-tile row, which gives the walk order above. Only one
+group allocates in a clock. When both ask, the grant alternates. A step stays
+in the decide stage while misses remain. The tag write stage writes the pin of
+every hit and merge and the entries of the allocated lines.
 
-A 20 x 10 luma region therefore takes one or two windows in the default build,
-and a lookup of up to 127 x 31 pixels at most six.
+A stalled lookup on a full set names that set to the sweep, which visits it
+every clock from the next clock on. The fallback of Oversized footprints counts
+its three clocks on the same set.
 
-A window holds one line of every set of its group at every size. A tag SRAM
-that delivered one window per clock would therefore need a single-word bank for
-every set, which no macro fits, so the tags stay in flip-flops.
-
-The walker clamps the region and takes the first window in the clock in which
-``valid`` is seen, the tag read stage compares the window in the next clock and
-the decide stage decides it one clock later. ``ready`` comes from the decide
-stage, so a lookup of one window with no miss completes two clocks after
-``valid`` was first seen.
-
-In the decide stage every set classifies its line as listed (in the error
-table, or the frame in pass-through, or the block fallen back), hit, merge or
-miss, and every set computes its own victim from the live tag state with the
-tag write of the clock applied. The lowest set with a miss allocates, together
-with its tile partner when that also misses with a victim and a second MSHR is
-free. Only one group allocates in a clock. When both ask, the grant alternates.
-A window stays in the decide stage while misses remain. Its hit results can
-change only through the group's own allocations, which are forwarded into them
-every clock, and its pins, states and ranks are read live every clock, so a
-stalled window never waits on state that has since cleared. The tag write stage
-writes the pin of every hit and merge and the entries of the allocated lines.
+A table of the ways decided for each block was considered for the read ports.
+It needs an entry for every line position of the footprint box of each block in
+flight (120 lines of 4 bits per luma block), and it would bound both the number
+of blocks in flight and the shape of a block's footprint, which the pin
+interface does not bound. The read ports therefore read the sets of their own
+lines, as described under Read ports.
 
 Data banks
 ~~~~~~~~~~
@@ -411,7 +487,7 @@ Read ports
 Stage        Clock  Action
 ===========  =====  ===============================================================
 request      c      taken on ``req_valid`` and ``req_ready``, MC fetch first
-tag          c + 1  clamp, find the lines and their ways, check the error table
+tag          c + 1  clamp, probe the sets of the lines, check the error table
 bank         c + 2  wait while a line is pending or the fill buffer is full, read
 data         c + 3  select rows and columns with edge clamping
 response     c + 4  ``rsp_valid`` for one clock
@@ -421,6 +497,17 @@ The tag stage clamps the region as a lookup does, and the read touches only
 the lines between its clamped corners. At the last tile column or half-tile
 row of the largest frame, the lines beyond the region must not wrap to column
 or row 0, so the port forms them one bit wider than a line address.
+
+The tag stage reads, for every line of the read, the tag entries of the line's
+set and compares them with the line (``tsh_cache_probe``). A luma read touches
+at most 3 tile columns by 2 half-tile rows, so at most two of its lines share
+a class bank (the first and third column), and the port has two probes per
+class bank, eight in all. A chroma access touches one half-tile row of at most
+3 tile columns and has two probes per class bank, four in all. The probe
+returns the way, whether the line is resident, pending or errored, with a
+completion of the same clock counted as done. The bank stage keeps the set and
+way of every line and clears a line's wait when a completion names them, so
+it needs no tag state while it waits.
 
 The luma port takes one read per clock. ``read_mc`` wins when both clients
 request, and ``read_match.req_ready`` is low in that clock. A read that waits in
