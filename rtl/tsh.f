@@ -75,9 +75,9 @@ rtl/cache/tsh_cache_banks.sv
 rtl/cache/tsh_cache_chroma_port.sv
 rtl/cache/tsh_cache_errtab.sv
 rtl/cache/tsh_cache_fill_buffer.sv
-rtl/cache/tsh_cache_line_scan.sv
 rtl/cache/tsh_cache_luma_port.sv
 rtl/cache/tsh_cache_mshr.sv
+rtl/cache/tsh_cache_probe.sv
 rtl/cache/tsh_cache_reach.sv
 rtl/cache/tsh_cache_tags.sv
 rtl/cache/tsh_cache_walk.sv

@@ -16,7 +16,9 @@ module tsh_cache_chk
     localparam int unsigned LUMA_WAY_BITS     = $clog2(LUMA_WAYS),
     localparam int unsigned CHROMA_SET_BITS   = $clog2(CHROMA_SETS),
     localparam int unsigned CHROMA_WAY_BITS   = $clog2(CHROMA_WAYS),
-    localparam int unsigned COUNT_WIDTH       = $clog2(MSHRS + 1)
+    localparam int unsigned COUNT_WIDTH       = $clog2(MSHRS + 1),
+    localparam int unsigned LUMA_SLOTS        = 8,
+    localparam int unsigned CHROMA_SLOTS      = (CHROMA_SET_BITS >= 4) ? 4 : 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,8 +47,9 @@ module tsh_cache_chk
     input logic        [LUMA_SET_BITS-1:0]                                       luma_scrub_set,
     input logic        [    LUMA_SETS-1:0]                                       luma_write_select,
     input logic        [    LUMA_SETS-1:0][LUMA_WAY_BITS-1:0]                    luma_write_way,
-    input logic        [    LUMA_SETS-1:0]                                       luma_update,
-    input logic        [    LUMA_SETS-1:0][LUMA_WAY_BITS-1:0]                    luma_update_way,
+    input logic        [   LUMA_SLOTS-1:0]                                       luma_update,
+    input logic        [   LUMA_SLOTS-1:0][LUMA_SET_BITS-1:0]                    luma_update_set,
+    input logic        [   LUMA_SLOTS-1:0][LUMA_WAY_BITS-1:0]                    luma_update_way,
     input logic                                                                  luma_forced,
     input pin_t                                                                  luma_decide_block,
 
@@ -58,8 +61,9 @@ module tsh_cache_chk
     input logic [CHROMA_SET_BITS-1:0] chroma_scrub_set,
     input logic [CHROMA_SETS-1:0] chroma_write_select,
     input logic [CHROMA_SETS-1:0][CHROMA_WAY_BITS-1:0] chroma_write_way,
-    input logic [CHROMA_SETS-1:0] chroma_update,
-    input logic [CHROMA_SETS-1:0][CHROMA_WAY_BITS-1:0] chroma_update_way,
+    input logic [CHROMA_SLOTS-1:0] chroma_update,
+    input logic [CHROMA_SLOTS-1:0][CHROMA_SET_BITS-1:0] chroma_update_set,
+    input logic [CHROMA_SLOTS-1:0][CHROMA_WAY_BITS-1:0] chroma_update_way,
     input logic chroma_forced,
     input pin_t chroma_decide_block,
 
@@ -565,13 +569,14 @@ module tsh_cache_chk
       if (&chroma_pinned[set]) chroma_set_pinned = 1'b1;
     end
     merge_pending = 1'b0;
-    for (int set = 0; set < LUMA_SETS; set++) begin
-      if (luma_update[set] && luma_state[set][luma_update_way[set]] == LINE_PENDING) begin
+    for (int k = 0; k < LUMA_SLOTS; k++) begin
+      if (luma_update[k] && luma_state[luma_update_set[k]][luma_update_way[k]] == LINE_PENDING) begin
         merge_pending = 1'b1;
       end
     end
-    for (int set = 0; set < CHROMA_SETS; set++) begin
-      if (chroma_update[set] && chroma_state[set][chroma_update_way[set]] == LINE_PENDING) begin
+    for (int k = 0; k < CHROMA_SLOTS; k++) begin
+      if (chroma_update[k] &&
+          chroma_state[chroma_update_set[k]][chroma_update_way[k]] == LINE_PENDING) begin
         merge_pending = 1'b1;
       end
     end

@@ -36,6 +36,10 @@ module tsh_cache
   localparam int unsigned READ_LIMIT = MAX_OUTSTANDING_READS - NONPIXEL_READ_IDS;
   localparam int unsigned LUMA_FILL_DEPTH = 4;
   localparam int unsigned CHROMA_FILL_DEPTH = 2;
+  localparam int unsigned LUMA_HISTORY = 8;
+  localparam int unsigned CHROMA_HISTORY = 2;
+  localparam int unsigned LUMA_PROBES = 8;
+  localparam int unsigned CHROMA_PROBES = 4;
 
   if (CACHE_KB < 16 || CACHE_KB > 128 || (CACHE_KB & (CACHE_KB - 1)) != 0) begin : g_bad_size
     $error("CACHE_KB must be a power of two from 16 to 128");
@@ -192,18 +196,20 @@ module tsh_cache
   end
 
   // luma lookups
-  logic       luma_chunk_valid;
-  window_t    luma_chunk;
-  pin_t       luma_chunk_block;
-  logic       luma_chunk_empty;
-  logic       luma_chunk_last;
-  logic       luma_chunk_take;
+  logic       luma_step_valid;
+  step_t      luma_step;
+  pin_t       luma_step_block;
+  logic       luma_step_empty;
+  logic       luma_step_last;
+  logic       luma_step_take;
   logic       luma_done;
   logic       luma_abort;
   logic       luma_capture;
   pin_t       luma_capture_block;
   box_t       luma_capture_box;
   reach_t     luma_reach;
+  logic       [LUMA_HISTORY-1:0] luma_seen_valid;
+  box_t       [LUMA_HISTORY-1:0] luma_seen_box;
   logic       luma_want;
   logic       luma_grant;
   logic       luma_alloc;
@@ -219,12 +225,14 @@ module tsh_cache
   tsh_cache_walk #(
       .CHROMA    (1'b0),
       .SET_BITS  ($clog2(LUMA_SETS)),
-      .CLASS_BITS(2)
+      .CLASS_BITS(2),
+      .HISTORY   (LUMA_HISTORY)
   ) u_luma_walk (
       .clk          (clk),
       .rst_n        (rst_n),
       .pin          (pin_luma),
       .enable       (lookups_open),
+      .invalidate   (invalidate),
       .width        (width),
       .height       (height),
       .oldest_count (oldest_count),
@@ -232,12 +240,14 @@ module tsh_cache
       .skip_all     (pass_through),
       .forced_valid (forced_valid),
       .forced_block (forced_block),
-      .chunk_valid  (luma_chunk_valid),
-      .chunk        (luma_chunk),
-      .chunk_block  (luma_chunk_block),
-      .chunk_empty  (luma_chunk_empty),
-      .chunk_last   (luma_chunk_last),
-      .chunk_take   (luma_chunk_take),
+      .step_valid   (luma_step_valid),
+      .step         (luma_step),
+      .step_block   (luma_step_block),
+      .step_empty   (luma_step_empty),
+      .step_last    (luma_step_last),
+      .seen_valid   (luma_seen_valid),
+      .seen_box     (luma_seen_box),
+      .step_take    (luma_step_take),
       .done         (luma_done),
       .abort        (luma_abort),
       .capture      (luma_capture),
@@ -256,16 +266,18 @@ module tsh_cache
       .reach        (luma_reach)
   );
 
-  window_t                                    luma_probe_window;
-  logic        [LUMA_SETS-1:0]                luma_probe_hit;
-  way_index_t  [LUMA_SETS-1:0]                luma_probe_way;
-  line_state_e [LUMA_SETS-1:0][LUMA_WAYS-1:0] luma_state;
-  logic        [LUMA_SETS-1:0][LUMA_WAYS-1:0] luma_errored;
+  line_t      [LUMA_PROBES-1:0] luma_probe_line;
+  logic       [LUMA_PROBES-1:0] luma_probe_hit;
+  way_index_t [LUMA_PROBES-1:0] luma_probe_way;
+  logic       [LUMA_PROBES-1:0] luma_probe_pending;
+  logic       [LUMA_PROBES-1:0] luma_probe_errored;
 
   tsh_cache_tags #(
-      .CHROMA(1'b0),
-      .SETS  (LUMA_SETS),
-      .WAYS  (LUMA_WAYS)
+      .CHROMA (1'b0),
+      .SETS   (LUMA_SETS),
+      .WAYS   (LUMA_WAYS),
+      .HISTORY(LUMA_HISTORY),
+      .PROBES (LUMA_PROBES)
   ) u_luma_tags (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -275,12 +287,14 @@ module tsh_cache
       .forced_valid     (forced_valid),
       .forced_block     (forced_block),
       .reach            (luma_reach),
-      .chunk_valid      (luma_chunk_valid),
-      .chunk            (luma_chunk),
-      .chunk_block      (luma_chunk_block),
-      .chunk_empty      (luma_chunk_empty),
-      .chunk_last       (luma_chunk_last),
-      .chunk_take       (luma_chunk_take),
+      .step_valid       (luma_step_valid),
+      .step             (luma_step),
+      .step_block       (luma_step_block),
+      .step_empty       (luma_step_empty),
+      .step_last        (luma_step_last),
+      .seen_valid       (luma_seen_valid),
+      .seen_box         (luma_seen_box),
+      .step_take        (luma_step_take),
       .done             (luma_done),
       .abort            (luma_abort),
       .forced           (luma_forced),
@@ -302,26 +316,28 @@ module tsh_cache
       .complete_set     (luma_complete.set),
       .complete_way     (luma_complete.way),
       .complete_errored (luma_complete.errored),
-      .probe_window     (luma_probe_window),
+      .probe_line       (luma_probe_line),
       .probe_hit        (luma_probe_hit),
       .probe_way        (luma_probe_way),
-      .line_state       (luma_state),
-      .line_errored     (luma_errored)
+      .probe_pending    (luma_probe_pending),
+      .probe_errored    (luma_probe_errored)
   );
 
   // chroma lookups
-  logic       chroma_chunk_valid;
-  window_t    chroma_chunk;
-  pin_t       chroma_chunk_block;
-  logic       chroma_chunk_empty;
-  logic       chroma_chunk_last;
-  logic       chroma_chunk_take;
+  logic       chroma_step_valid;
+  step_t      chroma_step;
+  pin_t       chroma_step_block;
+  logic       chroma_step_empty;
+  logic       chroma_step_last;
+  logic       chroma_step_take;
   logic       chroma_done;
   logic       chroma_abort;
   logic       chroma_capture;
   pin_t       chroma_capture_block;
   box_t       chroma_capture_box;
   reach_t     chroma_reach;
+  logic       [CHROMA_HISTORY-1:0] chroma_seen_valid;
+  box_t       [CHROMA_HISTORY-1:0] chroma_seen_box;
   logic       chroma_want;
   logic       chroma_grant;
   logic       chroma_alloc;
@@ -335,12 +351,14 @@ module tsh_cache
   tsh_cache_walk #(
       .CHROMA    (1'b1),
       .SET_BITS  ($clog2(CHROMA_SETS)),
-      .CLASS_BITS(1)
+      .CLASS_BITS(1),
+      .HISTORY   (CHROMA_HISTORY)
   ) u_chroma_walk (
       .clk          (clk),
       .rst_n        (rst_n),
       .pin          (pin_chroma),
       .enable       (lookups_open),
+      .invalidate   (invalidate),
       .width        (width),
       .height       (height),
       .oldest_count (oldest_count),
@@ -348,12 +366,14 @@ module tsh_cache
       .skip_all     (pass_through),
       .forced_valid (forced_valid),
       .forced_block (forced_block),
-      .chunk_valid  (chroma_chunk_valid),
-      .chunk        (chroma_chunk),
-      .chunk_block  (chroma_chunk_block),
-      .chunk_empty  (chroma_chunk_empty),
-      .chunk_last   (chroma_chunk_last),
-      .chunk_take   (chroma_chunk_take),
+      .step_valid   (chroma_step_valid),
+      .step         (chroma_step),
+      .step_block   (chroma_step_block),
+      .step_empty   (chroma_step_empty),
+      .step_last    (chroma_step_last),
+      .seen_valid   (chroma_seen_valid),
+      .seen_box     (chroma_seen_box),
+      .step_take    (chroma_step_take),
       .done         (chroma_done),
       .abort        (chroma_abort),
       .capture      (chroma_capture),
@@ -372,16 +392,18 @@ module tsh_cache
       .reach        (chroma_reach)
   );
 
-  window_t                                        chroma_probe_window;
-  logic        [CHROMA_SETS-1:0]                  chroma_probe_hit;
-  way_index_t  [CHROMA_SETS-1:0]                  chroma_probe_way;
-  line_state_e [CHROMA_SETS-1:0][CHROMA_WAYS-1:0] chroma_state;
-  logic        [CHROMA_SETS-1:0][CHROMA_WAYS-1:0] chroma_errored;
+  line_t      [CHROMA_PROBES-1:0] chroma_probe_line;
+  logic       [CHROMA_PROBES-1:0] chroma_probe_hit;
+  way_index_t [CHROMA_PROBES-1:0] chroma_probe_way;
+  logic       [CHROMA_PROBES-1:0] chroma_probe_pending;
+  logic       [CHROMA_PROBES-1:0] chroma_probe_errored;
 
   tsh_cache_tags #(
-      .CHROMA(1'b1),
-      .SETS  (CHROMA_SETS),
-      .WAYS  (CHROMA_WAYS)
+      .CHROMA (1'b1),
+      .SETS   (CHROMA_SETS),
+      .WAYS   (CHROMA_WAYS),
+      .HISTORY(CHROMA_HISTORY),
+      .PROBES (CHROMA_PROBES)
   ) u_chroma_tags (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -391,12 +413,14 @@ module tsh_cache
       .forced_valid     (forced_valid),
       .forced_block     (forced_block),
       .reach            (chroma_reach),
-      .chunk_valid      (chroma_chunk_valid),
-      .chunk            (chroma_chunk),
-      .chunk_block      (chroma_chunk_block),
-      .chunk_empty      (chroma_chunk_empty),
-      .chunk_last       (chroma_chunk_last),
-      .chunk_take       (chroma_chunk_take),
+      .step_valid       (chroma_step_valid),
+      .step             (chroma_step),
+      .step_block       (chroma_step_block),
+      .step_empty       (chroma_step_empty),
+      .step_last        (chroma_step_last),
+      .seen_valid       (chroma_seen_valid),
+      .seen_box         (chroma_seen_box),
+      .step_take        (chroma_step_take),
       .done             (chroma_done),
       .abort            (chroma_abort),
       .forced           (chroma_forced),
@@ -418,11 +442,11 @@ module tsh_cache
       .complete_set     (chroma_complete.set),
       .complete_way     (chroma_complete.way),
       .complete_errored (chroma_complete.errored),
-      .probe_window     (chroma_probe_window),
+      .probe_line       (chroma_probe_line),
       .probe_hit        (chroma_probe_hit),
       .probe_way        (chroma_probe_way),
-      .line_state       (chroma_state),
-      .line_errored     (chroma_errored)
+      .probe_pending    (chroma_probe_pending),
+      .probe_errored    (chroma_probe_errored)
   );
 
   // misses and fills
@@ -540,11 +564,12 @@ module tsh_cache
       .forced_valid (forced_valid),
       .forced_block (forced_block),
       .error_entries(error_entries),
-      .probe_window (luma_probe_window),
+      .probe_line   (luma_probe_line),
       .probe_hit    (luma_probe_hit),
       .probe_way    (luma_probe_way),
-      .line_state   (luma_state),
-      .line_errored (luma_errored),
+      .probe_pending(luma_probe_pending),
+      .probe_errored(luma_probe_errored),
+      .complete     (luma_complete),
       .fill_full    (luma_fill_full),
       .bank_read    (luma_bank_read),
       .bank_addr    (luma_bank_addr),
@@ -612,11 +637,12 @@ module tsh_cache
       .forced_valid (forced_valid),
       .forced_block (forced_block),
       .error_entries(error_entries),
-      .probe_window (chroma_probe_window),
+      .probe_line   (chroma_probe_line),
       .probe_hit    (chroma_probe_hit),
       .probe_way    (chroma_probe_way),
-      .line_state   (chroma_state),
-      .line_errored (chroma_errored),
+      .probe_pending(chroma_probe_pending),
+      .probe_errored(chroma_probe_errored),
+      .complete     (chroma_complete),
       .fill_full    (chroma_fill_full),
       .bank_read    (chroma_bank_read),
       .bank_addr    (chroma_bank_addr),

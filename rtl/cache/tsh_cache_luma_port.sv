@@ -4,6 +4,7 @@ module tsh_cache_luma_port
 #(
     parameter  int unsigned SETS      = 32,
     parameter  int unsigned WAYS      = 16,
+    localparam int unsigned PROBES    = 8,
     localparam int unsigned ROW_PAIRS = 4,
     localparam int unsigned BANKS     = ROW_PAIRS * COLUMN_BANKS,
     localparam int unsigned QB        = $clog2(SETS) - 2,
@@ -21,12 +22,16 @@ module tsh_cache_luma_port
     input  logic                                                      forced_valid,
     input  pin_t                                                      forced_block,
     input  error_entry_t           [ERROR_ENTRIES-1:0]                error_entries,
-    // tag probe
-    output window_t                                                   probe_window,
-    input  logic                   [         SETS-1:0]                probe_hit,
-    input  way_index_t             [         SETS-1:0]                probe_way,
-    input  line_state_e            [         SETS-1:0][     WAYS-1:0] line_state,
-    input  logic                   [         SETS-1:0][     WAYS-1:0] line_errored,
+    // tag probes, two per class bank
+    output line_t                  [       PROBES-1:0]                probe_line,
+    input  logic                   [       PROBES-1:0]                probe_hit,
+    input  way_index_t             [       PROBES-1:0]                probe_way,
+    input  logic                   [       PROBES-1:0]                probe_pending,
+    input  logic                   [       PROBES-1:0]                probe_errored,
+    // verilator lint_off UNUSEDSIGNAL
+    // the line address of a completion is not needed, its set and way are
+    input  completion_t                                               complete,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                                      fill_full,
     // data banks
     output logic                   [        BANKS-1:0]                bank_read,
@@ -106,8 +111,6 @@ module tsh_cache_luma_port
   assign box.hr_lo    = hr_t'(row_first >> 2);
   assign box.hr_hi    = hr_t'(row_last >> 2);
 
-  assign probe_window = '{base: '{hr: box.hr_lo, tc: box.tc_lo}, box: box};
-
   always_comb begin
     listed = 1'b0;
     for (int entry = 0; entry < ERROR_ENTRIES; entry++) begin
@@ -126,20 +129,46 @@ module tsh_cache_luma_port
   set_t [LINES-1:0] line_set;
   way_t [LINES-1:0] line_way;
   logic [LINES-1:0] line_found;
+  logic [LINES-1:0] line_pending;
+  logic [LINES-1:0] line_bad;
+  line_t [LINES-1:0] line_at;
 
   // A line past the last tile column or half-tile row of the largest frame
   // is formed one bit wider, so it cannot wrap to column or row 0 and read
   // as present.
   for (genvar k = 0; k < LINES; k++) begin : g_line
     wide_line_t wide;
-    line_t      line;
+    logic [1:0] class_bits;
+    int unsigned probe;
+    logic completing;
+
     assign wide.hr = {1'b0, box.hr_lo} + (HR_BITS + 1)'(k / 3);
     assign wide.tc = {1'b0, box.tc_lo} + (TC_BITS + 1)'(k % 3);
-    assign line = narrow(wide);
+    assign line_at[k] = narrow(wide);
     assign line_present[k] = in_box(wide, box);
-    assign line_set[k] = set_t'(set_of(line, 1'b0, QB));
-    assign line_found[k] = probe_hit[line_set[k]];
-    assign line_way[k] = way_t'(probe_way[line_set[k]]);
+    assign line_set[k] = set_t'(set_of(line_at[k], 1'b0, QB));
+
+    // the first and third column share a class bank and take its two probes
+    assign class_bits = {wide.hr[0], wide.tc[0]};
+    assign probe = 2 * 32'(class_bits) + 32'(k % 3 == 2);
+    assign completing = complete.valid && complete.set[SET_BITS-1:0] == line_set[k] &&
+        complete.way[WAY_BITS-1:0] == line_way[k];
+
+    assign line_found[k] = probe_hit[probe];
+    assign line_way[k] = way_t'(probe_way[probe]);
+    assign line_pending[k] = probe_pending[probe] && !completing;
+    assign line_bad[k] = probe_errored[probe] || (completing && complete.errored);
+  end
+
+  // probe (c, j) takes the line of class c in the first (j = 0) or third column
+  for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
+    localparam int unsigned CLASS = probe / 2;
+    logic       row;
+    logic [1:0] column;
+
+    assign row = 1'(CLASS / 2) ^ box.hr_lo[0];
+    assign column = 2'(1'(CLASS % 2) ^ box.tc_lo[0]) + 2'(2 * (probe % 2));
+    assign probe_line[probe] = (column <= 2'd2) ? line_at[3*row+column] : line_at[0];
   end
 
   // bank (p, c) holds row pair p mod 4 and column group c mod 4
@@ -201,29 +230,27 @@ module tsh_cache_luma_port
   // verilator lint_on UNUSEDSIGNAL
   coord_t                            bank_x;
   coord_t                            bank_y;
+  // verilator lint_off UNUSEDSIGNAL
+  // lines of the read in the bank stage, for the bound checker
   logic   [LINES-1:0]                bank_present;
+  // verilator lint_on UNUSEDSIGNAL
   set_t   [LINES-1:0]                bank_set;
   way_t   [LINES-1:0]                bank_way;
+  logic   [LINES-1:0]                bank_wait;
   logic   [BANKS-1:0]                bank_used;
   logic   [BANKS-1:0][ADDR_BITS-1:0] bank_word;
   logic                              pending;
   logic                              errored;
   logic                              fire;
+  logic   [LINES-1:0]                landed;
 
-  tsh_cache_line_scan #(
-      .SETS (SETS),
-      .WAYS (WAYS),
-      .LINES(LINES)
-  ) u_scan (
-      .present     (bank_present),
-      .set         (bank_set),
-      .way         (bank_way),
-      .line_state  (line_state),
-      .line_errored(line_errored),
-      .pending     (pending),
-      .errored     (errored)
-  );
+  // a waiting line is cleared by the completion of its set and way
+  for (genvar k = 0; k < LINES; k++) begin : g_landed
+    assign landed[k] = complete.valid && complete.set[SET_BITS-1:0] == bank_set[k] &&
+        complete.way[WAY_BITS-1:0] == bank_way[k];
+  end
 
+  assign pending   = |bank_wait;
   assign fire      = bank_valid && !fill_full && (bank_short || !pending);
   assign bank_load = !bank_valid || fire;
   assign bank_read = fire ? bank_used : '0;
@@ -249,6 +276,19 @@ module tsh_cache_luma_port
       bank_way     <= line_way;
       bank_used    <= tag_bank;
       bank_word    <= tag_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_wait <= '0;
+      errored   <= 1'b0;
+    end else if (bank_load) begin
+      bank_wait <= line_present & line_found & line_pending;
+      errored   <= |(line_present & line_found & line_bad);
+    end else begin
+      bank_wait <= bank_wait & ~landed;
+      if (|(bank_wait & landed) && complete.errored) errored <= 1'b1;
     end
   end
 

@@ -74,11 +74,11 @@ package tsh_cache_pkg;
     hr_t hr_hi;
   } box_t;
 
-  // origin of a window of lines that places at most one line in each set
+  // a step of a lookup walk, from an even tile column
   typedef struct packed {
     line_t base;
     box_t  box;
-  } window_t;
+  } step_t;
 
   typedef struct packed {
     logic       valid;
@@ -117,22 +117,14 @@ package tsh_cache_pkg;
     logic [TC_BITS:0] far_other;
   } reach_t;
 
-  // sets per class is 2^qb. A window spans 2^cwb tile-column pairs and 2^chb
-  // row keys, where the row key is hr / 2 for luma and hr for chroma.
-  function automatic int unsigned window_column_bits(int unsigned qb);
-    return (qb < 2) ? qb : 2;
+  // With 2^qb sets per class, a step spans this many tile columns and half-tile
+  // rows. Two chroma rows of one step fall 4 sets apart, which needs 8 sets.
+  function automatic int unsigned step_columns(bit chroma);
+    return chroma ? 2 : 4;
   endfunction
 
-  function automatic int unsigned window_row_bits(int unsigned qb);
-    return (qb > 2) ? qb - 2 : 0;
-  endfunction
-
-  function automatic int unsigned window_columns(int unsigned qb);
-    return 2 << window_column_bits(qb);
-  endfunction
-
-  function automatic int unsigned window_rows(bit chroma, int unsigned qb);
-    return chroma ? (1 << window_row_bits(qb)) : (2 << window_row_bits(qb));
+  function automatic int unsigned step_rows(bit chroma, int unsigned qb);
+    return (!chroma || qb >= 3) ? 2 : 1;
   endfunction
 
   function automatic set_index_t set_of(line_t line, bit chroma, int unsigned qb);
@@ -146,43 +138,6 @@ package tsh_cache_pkg;
       return index | (set_index_t'(line.tc[0]) << qb);
     end
     return index | (set_index_t'({line.hr[0], line.tc[0]}) << qb);
-  endfunction
-
-  // the line of a window that falls into a set
-  function automatic wide_line_t line_of_set(line_t base, set_index_t set, bit chroma,
-                                             int unsigned qb);
-    int unsigned cwb;
-    set_index_t mask;
-    set_index_t index;
-    set_index_t offset;
-    set_index_t column_step;
-    set_index_t row_step;
-    logic tc_parity;
-    logic hr_parity;
-    logic [TC_BITS:0] first_tc;
-    logic [TC_BITS:0] tc_pair;
-    logic [HR_BITS:0] row_base;
-    logic [HR_BITS:0] row_key;
-    wide_line_t line;
-    cwb       = window_column_bits(qb);
-    mask      = set_index_t'((1 << qb) - 1);
-    index     = set & mask;
-    tc_parity = set[qb];
-    hr_parity = chroma ? 1'b0 : set[qb+1];
-    first_tc  = {1'b0, base.tc} + (TC_BITS + 1)'(tc_parity ^ base.tc[0]);
-    tc_pair   = first_tc >> 1;
-    if (chroma) begin
-      row_base = {1'b0, base.hr};
-    end else begin
-      row_base = ({1'b0, base.hr} + (HR_BITS + 1)'(hr_parity ^ base.hr[0])) >> 1;
-    end
-    offset      = (index - set_index_t'(tc_pair) - set_index_t'(row_base << 2)) & mask;
-    column_step = offset & set_index_t'((1 << cwb) - 1);
-    row_step    = offset >> cwb;
-    line.tc     = ((tc_pair + (TC_BITS + 1)'(column_step)) << 1) | (TC_BITS + 1)'(tc_parity);
-    row_key     = row_base + (HR_BITS + 1)'(row_step);
-    line.hr     = chroma ? row_key : ((row_key << 1) | (HR_BITS + 1)'(hr_parity));
-    return line;
   endfunction
 
   function automatic wide_line_t widen(line_t line);
@@ -206,17 +161,6 @@ package tsh_cache_pkg;
   function automatic logic in_box(wide_line_t line, box_t box);
     return line.tc >= {1'b0, box.tc_lo} && line.tc <= {1'b0, box.tc_hi} &&
         line.hr >= {1'b0, box.hr_lo} && line.hr <= {1'b0, box.hr_hi};
-  endfunction
-
-  function automatic logic in_window(line_t line, window_t window, bit chroma, int unsigned qb);
-    logic [TC_BITS:0] tc_end;
-    logic [HR_BITS:0] hr_end;
-    tc_end = {1'b0, window.base.tc} + (TC_BITS + 1)'(window_columns(qb));
-    hr_end = {1'b0, window.base.hr} + (HR_BITS + 1)'(window_rows(chroma, qb));
-    return in_box(
-        widen(line), window.box
-    ) && line.tc >= window.base.tc && {1'b0, line.tc} < tc_end && line.hr >= window.base.hr &&
-        {1'b0, line.hr} < hr_end;
   endfunction
 
   // stored tag bits: the line less its class bits

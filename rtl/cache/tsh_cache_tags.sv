@@ -2,73 +2,97 @@ module tsh_cache_tags
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter bit          CHROMA = 1'b0,
-    parameter int unsigned SETS   = 32,
-    parameter int unsigned WAYS   = 16
+    parameter bit          CHROMA  = 1'b0,
+    parameter int unsigned SETS    = 32,
+    parameter int unsigned WAYS    = 16,
+    parameter int unsigned HISTORY = 8,
+    parameter int unsigned PROBES  = 8
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       invalidate,
-    input  count_t                                     oldest_count,
-    input  logic                                       skip_all,
-    input  logic                                       forced_valid,
-    input  pin_t                                       forced_block,
-    input  reach_t                                     reach,
-    // windows of the lookup being walked
-    input  logic                                       chunk_valid,
-    input  window_t                                    chunk,
-    input  pin_t                                       chunk_block,
-    input  logic                                       chunk_empty,
-    input  logic                                       chunk_last,
-    output logic                                       chunk_take,
-    output logic                                       done,
-    output logic                                       abort,
-    output logic                                       forced,
-    output pin_t                                       forced_seen,
-    output logic                                       busy,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 invalidate,
+    input  count_t                               oldest_count,
+    input  logic                                 skip_all,
+    input  logic                                 forced_valid,
+    input  pin_t                                 forced_block,
+    input  reach_t                               reach,
+    // steps of the lookup being walked
+    input  logic                                 step_valid,
+    input  step_t                                step,
+    input  pin_t                                 step_block,
+    input  logic                                 step_empty,
+    input  logic                                 step_last,
+    input  logic         [      HISTORY-1:0]     seen_valid,
+    input  box_t         [      HISTORY-1:0]     seen_box,
+    output logic                                 step_take,
+    output logic                                 done,
+    output logic                                 abort,
+    output logic                                 forced,
+    output pin_t                                 forced_seen,
+    output logic                                 busy,
     // errored lines of the frame
-    input  error_entry_t [ERROR_ENTRIES-1:0]           error_entries,
+    input  error_entry_t [ERROR_ENTRIES-1:0]     error_entries,
     // misses
-    output logic                                       want,
-    input  logic                                       grant,
-    input  logic                                       mshr_one,
-    input  logic                                       mshr_two,
-    output logic                                       alloc,
-    output logic                                       alloc_pair,
-    output line_t                                      alloc_line,
-    output set_index_t                                 alloc_set,
-    output way_index_t                                 alloc_way,
-    output set_index_t                                 alloc_partner_set,
-    output way_index_t                                 alloc_partner_way,
+    output logic                                 want,
+    input  logic                                 grant,
+    input  logic                                 mshr_one,
+    input  logic                                 mshr_two,
+    output logic                                 alloc,
+    output logic                                 alloc_pair,
+    output line_t                                alloc_line,
+    output set_index_t                           alloc_set,
+    output way_index_t                           alloc_way,
+    output set_index_t                           alloc_partner_set,
+    output way_index_t                           alloc_partner_way,
     // fills that have landed, indices at the width of the largest group
-    input  logic                                       complete,
+    input  logic                                 complete,
     // verilator lint_off UNUSEDSIGNAL
-    input  set_index_t                                 complete_set,
-    input  way_index_t                                 complete_way,
+    input  set_index_t                           complete_set,
+    input  way_index_t                           complete_way,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                       complete_errored,
-    // read port probe
-    input  window_t                                    probe_window,
-    output logic         [         SETS-1:0]           probe_hit,
-    output way_index_t   [         SETS-1:0]           probe_way,
-    // line state for the read ports and the checker
-    output line_state_e  [         SETS-1:0][WAYS-1:0] line_state,
-    output logic         [         SETS-1:0][WAYS-1:0] line_errored
+    input  logic                                 complete_errored,
+    // read port probes, two per class bank in class order
+    input  line_t        [       PROBES-1:0]     probe_line,
+    output logic         [       PROBES-1:0]     probe_hit,
+    output way_index_t   [       PROBES-1:0]     probe_way,
+    output logic         [       PROBES-1:0]     probe_pending,
+    output logic         [       PROBES-1:0]     probe_errored
 );
 
   localparam int unsigned CLASS_BITS = CHROMA ? 1 : 2;
+  localparam int unsigned CLASSES = 1 << CLASS_BITS;
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned QB = SET_BITS - CLASS_BITS;
+  localparam int unsigned DEPTH = SETS / CLASSES;
   localparam int unsigned WAY_BITS = $clog2(WAYS);
   localparam int unsigned TAG_HR_BITS = CHROMA ? HR_BITS : HR_BITS - 1;
   localparam int unsigned TAG_TC_BITS = TC_BITS - 1;
   localparam int unsigned TAG_BITS = TAG_HR_BITS + TAG_TC_BITS;
-  localparam bit PAIRS = !CHROMA || window_row_bits(QB) > 0;
+  localparam int unsigned COLUMNS = step_columns(CHROMA);
+  localparam int unsigned ROWS = step_rows(CHROMA, QB);
+  localparam int unsigned SLOTS = COLUMNS * ROWS;
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS);
   localparam int unsigned STREAK_LIMIT = 3;
 
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
   typedef logic [TAG_BITS-1:0] tag_t;
+  typedef logic [SLOT_BITS-1:0] slot_t;
+
+  // Slot k of a step holds tile column k / ROWS and half-tile row k % ROWS,
+  // so slots run by tile column and upper half first. Its class is fixed.
+  function automatic int unsigned slot_class(int unsigned k);
+    int unsigned column;
+    column = k / ROWS;
+    return CHROMA ? column % 2 : 2 * (k % ROWS) + column % 2;
+  endfunction
+
+  function automatic wide_line_t slot_line(line_t base, int unsigned k);
+    wide_line_t line;
+    line.tc = {1'b0, base.tc} + (TC_BITS + 1)'(k / ROWS);
+    line.hr = {1'b0, base.hr} + (HR_BITS + 1)'(k % ROWS);
+    return line;
+  endfunction
 
   function automatic tag_t stored_tag(line_t line);
     line_t tag;
@@ -83,6 +107,14 @@ module tsh_cache_tags
     return line;
   endfunction
 
+  // The class of a slot is a constant, so every slot reads its set through a
+  // multiplexer over the sets of one class bank only.
+  function automatic set_t slot_set(wide_line_t line, int unsigned k);
+    set_t index;
+    index = set_t'(set_of(narrow(line), CHROMA, QB)) & set_t'(DEPTH - 1);
+    return set_t'(slot_class(k) * DEPTH) | index;
+  endfunction
+
   function automatic way_t first_way(logic [WAYS-1:0] mask);
     way_t way;
     way = '0;
@@ -92,13 +124,13 @@ module tsh_cache_tags
     return way;
   endfunction
 
-  function automatic set_t first_set(logic [SETS-1:0] mask);
-    set_t set;
-    set = '0;
-    for (int index = SETS - 1; index >= 0; index--) begin
-      if (mask[index]) set = set_t'(index);
+  function automatic slot_t first_slot(logic [SLOTS-1:0] mask);
+    slot_t slot;
+    slot = '0;
+    for (int index = SLOTS - 1; index >= 0; index--) begin
+      if (mask[index]) slot = slot_t'(index);
     end
-    return set;
+    return slot;
   endfunction
 
   // the evictable way of the highest rank, the lowest way between equals
@@ -134,194 +166,213 @@ module tsh_cache_tags
     return '{found: node[0].found, way: node[0].way};
   endfunction
 
-  // tile partner in the other half-tile row, for a window aligned to an even row
-  function automatic set_t partner_set(set_t set, logic odd_row);
-    set_t index_mask;
-    set_t index;
-    index_mask = set_t'((1 << QB) - 1);
-    if (!CHROMA) begin
-      return set ^ set_t'(1 << (QB + 1));
-    end
-    index = odd_row ? set - set_t'(4) : set + set_t'(4);
-    return (set & ~index_mask) | (index & index_mask);
-  endfunction
-
   // storage
-  line_state_e [SETS-1:0][WAYS-1:0]                state;
-  logic        [SETS-1:0][WAYS-1:0]                errored;
-  logic        [SETS-1:0][WAYS-1:0]                pinned;
-  logic        [SETS-1:0][WAYS-1:0][RANK_BITS-1:0] rank;
-  pin_t        [SETS-1:0][WAYS-1:0]                pin;
-  tag_t        [SETS-1:0][WAYS-1:0]                tag;
+  line_state_e [ SETS-1:0][WAYS-1:0]                state;
+  logic        [ SETS-1:0][WAYS-1:0]                errored;
+  logic        [ SETS-1:0][WAYS-1:0]                pinned;
+  logic        [ SETS-1:0][WAYS-1:0][RANK_BITS-1:0] rank;
+  pin_t        [ SETS-1:0][WAYS-1:0]                pin;
+  tag_t        [ SETS-1:0][WAYS-1:0]                tag;
 
-  // tag write stage
-  logic        [SETS-1:0]                          write_select;
-  logic        [SETS-1:0]                          write_alloc;
-  way_t        [SETS-1:0]                          write_way;
-  pin_t                                            write_block;
-  logic                                            write_first_valid;
-  line_t                                           write_first_line;
-  set_t                                            write_first_set;
-  logic                                            write_second_valid;
-  line_t                                           write_second_line;
-  set_t                                            write_second_set;
+  // tag write stage, one entry per slot
+  logic        [SLOTS-1:0]                          write_valid;
+  logic        [SLOTS-1:0]                          write_alloc;
+  way_t        [SLOTS-1:0]                          write_way;
+  set_t        [SLOTS-1:0]                          write_set;
+  line_t                                            write_base;
+  pin_t                                             write_block;
 
-  // decide stage
-  logic                                            decide_valid;
-  logic                                            decide_stall;
-  window_t                                         decide_window;
-  pin_t                                            decide_block;
-  logic                                            decide_last;
-  logic        [SETS-1:0]                          decide_present;
-  logic        [SETS-1:0]                          decide_hit;
-  way_t        [SETS-1:0]                          decide_way;
-  logic        [SETS-1:0]                          decide_table;
-  logic        [SETS-1:0]                          decide_odd;
+  // the same writes seen per set, for the victims, the storage and the checker
+  logic        [ SETS-1:0]                          set_written;
+  logic        [ SETS-1:0]                          set_allocated;
+  way_t        [ SETS-1:0]                          set_written_way;
+  tag_t        [ SETS-1:0]                          set_written_tag;
 
-  // tag read stage
-  window_t                                         read_window;
-  logic                                            read_empty;
-  wide_line_t  [SETS-1:0]                          read_line;
-  logic        [SETS-1:0]                          read_present;
-  logic        [SETS-1:0]                          read_hit;
-  way_t        [SETS-1:0]                          read_way;
-  logic        [SETS-1:0]                          read_table;
-  logic        [SETS-1:0]                          read_odd;
-
-  assign read_window = chunk;
-  assign read_empty  = chunk_empty;
-  assign chunk_take  = !decide_stall;
-
-  // an allocation being written, seen from a window
-  function automatic logic [SETS-1:0] written_line(window_t window);
-    logic [SETS-1:0] seen;
-    seen = '0;
-    if (write_first_valid && in_window(write_first_line, window, CHROMA, QB)) begin
-      seen[write_first_set] = 1'b1;
+  always_comb begin
+    set_written     = '0;
+    set_allocated   = '0;
+    set_written_way = '0;
+    set_written_tag = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (write_valid[k]) begin
+        set_written[write_set[k]]     = 1'b1;
+        set_allocated[write_set[k]]   = write_alloc[k];
+        set_written_way[write_set[k]] = write_way[k];
+        set_written_tag[write_set[k]] = stored_tag(narrow(slot_line(write_base, k)));
+      end
     end
-    if (write_second_valid && in_window(write_second_line, window, CHROMA, QB)) begin
-      seen[write_second_set] = 1'b1;
+  end
+
+  // an allocation being written, seen from a line
+  function automatic logic allocating(wide_line_t line);
+    logic seen;
+    seen = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (write_valid[k] && write_alloc[k] && slot_line(write_base, k) == line) seen = 1'b1;
     end
     return seen;
   endfunction
 
-  logic [SETS-1:0] read_forward;
-  logic [ERROR_ENTRIES-1:0] read_listed;
-
-  assign read_forward = written_line(read_window);
-
-  always_comb begin
-    for (int entry = 0; entry < ERROR_ENTRIES; entry++) begin
-      read_listed[entry] = error_entries[entry].valid && error_entries[entry].chroma == CHROMA &&
-          in_window(error_entries[entry].line, read_window, CHROMA, QB);
+  function automatic way_t allocated_way(wide_line_t line);
+    way_t way;
+    way = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (write_valid[k] && write_alloc[k] && slot_line(write_base, k) == line) way = write_way[k];
     end
-  end
+    return way;
+  endfunction
 
-  for (genvar set = 0; set < SETS; set++) begin : g_read
+  function automatic logic listed(wide_line_t line);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < ERROR_ENTRIES; entry++) begin
+      if (error_entries[entry].valid && error_entries[entry].chroma == CHROMA &&
+          widen(error_entries[entry].line) == line) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic seen_before(wide_line_t line);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      if (seen_valid[entry] && in_box(line, seen_box[entry])) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // decide stage
+  logic              decide_valid;
+  logic              decide_stall;
+  line_t             decide_base;
+  pin_t              decide_block;
+  logic              decide_last;
+  logic [SLOTS-1:0]  decide_present;
+  logic [SLOTS-1:0]  decide_hit;
+  way_t [SLOTS-1:0]  decide_way;
+  logic [SLOTS-1:0]  decide_table;
+
+  // tag read stage, one set of the class bank per slot
+  logic [SLOTS-1:0]  read_present;
+  logic [SLOTS-1:0]  read_hit;
+  way_t [SLOTS-1:0]  read_way;
+  logic [SLOTS-1:0]  read_table;
+
+  assign step_take = !decide_stall;
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_read
+    wide_line_t      line;
+    set_t            set;
     logic [WAYS-1:0] match;
-    logic [ERROR_ENTRIES-1:0] listed;
+    logic            forward;
+    way_t            forward_way;
 
-    assign read_line[set] = line_of_set(read_window.base, set_index_t'(set), CHROMA, QB);
-    assign read_present[set] = !read_empty && in_box(read_line[set], read_window.box);
-    assign read_odd[set] = read_line[set].hr[0];
+    assign line = slot_line(step.base, k);
+    assign set  = slot_set(line, k);
+    assign read_present[k] = step_valid && !step_empty && in_box(line, step.box) &&
+        !seen_before(line);
+    assign forward = allocating(line);
+    assign forward_way = allocated_way(line);
 
     for (genvar way = 0; way < WAYS; way++) begin : g_way
-      assign match[way] = state[set][way] != LINE_INVALID && tag[set][way] == stored_tag(
-          narrow(read_line[set])
-      ) && !(write_alloc[set] && write_way[set] == way_t'(way));
+      assign match[way] = state[set][way] != LINE_INVALID &&
+          tag[set][way] == stored_tag(narrow(line)) &&
+          !(set_allocated[set] && set_written_way[set] == way_t'(way));
     end
 
-    for (genvar entry = 0; entry < ERROR_ENTRIES; entry++) begin : g_entry
-      assign listed[entry] = read_listed[entry] &&
-          error_entries[entry].set[SET_BITS-1:0] == set_t'(set);
-    end
-
-    assign read_hit[set]   = read_present[set] && (|match || read_forward[set]);
-    assign read_way[set]   = read_forward[set] ? write_way[set] : first_way(match);
-    assign read_table[set] = read_present[set] && |listed;
+    assign read_hit[k]   = read_present[k] && (|match || forward);
+    assign read_way[k]   = forward ? forward_way : first_way(match);
+    assign read_table[k] = read_present[k] && listed(line);
   end
 
   // hit, merge or miss
-  logic [SETS-1:0] decide_forward;
-  logic [SETS-1:0] hit;
-  way_t [SETS-1:0] way_of;
-  logic            skip;
-  logic [SETS-1:0] miss;
-  logic [SETS-1:0] update;
+  wide_line_t [SLOTS-1:0] line_of;
+  set_t       [SLOTS-1:0] set_of_slot;
+  logic       [SLOTS-1:0] hit;
+  way_t       [SLOTS-1:0] way_of;
+  logic                   skip;
+  logic       [SLOTS-1:0] miss;
+  logic       [SLOTS-1:0] update;
 
-  assign decide_forward = written_line(decide_window);
   assign skip = skip_all || (forced_valid && forced_block == decide_block);
 
-  for (genvar set = 0; set < SETS; set++) begin : g_decide
-    assign hit[set] = (decide_hit[set] && !(write_alloc[set] && write_way[set] == decide_way[set])) ||
-        (decide_present[set] && decide_forward[set]);
-    assign way_of[set] = decide_forward[set] ? write_way[set] : decide_way[set];
-    assign miss[set] = decide_valid && decide_present[set] && !decide_table[set] && !skip && !hit[set];
-    assign update[set] = decide_valid && decide_present[set] && !decide_table[set] && !skip &&
-        hit[set];
+  for (genvar k = 0; k < SLOTS; k++) begin : g_decide
+    logic forward;
+    way_t forward_way;
+    logic evicted;
+
+    assign line_of[k]     = slot_line(decide_base, k);
+    assign set_of_slot[k] = slot_set(line_of[k], k);
+    assign forward        = allocating(line_of[k]);
+    assign forward_way    = allocated_way(line_of[k]);
+    assign evicted = set_allocated[set_of_slot[k]] &&
+        set_written_way[set_of_slot[k]] == decide_way[k];
+
+    assign hit[k] = (decide_hit[k] && !evicted) || (decide_present[k] && forward);
+    assign way_of[k] = forward ? forward_way : decide_way[k];
+    assign miss[k] = decide_valid && decide_present[k] && !decide_table[k] && !skip && !hit[k];
+    assign update[k] = decide_valid && decide_present[k] && !decide_table[k] && !skip && hit[k];
   end
 
-  // victim of every set, from the live state with this clock's tag write
-  logic [SETS-1:0] victim_found;
-  way_t [SETS-1:0] victim_way;
-  logic [SETS-1:0] all_pinned;
+  // victim of the set of every slot, from the live state with this clock's tag write
+  logic [SLOTS-1:0] victim_found;
+  way_t [SLOTS-1:0] victim_way;
+  logic [SLOTS-1:0] all_pinned;
 
-  for (genvar set = 0; set < SETS; set++) begin : g_victim
+  for (genvar k = 0; k < SLOTS; k++) begin : g_victim
     logic    [WAYS-1:0]                evictable;
     logic    [WAYS-1:0]                held;
     logic    [WAYS-1:0][RANK_BITS-1:0] level;
     victim_t                           best;
+    set_t                              set;
+
+    assign set = set_of_slot[k];
 
     for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic written;
-      assign written = write_select[set] && write_way[set] == way_t'(way);
+      assign written = set_written[set] && set_written_way[set] == way_t'(way);
       assign evictable[way] = state[set][way] != LINE_PENDING && !pinned[set][way] && !written;
       assign held[way] = pinned[set][way] || written;
       assign level[way] = state[set][way] == LINE_INVALID ? RANK_INVALID : rank[set][way];
     end
 
-    assign best              = victim_of(evictable, level);
-    assign victim_found[set] = best.found;
-    assign victim_way[set]   = best.way;
-    assign all_pinned[set]   = &held;
+    assign best            = victim_of(evictable, level);
+    assign victim_found[k] = best.found;
+    assign victim_way[k]   = best.way;
+    assign all_pinned[k]   = &held;
   end
 
   // allocation, one line or a whole tile per clock
-  logic                  any_miss;
-  set_t                  first;
-  set_t                  partner;
-  wide_line_t            first_wide;
-  line_t                 first_line;
-  line_t                 partner_line;
-  logic       [SETS-1:0] pair_ok;
-  logic       [SETS-1:0] allocated;
-  logic                  remaining;
-  logic                  no_victim;
-  logic                  oldest_block;
-  logic       [     1:0] streak;
-  set_t                  streak_set;
-  logic                  forced_now;
+  logic                         any_miss;
+  slot_t                        first;
+  slot_t                        partner;
+  logic       [SLOTS-1:0]       pair_ok;
+  logic       [SLOTS-1:0]       allocated;
+  logic                         remaining;
+  logic                         no_victim;
+  logic                         oldest_block;
+  logic       [            1:0] streak;
+  set_t                         streak_set;
+  logic                         forced_now;
 
-  for (genvar set = 0; set < SETS; set++) begin : g_pair
-    if (PAIRS) begin : g_on
-      set_t other;
-      assign other = partner_set(set_t'(set), decide_odd[set]);
-      assign pair_ok[set] = miss[other] && victim_found[other];
+  // the other half of a tile is the next slot, where a step has two rows
+  for (genvar k = 0; k < SLOTS; k++) begin : g_pair
+    if (ROWS == 2 && k % 2 == 0) begin : g_on
+      assign pair_ok[k] = miss[k+1] && victim_found[k+1];
     end else begin : g_off
-      assign pair_ok[set] = 1'b0;
+      assign pair_ok[k] = 1'b0;
     end
   end
 
-  assign any_miss     = |miss;
-  assign first        = first_set(miss);
-  assign partner      = partner_set(first, decide_odd[first]);
-  assign first_wide   = line_of_set(decide_window.base, set_index_t'(first), CHROMA, QB);
-  assign first_line   = narrow(first_wide);
-  assign partner_line = '{hr: first_line.hr ^ hr_t'(1), tc: first_line.tc};
+  assign any_miss   = |miss;
+  assign first      = first_slot(miss);
+  assign partner    = (ROWS == 2) ? first | slot_t'(1) : first;
 
-  assign want         = any_miss && victim_found[first];
-  assign alloc        = want && grant && mshr_one;
-  assign alloc_pair   = alloc && pair_ok[first] && mshr_two;
+  assign want       = any_miss && victim_found[first];
+  assign alloc      = want && grant && mshr_one;
+  assign alloc_pair = alloc && pair_ok[first] && mshr_two;
 
   always_comb begin
     allocated = '0;
@@ -333,12 +384,12 @@ module tsh_cache_tags
     end
   end
 
-  assign remaining = |(miss & ~allocated);
+  assign remaining         = |(miss & ~allocated);
 
-  assign alloc_line = first_line;
-  assign alloc_set = set_index_t'(first);
-  assign alloc_way = way_index_t'(victim_way[first]);
-  assign alloc_partner_set = set_index_t'(partner);
+  assign alloc_line        = narrow(line_of[first]);
+  assign alloc_set         = set_index_t'(set_of_slot[first]);
+  assign alloc_way         = way_index_t'(victim_way[first]);
+  assign alloc_partner_set = set_index_t'(set_of_slot[partner]);
   assign alloc_partner_way = way_index_t'(victim_way[partner]);
 
   // a set whose every way is pinned while its block is the oldest in flight
@@ -347,15 +398,15 @@ module tsh_cache_tags
   // streak lets the sweep refresh the set's pins for the current oldest.
   assign no_victim = any_miss && !victim_found[first];
   assign oldest_block = {1'b0, decide_block} == oldest_count;
-  assign forced_now   = decide_valid && no_victim && all_pinned[first] && oldest_block &&
-      streak == 2'(STREAK_LIMIT) && streak_set == first;
+  assign forced_now = decide_valid && no_victim && all_pinned[first] && oldest_block &&
+      streak == 2'(STREAK_LIMIT) && streak_set == set_of_slot[first];
 
   assign decide_stall = decide_valid && remaining && !forced_now;
   assign done = decide_valid && !decide_stall && (decide_last || forced_now);
   assign abort = forced_now;
   assign forced = forced_now;
   assign forced_seen = decide_block;
-  assign busy = decide_valid || chunk_valid;
+  assign busy = decide_valid || step_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
@@ -363,9 +414,10 @@ module tsh_cache_tags
       streak       <= '0;
     end else begin
       if (!decide_stall) begin
-        decide_valid <= chunk_valid && !forced_now;
+        decide_valid <= step_valid && !forced_now;
       end
-      if (decide_valid && no_victim && oldest_block && (streak == '0 || streak_set == first)) begin
+      if (decide_valid && no_victim && oldest_block &&
+          (streak == '0 || streak_set == set_of_slot[first])) begin
         if (streak != 2'(STREAK_LIMIT)) streak <= streak + 1'b1;
       end else begin
         streak <= '0;
@@ -373,50 +425,43 @@ module tsh_cache_tags
     end
   end
 
-  // a stalled window keeps its hits, which change only through this
-  // group's own allocations and are forwarded, and it reads pins, states and
-  // ranks live every clock, so it never waits on state that has cleared.
+  // a stalled step keeps its hits, which change only through this group's
+  // own allocations and are forwarded, and it reads pins, states and ranks
+  // live every clock, so it never waits on state that has cleared
   always_ff @(posedge clk) begin
     if (!decide_stall) begin
-      decide_window  <= chunk;
-      decide_block   <= chunk_block;
-      decide_last    <= chunk_last;
+      decide_base    <= step.base;
+      decide_block   <= step_block;
+      decide_last    <= step_last;
       decide_present <= read_present;
       decide_hit     <= read_hit;
       decide_way     <= read_way;
       decide_table   <= read_table;
-      decide_odd     <= read_odd;
     end else begin
       decide_hit <= hit;
       decide_way <= way_of;
     end
-    streak_set <= first;
+    streak_set <= set_of_slot[first];
   end
 
   // tag write stage registers
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
-      write_select       <= '0;
-      write_alloc        <= '0;
-      write_first_valid  <= 1'b0;
-      write_second_valid <= 1'b0;
+      write_valid <= '0;
+      write_alloc <= '0;
     end else begin
-      write_select       <= update | allocated;
-      write_alloc        <= allocated;
-      write_first_valid  <= alloc;
-      write_second_valid <= alloc_pair;
+      write_valid <= update | allocated;
+      write_alloc <= allocated;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int set = 0; set < SETS; set++) begin
-      write_way[set] <= allocated[set] ? victim_way[set] : way_of[set];
+    for (int k = 0; k < SLOTS; k++) begin
+      write_way[k] <= allocated[k] ? victim_way[k] : way_of[k];
+      write_set[k] <= set_of_slot[k];
     end
-    write_block       <= decide_block;
-    write_first_line  <= first_line;
-    write_first_set   <= first;
-    write_second_line <= partner_line;
-    write_second_set  <= partner;
+    write_base  <= decide_base;
+    write_block <= decide_block;
   end
 
   // the sweep refreshes lapsed pins and victim ranks of one set a clock, and a
@@ -441,7 +486,7 @@ module tsh_cache_tags
   end
 
   always_ff @(posedge clk) begin
-    scrub_hold_set <= first;
+    scrub_hold_set <= set_of_slot[first];
   end
 
   logic [WAYS-1:0]                scrub_lapsed;
@@ -456,7 +501,7 @@ module tsh_cache_tags
     assign scrub_rank[way] = rank_of(scrub_line, reach);
   end
 
-  // line state
+  // line state, where a lookup write wins over the sweep
   always_ff @(posedge clk) begin
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
@@ -464,9 +509,9 @@ module tsh_cache_tags
           state[set][way]  <= LINE_INVALID;
           pinned[set][way] <= 1'b0;
         end else begin
-          if (write_select[set] && write_way[set] == way_t'(way)) begin
+          if (set_written[set] && set_written_way[set] == way_t'(way)) begin
             pinned[set][way] <= 1'b1;
-            if (write_alloc[set]) begin
+            if (set_allocated[set]) begin
               state[set][way] <= LINE_PENDING;
             end
           end else if (scrub_set == set_t'(set) && scrub_lapsed[way]) begin
@@ -485,20 +530,18 @@ module tsh_cache_tags
   logic [SETS-1:0] write_raise;
 
   for (genvar set = 0; set < SETS; set++) begin : g_raise
-    assign write_raise[set] = write_alloc[set] || write_block > pin[set][write_way[set]];
+    assign write_raise[set] = set_allocated[set] || write_block > pin[set][set_written_way[set]];
   end
 
   always_ff @(posedge clk) begin
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (write_select[set] && write_way[set] == way_t'(way)) begin
+        if (set_written[set] && set_written_way[set] == way_t'(way)) begin
           if (write_raise[set]) begin
             pin[set][way] <= write_block;
           end
-          if (write_alloc[set]) begin
-            tag[set][way] <= stored_tag(
-                (set_t'(set) == write_first_set) ? write_first_line : write_second_line
-            );
+          if (set_allocated[set]) begin
+            tag[set][way] <= set_written_tag[set];
             rank[set][way] <= RANK_CURRENT;
             errored[set][way] <= 1'b0;
           end
@@ -513,24 +556,24 @@ module tsh_cache_tags
     end
   end
 
-  // read port probe, after every tag write has landed
-  for (genvar set = 0; set < SETS; set++) begin : g_probe
-    wide_line_t            line;
-    logic       [WAYS-1:0] match;
+  // read port probes
+  for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
+    localparam int unsigned CLASS = probe / 2;
 
-    assign line = line_of_set(probe_window.base, set_index_t'(set), CHROMA, QB);
-
-    for (genvar way = 0; way < WAYS; way++) begin : g_way
-      assign match[way] = state[set][way] != LINE_INVALID && tag[set][way] == stored_tag(
-          narrow(line)
-      );
-    end
-
-    assign probe_hit[set] = in_box(line, probe_window.box) && |match;
-    assign probe_way[set] = way_index_t'(first_way(match));
+    tsh_cache_probe #(
+        .CHROMA(CHROMA),
+        .DEPTH (DEPTH),
+        .WAYS  (WAYS)
+    ) u_probe (
+        .state  (state[CLASS*DEPTH+:DEPTH]),
+        .errored(errored[CLASS*DEPTH+:DEPTH]),
+        .tag    (tag[CLASS*DEPTH+:DEPTH]),
+        .line   (probe_line[probe]),
+        .hit    (probe_hit[probe]),
+        .way    (probe_way[probe]),
+        .pending(probe_pending[probe]),
+        .bad    (probe_errored[probe])
+    );
   end
-
-  assign line_state   = state;
-  assign line_errored = errored;
 
 endmodule

@@ -4,38 +4,41 @@ module tsh_cache_walk
 #(
     parameter bit          CHROMA     = 1'b0,
     parameter int unsigned SET_BITS   = 5,
-    parameter int unsigned CLASS_BITS = 2
+    parameter int unsigned CLASS_BITS = 2,
+    parameter int unsigned HISTORY    = 8
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-           tsh_cache_pin_if.cache pin,
-    input  logic                  enable,
-    input  dim_t                  width,
-    input  dim_t                  height,
-    input  count_t                oldest_count,
-    input  block_seq_t            oldest_seq,
-    input  logic                  skip_all,
-    input  logic                  forced_valid,
-    input  pin_t                  forced_block,
-    // window stream to the tags
-    output logic                  chunk_valid,
-    output window_t               chunk,
-    output pin_t                  chunk_block,
-    output logic                  chunk_empty,
-    output logic                  chunk_last,
-    input  logic                  chunk_take,
-    input  logic                  done,
-    input  logic                  abort,
+    input  logic                        clk,
+    input  logic                        rst_n,
+           tsh_cache_pin_if.cache       pin,
+    input  logic                        enable,
+    input  logic                        invalidate,
+    input  dim_t                        width,
+    input  dim_t                        height,
+    input  count_t                      oldest_count,
+    input  block_seq_t                  oldest_seq,
+    input  logic                        skip_all,
+    input  logic                        forced_valid,
+    input  pin_t                        forced_block,
+    // steps to the tags
+    output logic                        step_valid,
+    output step_t                       step,
+    output pin_t                        step_block,
+    output logic                        step_empty,
+    output logic                        step_last,
+    output logic         [HISTORY-1:0]  seen_valid,
+    output box_t         [HISTORY-1:0]  seen_box,
+    input  logic                        step_take,
+    input  logic                        done,
+    input  logic                        abort,
     // lookup start, for the reach
-    output logic                  capture,
-    output pin_t                  capture_block,
-    output box_t                  capture_box
+    output logic                        capture,
+    output pin_t                        capture_block,
+    output box_t                        capture_box
 );
 
   localparam int unsigned QB = SET_BITS - CLASS_BITS;
-  localparam int unsigned COLUMN_STEP = window_columns(QB);
-  localparam int unsigned ROW_STEP = window_rows(CHROMA, QB);
-  localparam bit ALIGN_ROWS = !CHROMA || window_row_bits(QB) > 0;
+  localparam int unsigned COLUMNS = step_columns(CHROMA);
+  localparam int unsigned ROWS = step_rows(CHROMA, QB);
 
   typedef logic signed [COORD_BITS+1:0] edge_t;
 
@@ -50,6 +53,25 @@ module tsh_cache_walk
     return dim_t'(value);
   endfunction
 
+  function automatic logic within_box(box_t inner, box_t outer);
+    return inner.tc_lo >= outer.tc_lo && inner.tc_hi <= outer.tc_hi &&
+        inner.hr_lo >= outer.hr_lo && inner.hr_hi <= outer.hr_hi;
+  endfunction
+
+  // steps start on an even column, and on an even row where a step has two
+  function automatic line_t aligned(tc_t tc, hr_t hr);
+    line_t start;
+    start.tc = tc & ~tc_t'(1);
+    start.hr = (ROWS == 2) ? hr & ~hr_t'(1) : hr;
+    return start;
+  endfunction
+
+  function automatic logic final_step(line_t base, tc_t tc_hi, hr_t hr_hi);
+    return {1'b0, base.tc} + (TC_BITS + 1)'(COLUMNS) > {1'b0, tc_hi} &&
+        {1'b0, base.hr} + (HR_BITS + 1)'(ROWS) > {1'b0, hr_hi};
+  endfunction
+
+  // region of the lookup on the pins
   edge_t x_first;
   edge_t x_last;
   edge_t y_first;
@@ -83,86 +105,123 @@ module tsh_cache_walk
       (forced_valid && forced_block == block);
 
   // walk state
-  logic busy;
-  tc_t walk_left;
-  tc_t walk_right;
-  hr_t walk_bottom;
-  pin_t walk_block;
-  logic walk_empty;
-  tc_t next_tc;
-  hr_t next_hr;
-  logic next_valid;
-  logic next_last;
-  logic [TC_BITS:0] step_tc;
+  logic  busy;
+  logic  held_valid;
+  step_t held;
+  logic  held_last;
+  pin_t  walk_block;
+  logic  walk_empty;
+  box_t  walk_box;
 
   assign capture       = pin.valid && enable && !busy;
   assign capture_block = block;
   assign capture_box   = box;
   assign pin.ready     = done;
 
-  // next window after the one being handed over
+  // boxes of the earlier regions of the block being looked up
+  box_t [HISTORY-1:0] history_box;
+  logic [HISTORY-1:0] history_valid;
+  pin_t               history_block;
+  logic               same_block;
+  logic               contained;
+
+  assign same_block = history_block == (busy ? walk_block : block);
+  assign seen_valid = same_block ? history_valid : '0;
+  assign seen_box   = history_box;
+
   always_comb begin
-    step_tc    = {1'b0, chunk.base.tc} + (TC_BITS + 1)'(COLUMN_STEP);
-    next_valid = !chunk_last;
-    if (step_tc <= {1'b0, walk_right}) begin
-      next_tc = tc_t'(step_tc);
-      next_hr = chunk.base.hr;
-    end else begin
-      next_tc = walk_left;
-      next_hr = chunk.base.hr + hr_t'(ROW_STEP);
+    contained = 1'b0;
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      if (seen_valid[entry] && within_box(box, history_box[entry])) contained = 1'b1;
     end
-    next_last = {1'b0, next_tc} + (TC_BITS + 1)'(COLUMN_STEP) > {1'b0, walk_right} &&
-        {1'b0, next_hr} + (HR_BITS + 1)'(ROW_STEP) > {1'b0, walk_bottom};
   end
 
-  // first window of a lookup
-  hr_t  first_hr;
-  logic first_last;
+  // The first step of a region is presented in the clock in which the lookup
+  // is taken, which saves a clock on every region. A region inside a
+  // remembered box is one empty step.
+  step_t first;
+  logic  first_empty;
+  logic  first_last;
 
-  assign first_hr = ALIGN_ROWS ? {box.hr_lo[HR_BITS-1:1], 1'b0} : box.hr_lo;
-  assign first_last = empty || ({1'b0, box.tc_lo} + (TC_BITS + 1)'(COLUMN_STEP) > {1'b0, box.tc_hi} &&
-      {1'b0, first_hr} + (HR_BITS + 1)'(ROW_STEP) > {1'b0, box.hr_hi});
+  assign first.base  = aligned(box.tc_lo, box.hr_lo);
+  assign first.box   = box;
+  assign first_empty = empty || contained;
+  assign first_last  = first_empty || final_step(first.base, box.tc_hi, box.hr_hi);
+
+  assign step_valid  = held_valid || capture;
+  assign step        = held_valid ? held : first;
+  assign step_block  = held_valid ? walk_block : block;
+  assign step_empty  = held_valid ? walk_empty : first_empty;
+  assign step_last   = held_valid ? held_last : first_last;
+
+  // next step, along the row of steps and then down
+  step_t            next;
+  logic  [TC_BITS:0] next_tc;
+
+  assign next_tc = {1'b0, step.base.tc} + (TC_BITS + 1)'(COLUMNS);
+
+  always_comb begin
+    next = step;
+    if (next_tc <= {1'b0, step.box.tc_hi}) begin
+      next.base.tc = tc_t'(next_tc);
+    end else begin
+      next.base.tc = aligned(step.box.tc_lo, step.box.hr_lo).tc;
+      next.base.hr = step.base.hr + hr_t'(ROWS);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy        <= 1'b0;
-      chunk_valid <= 1'b0;
+    if (!rst_n || invalidate) begin
+      busy       <= 1'b0;
+      held_valid <= 1'b0;
     end else begin
       if (capture) begin
-        busy        <= 1'b1;
-        chunk_valid <= 1'b1;
-      end else begin
-        if (done || abort) begin
-          busy <= 1'b0;
-        end
-        if (abort) begin
-          chunk_valid <= 1'b0;
-        end else if (chunk_valid && chunk_take) begin
-          chunk_valid <= next_valid;
-        end
+        busy <= 1'b1;
+      end else if (done || abort) begin
+        busy <= 1'b0;
+      end
+      if (abort) begin
+        held_valid <= 1'b0;
+      end else if (step_valid) begin
+        held_valid <= !step_take || !step_last;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (step_valid) begin
+      if (step_take) begin
+        held      <= next;
+        held_last <= final_step(next.base, next.box.tc_hi, next.box.hr_hi);
+      end else begin
+        held      <= step;
+        held_last <= step_last;
+      end
+    end
     if (capture) begin
-      walk_left     <= box.tc_lo;
-      walk_right    <= box.tc_hi;
-      walk_bottom   <= box.hr_hi;
-      walk_block    <= block;
-      walk_empty    <= empty;
-      chunk.box     <= box;
-      chunk.base.tc <= box.tc_lo;
-      chunk.base.hr <= first_hr;
-      chunk_last    <= first_last;
-    end else if (chunk_valid && chunk_take && next_valid) begin
-      chunk.base.tc <= next_tc;
-      chunk.base.hr <= next_hr;
-      chunk_last    <= next_last;
+      walk_block <= block;
+      walk_empty <= first_empty;
+      walk_box   <= box;
     end
   end
 
-  assign chunk_block = walk_block;
-  assign chunk_empty = walk_empty;
+  // remembered boxes, forgotten when another block is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n || invalidate) begin
+      history_valid <= '0;
+      history_block <= '0;
+    end else if (capture && !same_block) begin
+      history_valid <= '0;
+      history_block <= block;
+    end else if (done && !walk_empty) begin
+      history_valid <= {history_valid[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done && !walk_empty) begin
+      history_box <= {history_box[HISTORY-2:0], walk_box};
+    end
+  end
 
 endmodule
