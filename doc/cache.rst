@@ -42,7 +42,7 @@ interfaces carry 8-bit block numbers, which do wrap. The cache keeps an 18-bit
 count of the oldest block in flight, set to zero at rotation and advanced every
 clock by the 8-bit distance between the new and the previous value of
 ``oldest``. A block number on a port is taken as this count plus its 8-bit
-distance ahead of the oldest block, which is unambiguous because fewer than 128
+distance ahead of the copy of ``oldest`` that is registered beside the count, which is unambiguous because fewer than 128
 blocks are ever in flight and every block named on a port is still in flight. A
 band line stays resident for a whole block row, up to 256 blocks, so an 8-bit
 pin compared directly would alias and show a lapsed line as pinned. Blocks that
@@ -71,7 +71,7 @@ luma class banks. CACHE_KB sets the group sizes as follows.
 CACHE_KB  Luma lines   Luma sets   Chroma lines  Chroma sets  Most lines of one
                        x ways                    x ways       footprint in a set
 ========  ===========  ==========  ============  ===========  ========================
-16        128          8 x 16      32            2 x 16       16 luma, 20 chroma
+16        128          8 x 16      32            2 x 16       16 luma, 15 chroma
 32        256          16 x 16     64            4 x 16       8 luma, 10 chroma
 64        512          32 x 16     128           16 x 8       4 luma, 5 chroma
 128       1024         64 x 16     256           32 x 8       2 luma, 3 chroma
@@ -80,10 +80,12 @@ CACHE_KB  Luma lines   Luma sets   Chroma lines  Chroma sets  Most lines of one
 The last column is the bound that deadlock freedom rests on (see Pins). For
 luma it counts every line that any vector in range can reach from one block,
 and for chroma the three chroma regions of a block placed anywhere in range.
-At CACHE_KB 16 the chroma bound (20) exceeds the 16 ways. A block whose seam,
-final and zero-vector chroma regions are all disjoint and alias in one set then
-cannot place its footprint, and the cache falls back as described under
-Oversized footprints. The bound holds at 32 KiB and above.
+At CACHE_KB 16 a chroma set holds every line of one column parity. The MC
+region places at most 8 lines in it (2 columns by 4 half-tile rows), the seam
+at most 4 and the zero-vector region, which is aligned to the block, at most 3,
+so the bound is 15 and fits the 16 ways. The bound holds at every size, and
+only a client region larger than the matcher sends can fall back as described
+under Oversized footprints.
 
 Footprints and lookups
 ----------------------
@@ -96,8 +98,8 @@ Group      Looked up    Regions
 luma       at prefetch  the MC region (20 x 10) at every candidate and every refinement
                         offset, the zero-vector region and the top seam (20 x 5) at the
                         vector of the block above
-chroma     at decision  the top seam (22 x 5) at the vector of the block above, the MC
-                        region (22 x 10) at the final vector, and for fallback blocks the
+chroma     at decision  the top seam (20 x 5) at the vector of the block above, the MC
+                        region (20 x 10) at the final vector, and for fallback blocks the
                         zero-vector region
 =========  ===========  ================================================================
 
@@ -175,13 +177,16 @@ A luma candidate region is the union of the MC regions within REFINE_REACH
 (3 half-pels) of the candidate, 23 x 13 pixels. It touches at most 3 tile
 columns and 4 half-tile rows, which is one step across and at most 3 steps
 down. The seam region (20 x 5) touches at most 3 tile columns and 2 half-tile
-rows, at most 2 steps. The worst case of the 9 luma regions of a block is
-8 x 3 + 2 = 26 steps and 26 + 9 = 35 clocks, against the 41 clocks of a block.
-It is reached only when no two regions share a step, because duplicate lines
-are dropped but an empty step still takes its clock. Measured in lines, the
-regions of a block reach at most 8 x 12 + 6 = 102 lines and lie in a box of 8
-tile columns by 15 half-tile rows (120 lines), so a walk at four lines a clock
-without step alignment would still need 26 clocks and the region overhead.
+rows, at most 2 steps. The prefetch sends 9 luma regions per block, one per
+candidate slot (the zero vector is one of the candidates) and the seam. The
+worst case is 8 x 3 + 2 = 26 steps and 26 + 9 = 35 clocks, against the 39.5
+clocks that a block gets at the 1080p480 raster. Overlapping regions reach it
+too, because duplicate lines are dropped but an empty step still takes its
+clock. Eight candidates 3 half-pels apart that start on an odd half-tile row
+take 3 steps each. Only a region inside one remembered box collapses to a
+single step. Measured in lines, the regions of a block reach at most
+8 x 12 + 6 = 102 lines and lie in a box of 8 tile columns by 15 half-tile rows
+(120 lines).
 
 A chroma MC or zero-vector region (20 x 10 from an even column) touches at
 most 3 tile columns and 4 half-tile rows, and the chroma seam at most 3 tile
@@ -193,9 +198,11 @@ Allocations are limited to one line or one tile per group per clock, as
 before, and only one group allocates in a clock. A block whose footprint
 misses entirely, such as every block of the first block row after a rotation,
 needs at least one clock per missing tile. The luma footprint of such a block
-can miss up to 102 lines, 51 clocks or more, and the matcher absorbs these
+can miss up to 102 lines, 51 clocks or more, and a candidate region that
+misses entirely adds up to 6 clocks to its 3 steps. The matcher absorbs these
 blocks in its PREFETCH_BLOCKS queue. In the steady state of a pan a block
-allocates the few tiles that enter its band.
+allocates the few tiles that enter its band. The lookup clocks per block
+measured by the cache unit testbench are given under Verification status.
 
 Pins
 ----
@@ -325,14 +332,15 @@ Oversized footprints
 
 A lookup that finds no evictable way in a set, while its block is the oldest in
 flight and every way of that set is pinned, can only be waiting on its own
-block. After the lookup has stalled there for three clocks, so that the sweep
-has refreshed the set's pins, the lookup completes without placing its
+block. After the lookup has stalled there for three clocks with its block the
+oldest, so that the sweep has refreshed the set's pins, the lookup completes without placing its
 remaining lines and the block is marked as fallen back. Every later lookup of
 that block completes at once, and every read of the block returns the error
 mark, so the block passes through unfiltered like a block with a read error.
 The mark is cleared at rotation. Only the oldest block can fall back, so one
-mark is enough. This path exists for the chroma group at CACHE_KB 16. At the
-other sizes the associativity bound makes it unreachable in a correct system.
+mark is enough. The associativity bound makes this path unreachable for the
+regions the matcher sends at every size, and it remains as a guard against
+larger client regions.
 
 Lookup pipeline
 ---------------
@@ -362,10 +370,19 @@ Lookup steps.
   have since cleared. Its hits change only through the group's own
   allocations, which are forwarded into them every clock.
 * Duplicate lines are dropped only against regions that have completed.
-* The read port reads the tag entries of the sets of its lines in its tag
-  stage, counts a completion of the same clock as done, clears a line's wait
-  on the completion of its set and way, and is held off while the fill buffer
-  is full.
+* A lookup write to an entry wins over the sweep. The sweep clears the pinned
+  bit of a lapsed pin only where no tag write lands on the entry in the same
+  clock, or it would unpin a line that a lookup has just pinned or allocated.
+* The read port probes the sets of its lines again in every clock in which the
+  read waits in the tag stage, so the result it hands to the bank stage is
+  that of the clock in which it moves on. A completion of that clock counts as
+  done. Without this, a read held behind another read keeps a line pending
+  whose completion has already passed, and waits for ever.
+* In the bank stage a line's wait is cleared by the completion of its set and
+  way, and the errored bit of that completion joins the read's error mark. The
+  errored bit of a completion in the probe clock joins it too, because the
+  table entry of that completion is not yet visible to the table check.
+* The read port is held off while the fill buffer is full.
 
 Microarchitecture
 -----------------
@@ -394,8 +411,9 @@ Lookup steps
 Tags are held in flip-flops in one class bank per class. A step has one slot
 per line position, eight for luma and four or two for chroma, and each slot
 reads the tag entries of one set from its class bank through a multiplexer.
-Only these sets, the set of the sweep and the sets probed by the read ports
-are read in a clock, instead of every set of the group.
+A stalled step also reads the states, pins and ranks of the same sets again
+in the decide stage. Only these sets, the set of the sweep and the sets probed
+by the read ports are read in a clock, instead of every set of the group.
 
 The walker presents the first step of a region straight from the clamped pin
 inputs in the clock in which ``valid`` is taken and holds later steps in a
@@ -414,7 +432,9 @@ every hit and merge and the entries of the allocated lines.
 
 A stalled lookup on a full set names that set to the sweep, which visits it
 every clock from the next clock on. The fallback of Oversized footprints counts
-its three clocks on the same set.
+its three clocks on the same set and only in clocks in which the stalled block
+is already the oldest, so the sweep has cleared the pins of the blocks that
+retired before the count can end.
 
 A table of the ways decided for each block was considered for the read ports.
 It needs an entry for every line position of the footprint box of each block in
@@ -505,9 +525,12 @@ a class bank (the first and third column), and the port has two probes per
 class bank, eight in all. A chroma access touches one half-tile row of at most
 3 tile columns and has two probes per class bank, four in all. The probe
 returns the way, whether the line is resident, pending or errored, with a
-completion of the same clock counted as done. The bank stage keeps the set and
-way of every line and clears a line's wait when a completion names them, so
-it needs no tag state while it waits.
+completion of the same clock counted as done and its errored bit added. A read
+held in the tag stage is probed again every clock. The bank stage keeps the
+set and way of every line, clears a line's wait when a completion names them
+and adds that completion's errored bit to the read's error mark, so it needs
+no tag state while it waits. A waited line is pinned and pending, so its way
+cannot be allocated to another line while the read waits.
 
 The luma port takes one read per clock. ``read_mc`` wins when both clients
 request, and ``read_match.req_ready`` is low in that clock. A read that waits in
@@ -543,8 +566,9 @@ The protocol is model-checked in Murphi with rumur before the RTL is written.
 ``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16``,
 runs it with a five-minute time-out and fails on any error trace, time-out or
 missing tool. Both models run at the smallest sizes at which requests collide.
-On the shared build machine the message model took 30 to 60 seconds and the
-pipeline model 55 to 116 seconds, depending on its load.
+On the shared build machine the message model took 30 to 60 seconds. The
+pipeline model took 264 seconds with the machine loaded far beyond its cores,
+which is close to the time-out.
 
 ================================  ====================================================  ==========
 Model                             Size                                                  States
@@ -554,17 +578,24 @@ message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one   
                                   per frame both in flight, 2 lines per footprint,
                                   3-beat lines and 6-beat tiles, 1 error-table
                                   entry and 2 addresses that may return SLVERR
-pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, 2 MSHRs, 2 IDs,          422,632
-                                  2 blocks, lines of 2 rows delivered one row per
-                                  beat, 2 banks, a 2-row fill buffer, 1 address
-                                  that may return SLVERR
+pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, one slot per set in      730,522
+                                  a lookup step, regions of one or more steps,
+                                  2 MSHRs, 1 ID, 2 blocks, lines of 2 rows
+                                  delivered one row per beat, 2 banks, a 2-row
+                                  fill buffer, a read port with a tag stage and a
+                                  bank stage
 ================================  ====================================================  ==========
 
 The message model is asynchronous. Every lookup, read issue, beat, line read,
 retirement and rotation is a separate step, and a message that a state does
 not expect is an error. The pipeline model is one rule per clock whose inputs
-(a lookup, a beat on any ID, a read leaving any bank idle) are chosen freely,
-with only the stalls and forwarding listed above. Both check:
+(a lookup step that may end its region, a beat, a read leaving any bank idle)
+are chosen freely, with only the stalls and forwarding listed under Lookup
+pipeline. A step places at most one line in each set, decides every hit at
+once and allocates one line a clock, and a line that an earlier region of the
+block has decided is dropped from it. A new region is taken only once the
+last step of the one before has been decided, and a block is read only once
+its lookups are complete. Both models check:
 
 * Ownership. No line is evicted or refilled while pinned or pending, every
   looked-up line stays resident until it is read, an address has at most one
@@ -584,17 +615,23 @@ The following were decided to write the models. Victim choice in the message
 model is free among the evictable ways, which covers any policy. The pipeline
 model takes the lowest evictable way. SLVERR is offered on the first beat of
 each line only, because the cache ORs the responses of a line's beats. Lapsed
-pins are cleared at retirement, which changes no outcome and keeps the state
-space small.
+pins are cleared at retirement, which keeps the state space small. The
+pipeline model compares tags in the tag read stage and reads pins and states
+live in the decide stage, as the RTL does.
 
 The models leave out the following.
 
 * The message model had to be cut to 2 blocks per frame and 2 lines per
   footprint, because with 3 and 3 it ran past five minutes. A new block starting while
   an older one retires, with a third still in flight, is not covered.
-* The pipeline model had to be cut to 2-row lines. With 3 rows it ran past five
-  minutes. It has no six-beat reads, and the error-table overflow is covered by
-  the message model only.
+* The pipeline model had to be cut to 2-row lines, one read ID and no SLVERR.
+  With two IDs, or with SLVERR on one address, it ran past five minutes. It has
+  no six-beat reads and no error table, so errored fills, the table and
+  pass-through are covered by the message model and the cache unit tests
+  only.
+* The pipeline model clears lapsed pins at retirement instead of running the
+  sweep. With the sweep as a rule it ran past five minutes, so the rule that
+  a lookup write wins over the sweep is checked by neither model.
 * Neither model uses scalarsets or a liveness property. Symmetry reduction gave
   more states than it saved here, and the liveness pass alone ran past five
   minutes. Progress is checked as freedom from deadlock, as described above.

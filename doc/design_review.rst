@@ -229,3 +229,78 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        widths that use these layouts a line takes at most half of the
        full-width line time, so the output has the clocks to spare.
      - Not measured. The bubbles are not counted by any test.
+   * - A luma read waits in the bank stage on pending line A, and the next
+       read, held in the tag stage, was probed while its line B was
+       pending. B completes first, so the held read enters the bank stage
+       waiting for a completion that has already passed, and the port
+       hangs. A chroma read over two half-tile rows reaches the same state
+       with its second access.
+     - high
+     - A read held in the tag stage is probed again every clock, so the
+       bank stage gets the probe of the clock in which the read moves on,
+       with a completion of that clock counted as done.
+     - Cache unit test ``held_probe`` (luma and chroma, every build) and
+       rule P6 of the pipeline model.
+   * - A read waits on a line whose fill then completes with SLVERR. The
+       bank stage clears the wait by set and way and returns the rows
+       without the error mark, so the block is filtered with data from an
+       errored beat.
+     - high
+     - The errored bit of the completion that clears a wait joins the
+       read's error mark, and so does that of a completion in the probe
+       clock, whose table entry is not yet visible.
+     - Cache unit test ``wait_error`` (luma and chroma, every build).
+   * - The sweep reads a lapsed pin in the clock in which a hit raises the
+       same pin, and its clear would unpin a line the new block still
+       needs. An allocation into a victim way meets the sweep the same way.
+     - medium
+     - A lookup write to an entry wins over the sweep in the same clock,
+       and the sweep clears only entries that no tag write touches.
+     - Rule of the lookup pipeline. The pipeline model clears pins at
+       retirement, so it does not check the sweep (see Protocol models in
+       the cache document). The cache checker's pinned-read and
+       sweep-release assertions run in every cache unit test, and no
+       directed test places the sweep on a written entry.
+   * - A chroma lookup at 32 KiB stalls on a set half pinned by the block
+       before it. When that block retires, the pins still read as pinned
+       for the few clocks before the sweep clears them, so the three-clock
+       count could end and the block fall back.
+     - medium
+     - The count runs only in clocks in which the stalled block is already
+       the oldest, with the sweep parked on the set, so the pins have been
+       cleared before it ends. The RTL counted this way, and the text now
+       says so.
+     - Cache unit test ``set_full`` at 16, 64 and 128 KiB (both groups).
+       There is no 32 KiB test build.
+   * - At CACHE_KB 16 the chroma bound was given as 20 lines in a set, so
+       real footprints were said to fall back. The zero-vector region is
+       aligned to the block and places at most 3 lines in a set, which
+       gives 15 within the 16 ways.
+     - low
+     - The bound table and the text are corrected. The fallback stays as a
+       guard for larger client regions.
+     - None. No cache unit test looks up a region large enough to fall
+       back.
+   * - The 18-bit block count follows ``oldest`` a clock late. If a port's
+       8-bit distance were taken from the current ``oldest``, a lookup in
+       the clock in which ``oldest`` advances would pin its lines for the
+       block before its own.
+     - medium
+     - The distance is taken from the copy of ``oldest`` registered beside
+       the count, as the RTL already did, and the cache document says so.
+     - Cache unit test ``block_numbers``.
+   * - The lookup budget was stated against 41 clocks, and overlapping
+       candidate regions were not shown to reach the worst case of 26
+       steps. Eight candidates 3 half-pels apart that start on an odd
+       half-tile row take 3 steps each.
+     - low
+     - The cache document states the 39.5-clock budget, that the zero
+       vector is one of the candidates, that overlapping regions reach the
+       35-clock worst case, and the clocks a missing region adds.
+     - Cache unit test ``full_load`` reports the lookup clocks per block.
+   * - The cache document still described comparing every set, and its
+       list of the sets read in a clock left out the re-read of a stalled
+       step.
+     - low
+     - The text and the cell figures are updated.
+     - None (documentation).

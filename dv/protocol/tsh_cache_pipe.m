@@ -4,14 +4,14 @@ const
   WAY_COUNT: 2;
   ADDRESS_COUNT: 4;
   MSHR_COUNT: 2;
-  ID_COUNT: 2;
+  ID_COUNT: 1;
   BLOCKS_PER_FRAME: 2;
   FOOTPRINT_LINES: 2;
   LINE_ROWS: 2;
   FILL_BUFFER_ROWS: 2;
-  ERROR_ADDRESS: 2;
-  IDLE: ADDRESS_COUNT;
-  CLOSE: ADDRESS_COUNT + 1;
+  IDLE: 0;
+  STEPS: 7;
+  CLOSE: STEPS + 1;
 
 type
   set_t: 0..SET_COUNT-1;
@@ -29,7 +29,8 @@ type
 
   line_state_t: enum { LINE_INVALID, LINE_PENDING, LINE_VALID };
   block_state_t: enum { BLOCK_FREE, BLOCK_LOOKUP, BLOCK_READY };
-  entry_t: enum { ENTRY_NONE, ENTRY_ISSUED, ENTRY_LOOKED_UP, ENTRY_TABLE_ERROR, ENTRY_READ };
+  entry_t: enum { ENTRY_NONE, ENTRY_ISSUED, ENTRY_DECIDED, ENTRY_LOOKED_UP, ENTRY_READING,
+                  ENTRY_READ };
   mshr_state_t: enum { MSHR_FREE, MSHR_WAIT, MSHR_ISSUED };
 
   tag_t: record
@@ -37,7 +38,6 @@ type
     tag: address_t;
     pinned: boolean;
     pin: seq_t;
-    errored: boolean;
   end;
 
   row_data_t: record
@@ -45,21 +45,48 @@ type
     frame: frame_t;
   end;
 
+  -- one slot per set, as the class banks give one set of each bank to a step
+  -- the hit and way are compared in the tag read stage, the rest is read live
+  decide_slot_t: record
+    present: boolean;
+    address: address_t;
+    hit: boolean;
+    way: way_t;
+  end;
+
   decide_stage_t: record
     valid: boolean;
     block: seq_t;
-    address: address_t;
-    table_hit: boolean;
-    snapshot: array [way_t] of tag_t;
+    slot: array [set_t] of decide_slot_t;
   end;
 
-  write_stage_t: record
+  write_slot_t: record
     valid: boolean;
-    block: seq_t;
     address: address_t;
     way: way_t;
     allocate: boolean;
-    entry: tag_t;
+  end;
+
+  write_stage_t: record
+    block: seq_t;
+    slot: array [set_t] of write_slot_t;
+  end;
+
+  -- a read waiting in the tag stage of the read port
+  held_stage_t: record
+    valid: boolean;
+    block: seq_t;
+    address: address_t;
+  end;
+
+  -- bank stage of the read port, which keeps the set and way found by its probe
+  bank_stage_t: record
+    valid: boolean;
+    block: seq_t;
+    address: address_t;
+    set: set_t;
+    way: way_t;
+    pending: boolean;
   end;
 
   mshr_entry_t: record
@@ -69,7 +96,6 @@ type
     address: address_t;
     beats: row_count_t;
     written: row_count_t;
-    errored: boolean;
     id: id_t;
   end;
 
@@ -101,6 +127,8 @@ var
   data: array [set_t] of array [way_t] of array [row_t] of row_data_t;
   decide: decide_stage_t;
   write: write_stage_t;
+  held: held_stage_t;
+  bank: bank_stage_t;
   mshr: array [mshr_t] of mshr_entry_t;
   id_free: array [id_t] of boolean;
   memory: array [id_t] of memory_read_t;
@@ -109,9 +137,7 @@ var
   oldest: seq_count_t;
   next_block: seq_count_t;
   frame: frame_t;
-  table_valid: boolean;
-  table_address: address_t;
-  error_seen: array [address_t] of boolean;
+  region_open: boolean;
 
 -- three lines compete for set 0
 function set_of(a: address_t): set_t;
@@ -123,14 +149,28 @@ begin
   end;
 end;
 
+-- the line a step places in a set: step mod 4 picks 0, 1 or 2 in set 0, step / 4 picks 3
+function step_has(step: 0..CLOSE; s: set_t): boolean;
+begin
+  if s = 0 then
+    return step % 4 != 0;
+  else
+    return step / 4 != 0;
+  end;
+end;
+
+function step_line(step: 0..CLOSE; s: set_t): address_t;
+begin
+  if s = 0 then
+    return step % 4 - 1;
+  else
+    return ADDRESS_COUNT - 1;
+  end;
+end;
+
 function pinned_now(t: tag_t): boolean;
 begin
   return t.state != LINE_INVALID & t.pinned & t.pin >= oldest;
-end;
-
-function in_table(a: address_t): boolean;
-begin
-  return table_valid & table_address = a;
 end;
 
 function open_block(): boolean;
@@ -151,27 +191,48 @@ begin
   return n;
 end;
 
--- a new line of the footprint, or the same line again as overlapping regions do
-function may_look_up(a: address_t): boolean;
+-- a line that an earlier region of the block has decided is dropped
+function duplicate(b: seq_t; a: address_t): boolean;
+begin
+  return block[b].entry[a] != ENTRY_NONE & block[b].entry[a] != ENTRY_ISSUED;
+end;
+
+-- A step of new lines and lines already decided, as overlapping regions give. A line in
+-- the decide stage is never named again, because regions of a block are taken one after
+-- the other and a region names a line once. A new region waits for the last step of the
+-- region before it to be decided.
+function may_step(step: 0..CLOSE): boolean;
 var
   b: seq_t;
+  n: 0..SET_COUNT;
 begin
-  if !open_block() then
+  if !open_block() | (!region_open & decide.valid) then
     return false;
   end;
   b := next_block - 1;
-  return block[b].entry[a] = ENTRY_ISSUED
-    | block[b].entry[a] = ENTRY_LOOKED_UP
-    | (block[b].entry[a] = ENTRY_NONE
-       & block[b].count < FOOTPRINT_LINES
-       & in_set(b, set_of(a)) < WAY_COUNT);
+  n := 0;
+  for s: set_t do
+    if step_has(step, s) then
+      if block[b].entry[step_line(step, s)] = ENTRY_ISSUED then
+        return false;
+      end;
+      if block[b].entry[step_line(step, s)] = ENTRY_NONE then
+        if in_set(b, s) >= WAY_COUNT then
+          return false;
+        end;
+        n := n + 1;
+      end;
+    end;
+  end;
+  return block[b].count + n <= FOOTPRINT_LINES;
 end;
 
+-- a block reads only once its lookups are complete, as the matcher and the MC fetch do
 function readable(b: seq_t): boolean;
 begin
-  return b >= oldest & b < next_block
+  return b >= oldest & b < next_block & block[b].state = BLOCK_READY
     & exists a: address_t do
-        block[b].entry[a] = ENTRY_LOOKED_UP | block[b].entry[a] = ENTRY_TABLE_ERROR
+        block[b].entry[a] = ENTRY_LOOKED_UP
       end;
 end;
 
@@ -180,7 +241,7 @@ begin
   return forall k: slot_t do fill_buffer[k].valid end;
 end;
 
--- line state and error table change only once every row is in the banks
+-- the line turns valid only once every row is in the banks
 procedure complete_line(m: mshr_t);
 var
   s: set_t;
@@ -192,14 +253,6 @@ begin
     error "fill completes a line it does not own";
   end;
   tags[s][w].state := LINE_VALID;
-  tags[s][w].errored := mshr[m].errored;
-  if mshr[m].errored then
-    error_seen[mshr[m].address] := true;
-    if !table_valid then
-      table_valid := true;
-      table_address := mshr[m].address;
-    end;
-  end;
   clear mshr[m];
 end;
 
@@ -209,6 +262,8 @@ begin
   clear data;
   clear decide;
   clear write;
+  clear held;
+  clear bank;
   clear mshr;
   for i: id_t do
     id_free[i] := true;
@@ -220,87 +275,116 @@ begin
   oldest := 0;
   next_block := 1;
   frame := 0;
-  table_valid := false;
-  table_address := 0;
-  clear error_seen;
+  region_open := false;
 end;
 
--- one clock with its inputs: a lookup (an address, IDLE or CLOSE), a read beat
--- (0 none, 1 OKAY, 2 SLVERR) on ID i, and a read (0 none, else block read - 1
--- reads its first line and leaves bank idle_bank free)
-ruleset lookup: 0..CLOSE; beat: 0..2; i: id_t; read: 0..BLOCKS_PER_FRAME; idle_bank: row_t do
+-- One clock with its inputs: a lookup step (IDLE, a step 1..STEPS that may end its
+-- region, or CLOSE), a read beat (0 none, 1 OKAY) on ID i, a read (0 none, else block
+-- read - 1 reads its first line not yet read, and the bank stage leaves bank idle_bank
+-- free).
+ruleset lookup: 0..CLOSE; last: boolean; beat: 0..1; i: id_t; read: 0..BLOCKS_PER_FRAME;
+        idle_bank: row_t do
   rule "clock"
     (lookup = IDLE
-     | (lookup = CLOSE & open_block() & block[next_block - 1].count > 0)
-     | (lookup < IDLE & may_look_up(lookup)))
-    & (beat = 0 | (memory[i].busy & (beat = 1 | (memory[i].sent = 0 & memory[i].address = ERROR_ADDRESS))))
+     | (lookup = CLOSE & open_block() & !region_open & block[next_block - 1].count > 0)
+     | (lookup != CLOSE & lookup != IDLE & may_step(lookup)))
+    & (last | (lookup != IDLE & lookup != CLOSE))
+    & (beat = 0 | memory[i].busy)
     & (beat != 0 | i = 0)
     & (read = 0 | readable(read - 1))
-    & (read != 0 | idle_bank = 0)
+    & (bank.valid | idle_bank = 0)
   ==>
   var
     start_tags: array [set_t] of array [way_t] of tag_t;
     busy: array [row_t] of boolean;
+    completed: array [set_t] of array [way_t] of boolean;
     written: write_stage_t;
+    probe: bank_stage_t;
     entry: tag_t;
     rb: seq_t;
     ra: address_t;
+    a: address_t;
     s: set_t;
     w: way_t;
     m: mshr_t;
     k: slot_t;
     found: boolean;
     hit: boolean;
+    free: boolean;
     stall: boolean;
+    allocated: boolean;
     allocate: boolean;
   begin
     start_tags := tags;
     for r: row_t do
       busy[r] := false;
     end;
+    clear completed;
+    clear probe;
 
-    -- read port, held off while the fill buffer is full
-    if read != 0 & !buffer_full() then
-      rb := read - 1;
-      found := false;
-      for a: address_t do
-        if !found & (block[rb].entry[a] = ENTRY_LOOKED_UP | block[rb].entry[a] = ENTRY_TABLE_ERROR) then
-          found := true;
-          ra := a;
+    -- bank stage, held off while the fill buffer is full or a line is pending
+    if bank.valid then
+      rb := bank.block;
+      ra := bank.address;
+      if !bank.pending & !buffer_full() then
+        s := bank.set;
+        w := bank.way;
+        if tags[s][w].state != LINE_VALID | tags[s][w].tag != ra then
+          error "read of a line that is not valid";
         end;
-      end;
-      if block[rb].entry[ra] = ENTRY_TABLE_ERROR then
-        block[rb].entry[ra] := ENTRY_READ;
-      else
-        s := set_of(ra);
-        hit := false;
-        for v: way_t do
-          if tags[s][v].state != LINE_INVALID & tags[s][v].tag = ra then
-            hit := true;
-            w := v;
-          end;
+        if !pinned_now(tags[s][w]) | tags[s][w].pin < rb then
+          error "read of a line not pinned for its block";
         end;
-        if !hit then
-          error "read misses a line of its footprint";
-        end;
-        if tags[s][w].state = LINE_VALID then
-          if !pinned_now(tags[s][w]) | tags[s][w].pin < rb then
-            error "read of a line not pinned for its block";
-          end;
-          for r: row_t do
-            if r != idle_bank then
-              busy[r] := true;
-              if data[s][w][r].address != ra | data[s][w][r].frame != frame then
-                error "read returns a row of another fill";
-              end;
+        for r: row_t do
+          if r != idle_bank then
+            busy[r] := true;
+            if data[s][w][r].address != ra | data[s][w][r].frame != frame then
+              error "read returns a row of another fill";
             end;
           end;
-          if error_seen[ra] & !tags[s][w].errored then
-            error "errored address read as clean";
-          end;
-          block[rb].entry[ra] := ENTRY_READ;
+        end;
+        block[rb].entry[ra] := ENTRY_READ;
+        clear bank;
+      end;
+    end;
+
+    -- Tag stage of the read port. A held read is probed in the clock in which it moves
+    -- to the bank stage, and a new read enters behind it.
+    if held.valid & !bank.valid then
+      rb := held.block;
+      ra := held.address;
+      s := set_of(ra);
+      hit := false;
+      for v: way_t do
+        if tags[s][v].state != LINE_INVALID & tags[s][v].tag = ra then
+          hit := true;
+          w := v;
         end;
       end;
+      if !hit then
+        error "read misses a line of its footprint";
+      end;
+      probe.valid := true;
+      probe.block := rb;
+      probe.address := ra;
+      probe.set := s;
+      probe.way := w;
+      probe.pending := tags[s][w].state = LINE_PENDING;
+      clear held;
+    end;
+    if read != 0 & !held.valid then
+      rb := read - 1;
+      found := false;
+      for b: address_t do
+        if !found & block[rb].entry[b] = ENTRY_LOOKED_UP then
+          found := true;
+          ra := b;
+        end;
+      end;
+      held.valid := true;
+      held.block := rb;
+      held.address := ra;
+      block[rb].entry[ra] := ENTRY_READING;
     end;
 
     -- fill rows into banks the read leaves idle
@@ -319,10 +403,23 @@ ruleset lookup: 0..CLOSE; beat: 0..2; i: id_t; read: 0..BLOCKS_PER_FRAME; idle_b
           clear fill_buffer[k];
           mshr[m].written := mshr[m].written + 1;
           if mshr[m].written = LINE_ROWS then
+            completed[mshr[m].set][mshr[m].way] := true;
             complete_line(m);
           end;
         end;
       end;
+    end;
+
+    -- a completion clears the wait of the read on its set and way, and the probe of the
+    -- same clock counts it as done
+    if bank.valid & completed[bank.set][bank.way] then
+      bank.pending := false;
+    end;
+    if probe.valid then
+      if completed[probe.set][probe.way] then
+        probe.pending := false;
+      end;
+      bank := probe;
     end;
 
     -- read beat, one row per beat
@@ -352,9 +449,6 @@ ruleset lookup: 0..CLOSE; beat: 0..2; i: id_t; read: 0..BLOCKS_PER_FRAME; idle_b
       fill_buffer[k].data.address := memory[i].address;
       fill_buffer[k].data.frame := memory[i].frame;
       mshr[m].beats := mshr[m].beats + 1;
-      if beat = 2 then
-        mshr[m].errored := true;
-      end;
       memory[i].sent := memory[i].sent + 1;
       if memory[i].sent = LINE_ROWS then
         clear memory[i];
@@ -362,124 +456,129 @@ ruleset lookup: 0..CLOSE; beat: 0..2; i: id_t; read: 0..BLOCKS_PER_FRAME; idle_b
       end;
     end;
 
-    -- tag write stage. A hit writes only the pin, so a fill completing on the
-    -- same entry in this clock keeps its state.
+    -- tag write stage, one slot per set. A hit writes only the pin, so a fill completing
+    -- on the same entry in this clock keeps its state.
     written := write;
-    if write.valid then
-      s := set_of(write.address);
-      if write.allocate then
-        tags[s][write.way] := write.entry;
-        clear data[s][write.way];
-      elsif !tags[s][write.way].pinned | tags[s][write.way].pin < write.entry.pin then
-        tags[s][write.way].pinned := true;
-        tags[s][write.way].pin := write.entry.pin;
+    for t: set_t do
+      if write.slot[t].valid then
+        w := write.slot[t].way;
+        if write.slot[t].allocate then
+          clear tags[t][w];
+          tags[t][w].state := LINE_PENDING;
+          tags[t][w].tag := write.slot[t].address;
+          tags[t][w].pinned := true;
+          tags[t][w].pin := write.block;
+          clear data[t][w];
+        elsif !tags[t][w].pinned | tags[t][w].pin < write.block then
+          tags[t][w].pinned := true;
+          tags[t][w].pin := write.block;
+        end;
+        a := write.slot[t].address;
+        if block[write.block].entry[a] = ENTRY_DECIDED then
+          block[write.block].entry[a] := ENTRY_LOOKED_UP;
+        end;
       end;
-      if block[write.block].entry[write.address] = ENTRY_ISSUED then
-        block[write.block].entry[write.address] := ENTRY_LOOKED_UP;
-      end;
-      clear write;
     end;
+    clear write;
 
-    -- decide stage with the tag write of this clock forwarded
+    -- decide stage with the tag write of this clock forwarded. Every hit is decided at
+    -- once, and the lowest slot that misses allocates, one line a clock.
     stall := false;
+    allocated := false;
     if decide.valid then
-      s := set_of(decide.address);
-      if written.valid & set_of(written.address) = s then
-        decide.snapshot[written.way] := tags[s][written.way];
-      end;
-      if decide.table_hit then
-        if block[decide.block].entry[decide.address] = ENTRY_ISSUED then
-          block[decide.block].entry[decide.address] := ENTRY_TABLE_ERROR;
-        end;
-      else
-        hit := false;
-        for v: way_t do
-          if decide.snapshot[v].state != LINE_INVALID & decide.snapshot[v].tag = decide.address then
-            hit := true;
-            w := v;
-          end;
-        end;
-        if hit then
-          entry := decide.snapshot[w];
-          if !entry.pinned | entry.pin < decide.block then
-            entry.pinned := true;
-            entry.pin := decide.block;
+      write.block := decide.block;
+      for t: set_t do
+        if decide.slot[t].present then
+          a := decide.slot[t].address;
+          if written.slot[t].valid & written.slot[t].allocate then
+            if decide.slot[t].hit & written.slot[t].way = decide.slot[t].way then
+              decide.slot[t].hit := false;
+            end;
+            if written.slot[t].address = a then
+              decide.slot[t].hit := true;
+              decide.slot[t].way := written.slot[t].way;
+            end;
           end;
           allocate := false;
-        else
-          found := false;
-          for v: way_t do
-            if !found & decide.snapshot[v].state != LINE_PENDING & !pinned_now(decide.snapshot[v]) then
-              found := true;
-              w := v;
-            end;
-          end;
-          hit := false;
-          for n: mshr_t do
-            if !hit & mshr[n].state = MSHR_FREE then
-              hit := true;
-              m := n;
-            end;
-          end;
-          if !found | !hit then
+          hit := decide.slot[t].hit;
+          w := decide.slot[t].way;
+          if !hit & allocated then
             stall := true;
-          else
-            if tags[s][w].state = LINE_PENDING | pinned_now(tags[s][w]) then
-              error "victim pinned or pending";
+          elsif !hit then
+            found := false;
+            for v: way_t do
+              if !found & tags[t][v].state != LINE_PENDING & !tags[t][v].pinned
+                 & !(written.slot[t].valid & written.slot[t].way = v) then
+                found := true;
+                w := v;
+              end;
             end;
-            mshr[m].state := MSHR_WAIT;
-            mshr[m].set := s;
-            mshr[m].way := w;
-            mshr[m].address := decide.address;
-            clear entry;
-            entry.state := LINE_PENDING;
-            entry.tag := decide.address;
-            entry.pinned := true;
-            entry.pin := decide.block;
-            allocate := true;
+            free := false;
+            for n: mshr_t do
+              if !free & mshr[n].state = MSHR_FREE then
+                free := true;
+                m := n;
+              end;
+            end;
+            if !found | !free then
+              stall := true;
+            else
+              mshr[m].state := MSHR_WAIT;
+              mshr[m].set := t;
+              mshr[m].way := w;
+              mshr[m].address := a;
+              allocate := true;
+              allocated := true;
+            end;
           end;
-        end;
-        if !stall then
-          write.valid := true;
-          write.block := decide.block;
-          write.address := decide.address;
-          write.way := w;
-          write.allocate := allocate;
-          write.entry := entry;
+          if hit | allocate then
+            write.slot[t].valid := true;
+            write.slot[t].address := a;
+            write.slot[t].way := w;
+            write.slot[t].allocate := allocate;
+            block[decide.block].entry[a] := ENTRY_DECIDED;
+            decide.slot[t].present := false;
+          end;
         end;
       end;
-
-      -- a stalled lookup reads its set again, or it would wait on stale state
-      if stall then
-        for v: way_t do
-          decide.snapshot[v] := tags[s][v];
-        end;
-      else
+      if !stall then
         clear decide;
       end;
     end;
 
-    -- tag read stage. The tag write of this clock is forwarded and a fill
-    -- completion is not, which only makes the decide stage more careful.
-    if lookup < IDLE & !stall then
+    -- tag read stage. The tag write of this clock is forwarded and a fill completion is
+    -- not, which only makes the decide stage more careful. Lines an earlier region of the
+    -- block has decided are dropped.
+    if lookup != IDLE & lookup != CLOSE & !stall then
+      rb := next_block - 1;
       decide.valid := true;
-      decide.block := next_block - 1;
-      decide.address := lookup;
-      decide.table_hit := in_table(lookup);
-      s := set_of(lookup);
-      for v: way_t do
-        if written.valid & set_of(written.address) = s & written.way = v then
-          decide.snapshot[v] := tags[s][v];
-        else
-          decide.snapshot[v] := start_tags[s][v];
+      decide.block := rb;
+      for t: set_t do
+        if step_has(lookup, t) & !duplicate(rb, step_line(lookup, t)) then
+          a := step_line(lookup, t);
+          decide.slot[t].present := true;
+          decide.slot[t].address := a;
+          decide.slot[t].hit := false;
+          for v: way_t do
+            if written.slot[t].valid & written.slot[t].way = v then
+              entry := tags[t][v];
+            else
+              entry := start_tags[t][v];
+            end;
+            if entry.state != LINE_INVALID & entry.tag = a then
+              decide.slot[t].hit := true;
+              decide.slot[t].way := v;
+            end;
+          end;
+          if block[rb].entry[a] = ENTRY_NONE then
+            block[rb].count := block[rb].count + 1;
+          end;
+          block[rb].entry[a] := ENTRY_ISSUED;
         end;
       end;
-      if block[next_block - 1].entry[lookup] = ENTRY_NONE then
-        block[next_block - 1].entry[lookup] := ENTRY_ISSUED;
-        block[next_block - 1].count := block[next_block - 1].count + 1;
-      end;
+      region_open := !last;
     end;
-    if open_block() & (lookup = CLOSE | block[next_block - 1].count = FOOTPRINT_LINES) then
+    if open_block() & !region_open & (lookup = CLOSE | block[next_block - 1].count = FOOTPRINT_LINES) then
       block[next_block - 1].state := BLOCK_READY;
     end;
 
@@ -511,9 +610,9 @@ ruleset lookup: 0..CLOSE; beat: 0..2; i: id_t; read: 0..BLOCKS_PER_FRAME; idle_b
       end;
     end;
 
-    -- retire, lapsed pins cleared only to keep the state space small
+    -- retire, lapsed pins cleared at once to keep the state space small
     if oldest < next_block & block[oldest].state = BLOCK_READY
-       & (forall a: address_t do block[oldest].entry[a] = ENTRY_NONE | block[oldest].entry[a] = ENTRY_READ end) then
+       & (forall b: address_t do block[oldest].entry[b] = ENTRY_NONE | block[oldest].entry[b] = ENTRY_READ end) then
       clear block[oldest];
       oldest := oldest + 1;
       for t: set_t do
@@ -537,7 +636,8 @@ end;
 -- buffer rotation once every fill has landed
 rule "rotate"
   oldest = BLOCKS_PER_FRAME & next_block = BLOCKS_PER_FRAME
-  & !decide.valid & !write.valid
+  & !decide.valid & !held.valid & !bank.valid
+  & (forall t: set_t do !write.slot[t].valid end)
   & (forall n: mshr_t do mshr[n].state = MSHR_FREE end)
   & (forall j: id_t do id_free[j] end)
 ==>
@@ -551,16 +651,13 @@ begin
   block[0].state := BLOCK_LOOKUP;
   oldest := 0;
   next_block := 1;
-  table_valid := false;
-  table_address := 0;
-  clear error_seen;
   frame := 1 - frame;
 end;
 
 -- ownership
 invariant "footprint lines stay resident"
   forall b: seq_t do forall a: address_t do
-    (b >= oldest & b < next_block & block[b].entry[a] = ENTRY_LOOKED_UP)
+    (b >= oldest & b < next_block & (block[b].entry[a] = ENTRY_LOOKED_UP | block[b].entry[a] = ENTRY_READING))
     -> exists v: way_t do tags[set_of(a)][v].state != LINE_INVALID & tags[set_of(a)][v].tag = a end
   end end;
 

@@ -421,6 +421,7 @@ module tsh_cache_tb
   // lookups
 
   longint lookup_stall_clocks[2] = '{0, 0};
+  longint lookup_busy_clocks[2] = '{0, 0};
 
   function automatic void mark_required(input int group, input int id, input int key);
     int set;
@@ -524,6 +525,7 @@ module tsh_cache_tb
       pin_luma.valid <= 1'b0;
     end else begin
       if (lookup_busy[LUMA]) begin
+        lookup_busy_clocks[LUMA]++;
         if (pin_luma.ready) begin
           lookup_done(LUMA, lookup_active[LUMA]);
           lookup_busy[LUMA] = 1'b0;
@@ -553,6 +555,7 @@ module tsh_cache_tb
       pin_chroma.valid <= 1'b0;
     end else begin
       if (lookup_busy[CHROMA]) begin
+        lookup_busy_clocks[CHROMA]++;
         if (pin_chroma.ready) begin
           lookup_done(CHROMA, lookup_active[CHROMA]);
           lookup_busy[CHROMA] = 1'b0;

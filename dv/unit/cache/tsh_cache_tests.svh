@@ -902,6 +902,7 @@
     longint beats_before;
     longint reads_before[PORTS];
     longint stalls_before[PORTS];
+    longint busy_before[2];
     longint blocks;
     real frame_size;
     first = new_frame(BASE_A, 1920, 1080);
@@ -925,6 +926,7 @@
       reads_before[port]  = port_reads[port];
       stalls_before[port] = port_stalls[port];
     end
+    busy_before = lookup_busy_clocks;
     run_plan();
     clocks = cycle - start_cycle;
     frame_size = real'(blocks) * BLOCK_WIDTH * BLOCK_HEIGHT * 3.0;
@@ -945,6 +947,120 @@
         real'(fill_beats - beats_before) / real'(clocks),
         real'(fill_beats - beats_before) * AXI_BEAT_BYTES / frame_size, lookup_stall_clocks[LUMA],
         lookup_stall_clocks[CHROMA]);
+    $display("measure full load: lookup clocks per block luma %.1f, chroma %.1f",
+             real'(lookup_busy_clocks[LUMA] - busy_before[LUMA]) / real'(blocks),
+             real'(lookup_busy_clocks[CHROMA] - busy_before[CHROMA]) / real'(blocks));
+  endtask
+
+  // a read held in the tag stage behind a read on a pending line, whose own lines land first
+
+  task automatic held_probe(input int group);
+    int block;
+    int first_reads;
+    int read_x[2];
+    int read_y[2];
+    region_t regions[2];
+    bit finished;
+    block = next_id++;
+    if (group == LUMA) begin
+      read_x = '{BLOCK_WIDTH * 20 + 5, BLOCK_WIDTH * 40 + 5};
+      read_y = '{BLOCK_HEIGHT * 25 + 1, BLOCK_HEIGHT * 25 + 1};
+      foreach (regions[k]) regions[k] = window(read_x[k], read_y[k]);
+    end else begin
+      // one chroma read over two half-tile rows, each looked up on its own
+      read_x = '{BLOCK_WIDTH * 30 + 4, BLOCK_WIDTH * 30 + 4};
+      read_y = '{HALF_TILE_ROWS * 61 + 2, HALF_TILE_ROWS * 61 + 2};
+      regions[0] = rect(read_x[0], HALF_TILE_ROWS * 61, REGION_WIDTH, HALF_TILE_ROWS);
+      regions[1] = rect(read_x[0], HALF_TILE_ROWS * 62, REGION_WIDTH, HALF_TILE_ROWS);
+    end
+    responder.hold = 1'b1;
+    lookup(group, block, regions[0]);
+    wait_settled();
+    first_reads = responder.reads.size();
+    lookup(group, block, regions[1]);
+    wait_settled();
+    require(first_reads > 0 && responder.reads.size() > first_reads, $sformatf(
+            "%s lookups of the held probe did not both miss", group_name(group)));
+    finished = 1'b0;
+    fork
+      begin
+        if (group == LUMA) begin
+          read(PORT_MC, block, read_x[0], read_y[0]);
+          read(PORT_MATCH, block, read_x[1], read_y[1]);
+        end else begin
+          read(PORT_CHROMA, block, read_x[0], read_y[0]);
+        end
+        wait_reads();
+        finished = 1'b1;
+      end
+      begin
+        wait_clocks(12);
+        for (int k = first_reads; k < responder.reads.size(); k++) begin
+          responder.reads[k].released = 1'b1;
+          if (responder.reads[k].ready_cycle < responder.cycle) begin
+            responder.reads[k].ready_cycle = responder.cycle;
+          end
+        end
+        while (responder.reads.size() > first_reads && !abort) @(posedge clk);
+        wait_clocks(20);
+        require(!finished, $sformatf("%s read returned before its first lines landed",
+                                     group_name(group)));
+        responder.release_all();
+        for (int k = 0; k < 3000 && !finished; k++) @(posedge clk);
+        if (!finished) give_up("a read held behind a read on a pending line never responded");
+      end
+    join
+    responder.hold = 1'b0;
+    retire_to(block + 1);
+  endtask
+
+  task automatic test_held_probe();
+    rotate_to(new_frame(BASE_A, 1920, 1080));
+    held_probe(LUMA);
+    held_probe(CHROMA);
+  endtask
+
+  // a read waiting on a line whose fill returns SLVERR reports the error
+
+  task automatic test_wait_error();
+    int first;
+    int tile_row;
+    int tile_column[2];
+    error_range_t range;
+    first = new_frame(BASE_A, 1920, 1080);
+    tile_row = 30;
+    tile_column = '{25, 45};
+    frame_errors[first] = {};
+    for (int group = LUMA; group <= CHROMA; group++) begin
+      range.lo = slot_address(frames[first], group, tile_column[group], tile_row);
+      range.hi = range.lo + TILE_PLANE_BYTES;
+      range.resp = AXI_RESP_SLVERR;
+      frame_errors[first].push_back(range);
+    end
+    rotate_to(first);
+    for (int group = LUMA; group <= CHROMA; group++) begin
+      int block;
+      int x;
+      int y;
+      longint errored_before;
+      block = next_id++;
+      x = BLOCK_WIDTH * tile_column[group] + 2;
+      y = BLOCK_HEIGHT * tile_row + 2;
+      responder.hold = 1'b1;
+      lookup(group, block, window(x, y));
+      wait_settled();
+      errored_before = reads_errored;
+      read(group_port(group, 0), block, x, y);
+      wait_clocks(12);
+      require(responses_taken != reads_posted, $sformatf(
+              "%s read did not wait for its pending lines", group_name(group)));
+      responder.release_all();
+      wait_reads();
+      require(reads_errored == errored_before + 1, $sformatf(
+              "%s read that waited on an errored fill returned clean", group_name(group)));
+      responder.hold = 1'b0;
+      retire_to(block + 1);
+    end
   endtask
 
   // block numbers: an 8-bit wrap onto lapsed pins, and a rotation after a long run of blocks
@@ -1120,6 +1236,8 @@
       "full_load": test_full_load();
       "block_numbers": test_block_numbers();
       "reset_traffic": test_reset_traffic();
+      "held_probe": test_held_probe();
+      "wait_error": test_wait_error();
       default: begin
         $display("FAIL %s: no such test", name);
         $fatal(1, "unknown test");
