@@ -110,8 +110,9 @@ requesting block's number and never lowers it, so a lookup that arrives out of
 block order leaves the line pinned for the younger block. Deadlock freedom
 still needs each group's lookups in block order (see Pins). Overlapping
 regions of one block name the same line several times, and the repeats are
-dropped (see Duplicate lines). The matcher and the MC fetch read a line only after its lookup
-has completed, and every read must hit a valid line pinned for its block.
+dropped (see Duplicate lines). The matcher and the MC fetch read a line only
+after its lookup has completed, and every read must hit a valid line pinned
+for its block.
 
 A lookup region is clamped to the frame before lines are chosen, so it covers
 the lines from (clamp(x) / 16, clamp(y) / 4) to (clamp(x + width - 1) / 16,
@@ -194,8 +195,8 @@ columns and 2 half-tile rows. At CACHE_KB 64 and 128 that is at most
 2 x 3 + 2 x 3 + 2 x 2 = 16 steps and 19 clocks per block, and at 16 and 32
 2 x 4 + 2 x 4 + 2 x 2 = 20 steps and 23 clocks.
 
-Allocations are limited to one line or one tile per group per clock, as
-before, and only one group allocates in a clock. A block whose footprint
+Allocations are limited to one line or one tile per group per clock, and
+only one group allocates in a clock. A block whose footprint
 misses entirely, such as every block of the first block row after a rotation,
 needs at least one clock per missing tile. The luma footprint of such a block
 can miss up to 102 lines, 51 clocks or more, and a candidate region that
@@ -645,8 +646,9 @@ The models leave out the following.
 Counterexamples and directed tests
 ----------------------------------
 
-Each counterexample was found on an earlier version of a model and led to a
-rule above. Each becomes a directed test of the cache unit testbench.
+Each counterexample was found on an earlier version of a model, or by reverting
+a rule in the current one, and led to a rule above. Each becomes a directed
+test of the cache unit testbench.
 
 ====  ========  ======================================  ====================================  ===========================================
 Case  Model     Failing case                            Rule                                  Directed test
@@ -679,10 +681,30 @@ P4    pipeline  Reads keep the banks of buffered rows   Hold off the read in any
 P5    pipeline  A stalled lookup keeps a snapshot of    A stalled lookup reads its set again  A lookup stalls with every way pinned by
                 pending, pinned ways after the fills    every clock.                          the oldest block. It must allocate once
                 land and the pins lapse, a deadlock.                                          that block retires, with no hang.
+P6    pipeline  A read waiting in the tag stage behind  Probe a held read again every clock,  held_probe: a second read, or the second
+                another read keeps the probe it took    and hand over the probe of the clock  access of a chroma read, whose line lands
+                on entry. Its line completes before it  in which it moves on.                 while it is held. The read must respond
+                moves on, and it then waits in the                                            once the first read's lines land.
+                bank stage for a completion that has
+                passed, a deadlock.
+P7    pipeline  A read is probed in the clock its line  Count a completion of the probe       p3 and held_probe, which present reads
+                completes. The probe sees the line      clock as done.                        while fills land. No test places the probe
+                pending, the bank stage then waits for                                        exactly in the completion clock.
+                a completion that has passed, a
+                deadlock.
+P8    pipeline  The bank stage keeps a waited line      Clear a line's wait on the            p3, held_probe and wait_error. A read that
+                pending after its fill completes, a     completion of its set and way, and    waited on an errored fill must return the
+                deadlock.                               add its errored bit to the read's     error mark.
+                                                        error mark.
 ====  ========  ======================================  ====================================  ===========================================
 
-Each rule was checked by reverting it in the final pipeline model. Every
-reverted rule fails again, within 4 to 11 clocks. In the final message model,
+Rules P1 to P5 were found on an earlier pipeline model, before the lookup was
+walked in steps, and each was checked by reverting it in that model, where it
+failed again within 4 to 11 clocks. Rules P6 to P8 were checked by reverting
+them in the current pipeline model, and P1 (forwarding into the tag read
+stage) was reverted there again. P1 fails within 5 clocks (an address in two
+ways), and P6, P7 and P8 each deadlock within 7 clocks. The current model
+found no fault of the stepped lookup itself. In the final message model,
 allowing a pinned victim, skipping the error table and freeing the ID before
 RLAST each fail. Rotating without the wait for fills does not fail, for the
 reason given under Rotation.
@@ -794,62 +816,56 @@ the next row is protected as pending for four blocks. It covers the
 Verification status
 -------------------
 
-The RTL is lint clean under ``verilator --lint-only -Wall`` and slang at
-CACHE_KB 16, 32, 64 and 128 with MAX_OUTSTANDING_READS 8, 24 and 32, and Yosys
-elaborates it at every CACHE_KB with no latch, loop, undriven or multiply
-driven net. These runs took ``tsh_cache`` as the top level, so interface
-signals that other units drive were waived for them.
+The RTL is lint clean under ``make lint-default``, ``lint-c16``, ``lint-c128``,
+``lint-r8`` and ``lint-r32`` (Verilator ``-Wall`` and slang on the whole
+design), and ``make elab-default``, ``elab-c16`` and ``elab-c128`` find no
+latch, loop, undriven or multiply driven net.
 
-A smoke simulation, kept outside the repository, was run with the checker bound
-at the sizes in the table. It fills lines from a memory model with random
-latency and beats interleaved across IDs, reads 20 x 5 regions at and beyond
-every frame edge and compares every sample and error mark with an independent
-computation of the reference sample rules, rotates four times (once with fills
-in flight), injects SLVERR on chosen tiles until the table overflows into
-pass-through, and looks up one chroma region of 127 x 31 pixels for a single
-block, more lines than any real footprint places in a set at 16 and 32 KiB.
+``make test-cache`` runs the cache unit testbench with the checker bound on
+three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
+32). Every test of the list passes on every build, 57 runs in all (ELAPSED).
+The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
+findings of the design review on the read port.
 
-========  =====================  ==========  ==========  ===========  ==============
-CACHE_KB  MAX_OUTSTANDING_READS  Responses   Fills       Six-beat     Result
-========  =====================  ==========  ==========  ===========  ==============
-16        8                      7,191       7,947       48           pass, 1 fallback
-32        24                     7,191       5,942       424          pass, 1 fallback
-64        8                      7,191       4,829       151          pass
-64        24                     7,191       4,030       987          pass
-128       32                     7,191       3,751       1,000        pass
-========  =====================  ==========  ==========  ===========  ==============
+The test ``full_load`` offers reads on every clock of both luma ports with a
+fill latency of 128 clocks, on 480 blocks of a pan with four moving objects.
+Lookup clocks per block count the clocks in which a lookup is presented on
+the pin interface, including those in which it waits for an allocation.
 
-Fills count read requests and six-beat counts whole-tile reads. At 16 and 32
-KiB that block fell back as described under Oversized footprints, and at 64
-and 128 KiB its region was placed. The smoke simulation does not drive the matcher's real
-traffic, so it measures neither reference traffic nor lookup throughput, and
-the directed tests listed under Counterexamples and directed tests are left
-to the unit testbench. The cover properties were not collected.
+========================  ==============  ================  ===============
+Figure                    small (16, 8)   default (64, 24)  large (128, 32)
+========================  ==============  ================  ===============
+clocks per block          200.1           65.0              52.9
+luma lookup clocks        193.2           30.6              14.8
+chroma lookup clocks      163.7           23.0              11.1
+fill beats per clock      0.137           0.377             0.372
+traffic (frame sizes)     2.28            2.04              1.64
+========================  ==============  ================  ===============
 
 ``make synth-cache`` synthesizes the default build alone into the generic
 gates of Yosys, with the macros as black boxes, and lists the cells of every
-module instance. The count is not mapped to ASAP7 cells, and the design is not
-timed.
+module instance. The count is not mapped to ASAP7 cells.
 
-============================  =========================  =======
-Instance                      Module                     Cells
-============================  =========================  =======
-``u_luma_tags``               ``tsh_cache_tags``         164,717
-``u_chroma_tags``             ``tsh_cache_tags``         51,134
-``u_chroma_port.u_assemble``  ``tsh_cache_assemble``     27,539
-``u_luma_port.u_assemble``    ``tsh_cache_assemble``     26,998
-``u_luma_port.u_scan``        ``tsh_cache_line_scan``    9,658
-``u_mshr``                    ``tsh_cache_mshr``         8,685
-``u_luma_port``               ``tsh_cache_luma_port``    6,288
-``u_chroma_port``             ``tsh_cache_chroma_port``  4,994
-``u_luma_fill``               ``tsh_cache_fill_buffer``  4,099
-``u_mshr.u_requests``         ``tsh_fifo``               4,096
-every other instance                                     8,922
-total                                                    317,208
-============================  =========================  =======
+============================================  =========================  =======
+Instance                                      Module                     Cells
+============================================  =========================  =======
+``u_luma_tags``                               ``tsh_cache_tags``         145,495
+``u_luma_tags.g_probe[0..7].u_probe`` (8)     ``tsh_cache_probe``        24,224
+``u_chroma_tags``                             ``tsh_cache_tags``         35,015
+``u_chroma_tags.g_probe[0..3].u_probe`` (4)   ``tsh_cache_probe``        6,416
+``u_chroma_port.u_assemble``                  ``tsh_cache_assemble``     27,008
+``u_luma_port.u_assemble``                    ``tsh_cache_assemble``     26,936
+``u_mshr``                                    ``tsh_cache_mshr``         8,681
+``u_luma_port``                               ``tsh_cache_luma_port``    5,720
+``u_chroma_port``                             ``tsh_cache_chroma_port``  4,839
+``u_luma_fill``                               ``tsh_cache_fill_buffer``  4,100
+``u_mshr.u_requests``                         ``tsh_fifo``               4,096
+every other instance                                                     9,777
+total                                                                    302,307
+============================================  =========================  =======
 
-The tags are most of the logic, because every lookup window and every read
-probe compares the tags of all sets of a group in one clock (see Lookup
-windows). The cache alone has not been synthesized to ASAP7 cells, placed or
-timed.
-
+The tags are most of the logic. A lookup reads 8 luma and 4 chroma sets a
+clock, and a read port 8 luma or 4 chroma sets, but with the tags in
+flip-flops every set read is a multiplexer over the sets of a class bank. The
+storage with its write enables, the sweep's read of any set and the pin raise
+of every written set take much of the rest.
