@@ -196,31 +196,31 @@ module tsh_cache
   end
 
   // luma lookups
-  logic       luma_step_valid;
-  step_t      luma_step;
-  pin_t       luma_step_block;
-  logic       luma_step_empty;
-  logic       luma_step_last;
-  logic       luma_step_take;
-  logic       luma_done;
-  logic       luma_abort;
-  logic       luma_capture;
-  pin_t       luma_capture_block;
-  box_t       luma_capture_box;
-  reach_t     luma_reach;
+  logic                          luma_step_valid;
+  step_t                         luma_step;
+  pin_t                          luma_step_block;
+  logic                          luma_step_empty;
+  logic                          luma_step_last;
+  logic                          luma_step_take;
+  logic                          luma_done;
+  logic                          luma_abort;
+  logic                          luma_capture;
+  pin_t                          luma_capture_block;
+  box_t                          luma_capture_box;
+  reach_t                        luma_reach;
   logic       [LUMA_HISTORY-1:0] luma_seen_valid;
   box_t       [LUMA_HISTORY-1:0] luma_seen_box;
-  logic       luma_want;
-  logic       luma_grant;
-  logic       luma_alloc;
-  logic       luma_alloc_pair;
-  line_t      luma_alloc_line;
-  set_index_t luma_alloc_set;
-  way_index_t luma_alloc_way;
-  set_index_t luma_partner_set;
-  way_index_t luma_partner_way;
-  logic       mshr_one;
-  logic       mshr_two;
+  logic                          luma_want;
+  logic                          luma_grant;
+  logic                          luma_alloc;
+  logic                          luma_alloc_pair;
+  line_t                         luma_alloc_line;
+  set_index_t                    luma_alloc_set;
+  way_index_t                    luma_alloc_way;
+  set_index_t                    luma_partner_set;
+  way_index_t                    luma_partner_way;
+  logic                          mshr_one;
+  logic                          mshr_two;
 
   tsh_cache_walk #(
       .CHROMA    (1'b0),
@@ -324,29 +324,29 @@ module tsh_cache
   );
 
   // chroma lookups
-  logic       chroma_step_valid;
-  step_t      chroma_step;
-  pin_t       chroma_step_block;
-  logic       chroma_step_empty;
-  logic       chroma_step_last;
-  logic       chroma_step_take;
-  logic       chroma_done;
-  logic       chroma_abort;
-  logic       chroma_capture;
-  pin_t       chroma_capture_block;
-  box_t       chroma_capture_box;
-  reach_t     chroma_reach;
+  logic                            chroma_step_valid;
+  step_t                           chroma_step;
+  pin_t                            chroma_step_block;
+  logic                            chroma_step_empty;
+  logic                            chroma_step_last;
+  logic                            chroma_step_take;
+  logic                            chroma_done;
+  logic                            chroma_abort;
+  logic                            chroma_capture;
+  pin_t                            chroma_capture_block;
+  box_t                            chroma_capture_box;
+  reach_t                          chroma_reach;
   logic       [CHROMA_HISTORY-1:0] chroma_seen_valid;
   box_t       [CHROMA_HISTORY-1:0] chroma_seen_box;
-  logic       chroma_want;
-  logic       chroma_grant;
-  logic       chroma_alloc;
-  logic       chroma_alloc_pair;
-  line_t      chroma_alloc_line;
-  set_index_t chroma_alloc_set;
-  way_index_t chroma_alloc_way;
-  set_index_t chroma_partner_set;
-  way_index_t chroma_partner_way;
+  logic                            chroma_want;
+  logic                            chroma_grant;
+  logic                            chroma_alloc;
+  logic                            chroma_alloc_pair;
+  line_t                           chroma_alloc_line;
+  set_index_t                      chroma_alloc_set;
+  way_index_t                      chroma_alloc_way;
+  set_index_t                      chroma_partner_set;
+  way_index_t                      chroma_partner_way;
 
   tsh_cache_walk #(
       .CHROMA    (1'b1),

@@ -125,12 +125,12 @@ module tsh_cache_luma_port
   assign skipped = skip_all || (forced_valid && forced_block == tag_block);
 
   // line k is half-tile row hr_lo + k / 3 and tile column tc_lo + k % 3
-  logic [LINES-1:0] line_present;
-  set_t [LINES-1:0] line_set;
-  way_t [LINES-1:0] line_way;
-  logic [LINES-1:0] line_found;
-  logic [LINES-1:0] line_pending;
-  logic [LINES-1:0] line_bad;
+  logic  [LINES-1:0] line_present;
+  set_t  [LINES-1:0] line_set;
+  way_t  [LINES-1:0] line_way;
+  logic  [LINES-1:0] line_found;
+  logic  [LINES-1:0] line_pending;
+  logic  [LINES-1:0] line_bad;
   line_t [LINES-1:0] line_at;
 
   // A line past the last tile column or half-tile row of the largest frame

@@ -33,9 +33,9 @@ module tsh_cache_probe
   int unsigned                              index;
   int unsigned                              found;
 
-  assign key    = tag_of(line, CHROMA);
-  assign wanted = {key.hr[TAG_HR_BITS-1:0], key.tc[TAG_TC_BITS-1:0]};
-  assign index  = 32'(set_of(line, CHROMA, QB)) & (DEPTH - 1);
+  assign key         = tag_of(line, CHROMA);
+  assign wanted      = {key.hr[TAG_HR_BITS-1:0], key.tc[TAG_TC_BITS-1:0]};
+  assign index       = 32'(set_of(line, CHROMA, QB)) & (DEPTH - 1);
 
   // the set of the line within its class bank
   assign row_state   = state[index];

@@ -8,55 +8,55 @@ module tsh_cache_tags
     parameter int unsigned HISTORY = 8,
     parameter int unsigned PROBES  = 8
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 invalidate,
-    input  count_t                               oldest_count,
-    input  logic                                 skip_all,
-    input  logic                                 forced_valid,
-    input  pin_t                                 forced_block,
-    input  reach_t                               reach,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             invalidate,
+    input  count_t                           oldest_count,
+    input  logic                             skip_all,
+    input  logic                             forced_valid,
+    input  pin_t                             forced_block,
+    input  reach_t                           reach,
     // steps of the lookup being walked
-    input  logic                                 step_valid,
-    input  step_t                                step,
-    input  pin_t                                 step_block,
-    input  logic                                 step_empty,
-    input  logic                                 step_last,
-    input  logic         [      HISTORY-1:0]     seen_valid,
-    input  box_t         [      HISTORY-1:0]     seen_box,
-    output logic                                 step_take,
-    output logic                                 done,
-    output logic                                 abort,
-    output logic                                 forced,
-    output pin_t                                 forced_seen,
-    output logic                                 busy,
+    input  logic                             step_valid,
+    input  step_t                            step,
+    input  pin_t                             step_block,
+    input  logic                             step_empty,
+    input  logic                             step_last,
+    input  logic         [      HISTORY-1:0] seen_valid,
+    input  box_t         [      HISTORY-1:0] seen_box,
+    output logic                             step_take,
+    output logic                             done,
+    output logic                             abort,
+    output logic                             forced,
+    output pin_t                             forced_seen,
+    output logic                             busy,
     // errored lines of the frame
-    input  error_entry_t [ERROR_ENTRIES-1:0]     error_entries,
+    input  error_entry_t [ERROR_ENTRIES-1:0] error_entries,
     // misses
-    output logic                                 want,
-    input  logic                                 grant,
-    input  logic                                 mshr_one,
-    input  logic                                 mshr_two,
-    output logic                                 alloc,
-    output logic                                 alloc_pair,
-    output line_t                                alloc_line,
-    output set_index_t                           alloc_set,
-    output way_index_t                           alloc_way,
-    output set_index_t                           alloc_partner_set,
-    output way_index_t                           alloc_partner_way,
+    output logic                             want,
+    input  logic                             grant,
+    input  logic                             mshr_one,
+    input  logic                             mshr_two,
+    output logic                             alloc,
+    output logic                             alloc_pair,
+    output line_t                            alloc_line,
+    output set_index_t                       alloc_set,
+    output way_index_t                       alloc_way,
+    output set_index_t                       alloc_partner_set,
+    output way_index_t                       alloc_partner_way,
     // fills that have landed, indices at the width of the largest group
-    input  logic                                 complete,
+    input  logic                             complete,
     // verilator lint_off UNUSEDSIGNAL
-    input  set_index_t                           complete_set,
-    input  way_index_t                           complete_way,
+    input  set_index_t                       complete_set,
+    input  way_index_t                       complete_way,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 complete_errored,
+    input  logic                             complete_errored,
     // read port probes, two per class bank in class order
-    input  line_t        [       PROBES-1:0]     probe_line,
-    output logic         [       PROBES-1:0]     probe_hit,
-    output way_index_t   [       PROBES-1:0]     probe_way,
-    output logic         [       PROBES-1:0]     probe_pending,
-    output logic         [       PROBES-1:0]     probe_errored
+    input  line_t        [       PROBES-1:0] probe_line,
+    output logic         [       PROBES-1:0] probe_hit,
+    output way_index_t   [       PROBES-1:0] probe_way,
+    output logic         [       PROBES-1:0] probe_pending,
+    output logic         [       PROBES-1:0] probe_errored
 );
 
   localparam int unsigned CLASS_BITS = CHROMA ? 1 : 2;
@@ -226,8 +226,9 @@ module tsh_cache_tags
     logic found;
     found = 1'b0;
     for (int entry = 0; entry < ERROR_ENTRIES; entry++) begin
-      if (error_entries[entry].valid && error_entries[entry].chroma == CHROMA &&
-          widen(error_entries[entry].line) == line) begin
+      if (error_entries[entry].valid && error_entries[entry].chroma == CHROMA && widen(
+              error_entries[entry].line
+          ) == line) begin
         found = 1'b1;
       end
     end
@@ -249,37 +250,40 @@ module tsh_cache_tags
   line_t             decide_base;
   pin_t              decide_block;
   logic              decide_last;
-  logic [SLOTS-1:0]  decide_present;
-  logic [SLOTS-1:0]  decide_hit;
-  way_t [SLOTS-1:0]  decide_way;
-  logic [SLOTS-1:0]  decide_table;
+  logic  [SLOTS-1:0] decide_present;
+  logic  [SLOTS-1:0] decide_hit;
+  way_t  [SLOTS-1:0] decide_way;
+  logic  [SLOTS-1:0] decide_table;
 
   // tag read stage, one set of the class bank per slot
-  logic [SLOTS-1:0]  read_present;
-  logic [SLOTS-1:0]  read_hit;
-  way_t [SLOTS-1:0]  read_way;
-  logic [SLOTS-1:0]  read_table;
+  logic  [SLOTS-1:0] read_present;
+  logic  [SLOTS-1:0] read_hit;
+  way_t  [SLOTS-1:0] read_way;
+  logic  [SLOTS-1:0] read_table;
 
   assign step_take = !decide_stall;
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_read
-    wide_line_t      line;
-    set_t            set;
-    logic [WAYS-1:0] match;
-    logic            forward;
-    way_t            forward_way;
+    wide_line_t            line;
+    set_t                  set;
+    logic       [WAYS-1:0] match;
+    logic                  forward;
+    way_t                  forward_way;
 
     assign line = slot_line(step.base, k);
-    assign set  = slot_set(line, k);
-    assign read_present[k] = step_valid && !step_empty && in_box(line, step.box) &&
-        !seen_before(line);
+    assign set = slot_set(line, k);
+    assign read_present[k] = step_valid && !step_empty && in_box(
+        line, step.box
+    ) && !seen_before(
+        line
+    );
     assign forward = allocating(line);
     assign forward_way = allocated_way(line);
 
     for (genvar way = 0; way < WAYS; way++) begin : g_way
-      assign match[way] = state[set][way] != LINE_INVALID &&
-          tag[set][way] == stored_tag(narrow(line)) &&
-          !(set_allocated[set] && set_written_way[set] == way_t'(way));
+      assign match[way] = state[set][way] != LINE_INVALID && tag[set][way] == stored_tag(
+          narrow(line)
+      ) && !(set_allocated[set] && set_written_way[set] == way_t'(way));
     end
 
     assign read_hit[k]   = read_present[k] && (|match || forward);
@@ -303,10 +307,10 @@ module tsh_cache_tags
     way_t forward_way;
     logic evicted;
 
-    assign line_of[k]     = slot_line(decide_base, k);
+    assign line_of[k] = slot_line(decide_base, k);
     assign set_of_slot[k] = slot_set(line_of[k], k);
-    assign forward        = allocating(line_of[k]);
-    assign forward_way    = allocated_way(line_of[k]);
+    assign forward = allocating(line_of[k]);
+    assign forward_way = allocated_way(line_of[k]);
     assign evicted = set_allocated[set_of_slot[k]] &&
         set_written_way[set_of_slot[k]] == decide_way[k];
 
@@ -345,17 +349,17 @@ module tsh_cache_tags
   end
 
   // allocation, one line or a whole tile per clock
-  logic                         any_miss;
-  slot_t                        first;
-  slot_t                        partner;
-  logic       [SLOTS-1:0]       pair_ok;
-  logic       [SLOTS-1:0]       allocated;
-  logic                         remaining;
-  logic                         no_victim;
-  logic                         oldest_block;
-  logic       [            1:0] streak;
-  set_t                         streak_set;
-  logic                         forced_now;
+  logic              any_miss;
+  slot_t             first;
+  slot_t             partner;
+  logic  [SLOTS-1:0] pair_ok;
+  logic  [SLOTS-1:0] allocated;
+  logic              remaining;
+  logic              no_victim;
+  logic              oldest_block;
+  logic  [      1:0] streak;
+  set_t              streak_set;
+  logic              forced_now;
 
   // the other half of a tile is the next slot, where a step has two rows
   for (genvar k = 0; k < SLOTS; k++) begin : g_pair
@@ -384,11 +388,11 @@ module tsh_cache_tags
     end
   end
 
-  assign remaining         = |(miss & ~allocated);
+  assign remaining = |(miss & ~allocated);
 
-  assign alloc_line        = narrow(line_of[first]);
-  assign alloc_set         = set_index_t'(set_of_slot[first]);
-  assign alloc_way         = way_index_t'(victim_way[first]);
+  assign alloc_line = narrow(line_of[first]);
+  assign alloc_set = set_index_t'(set_of_slot[first]);
+  assign alloc_way = way_index_t'(victim_way[first]);
   assign alloc_partner_set = set_index_t'(set_of_slot[partner]);
   assign alloc_partner_way = way_index_t'(victim_way[partner]);
 

@@ -7,33 +7,33 @@ module tsh_cache_walk
     parameter int unsigned CLASS_BITS = 2,
     parameter int unsigned HISTORY    = 8
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-           tsh_cache_pin_if.cache       pin,
-    input  logic                        enable,
-    input  logic                        invalidate,
-    input  dim_t                        width,
-    input  dim_t                        height,
-    input  count_t                      oldest_count,
-    input  block_seq_t                  oldest_seq,
-    input  logic                        skip_all,
-    input  logic                        forced_valid,
-    input  pin_t                        forced_block,
+    input  logic                                clk,
+    input  logic                                rst_n,
+           tsh_cache_pin_if.cache               pin,
+    input  logic                                enable,
+    input  logic                                invalidate,
+    input  dim_t                                width,
+    input  dim_t                                height,
+    input  count_t                              oldest_count,
+    input  block_seq_t                          oldest_seq,
+    input  logic                                skip_all,
+    input  logic                                forced_valid,
+    input  pin_t                                forced_block,
     // steps to the tags
-    output logic                        step_valid,
-    output step_t                       step,
-    output pin_t                        step_block,
-    output logic                        step_empty,
-    output logic                        step_last,
-    output logic         [HISTORY-1:0]  seen_valid,
-    output box_t         [HISTORY-1:0]  seen_box,
-    input  logic                        step_take,
-    input  logic                        done,
-    input  logic                        abort,
+    output logic                                step_valid,
+    output step_t                               step,
+    output pin_t                                step_block,
+    output logic                                step_empty,
+    output logic                                step_last,
+    output logic                  [HISTORY-1:0] seen_valid,
+    output box_t                  [HISTORY-1:0] seen_box,
+    input  logic                                step_take,
+    input  logic                                done,
+    input  logic                                abort,
     // lookup start, for the reach
-    output logic                        capture,
-    output pin_t                        capture_block,
-    output box_t                        capture_box
+    output logic                                capture,
+    output pin_t                                capture_block,
+    output box_t                                capture_box
 );
 
   localparam int unsigned QB = SET_BITS - CLASS_BITS;
@@ -155,7 +155,7 @@ module tsh_cache_walk
   assign step_last   = held_valid ? held_last : first_last;
 
   // next step, along the row of steps and then down
-  step_t            next;
+  step_t             next;
   logic  [TC_BITS:0] next_tc;
 
   assign next_tc = {1'b0, step.base.tc} + (TC_BITS + 1)'(COLUMNS);

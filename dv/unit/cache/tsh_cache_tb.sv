@@ -421,7 +421,7 @@ module tsh_cache_tb
   // lookups
 
   longint lookup_stall_clocks[2] = '{0, 0};
-  longint lookup_busy_clocks[2] = '{0, 0};
+  longint lookup_busy_clocks [2] = '{0, 0};
 
   function automatic void mark_required(input int group, input int id, input int key);
     int set;

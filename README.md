@@ -46,7 +46,9 @@ still fails.
   vectors above. Two blocks are searched interleaved, 64 absolute
   differences per clock.
 - A 64 KiB reference tile cache of half-tile lines in SRAM macros, with
-  region lookups of a whole footprint, pins kept as block numbers,
+  region lookups walked a few sets per class bank a clock and repeated
+  lines of a block dropped, read ports that probe only the sets of their
+  lines, pins kept as block numbers,
   position-based victims, one MSHR per line, whole-tile reads, a fill
   buffer into idle banks, a per-frame table of errored lines and
   invalidation at every buffer rotation.
@@ -204,13 +206,18 @@ run in every `make test` and are reported as failures without failing it.
   80-to-1 selection. The drain at a layout change is exercised only by
   `random` on the min build, its length is not measured, and the clocks the
   raster loses to the ingress on a shared bank are not counted.
-- The cache's tags stay in flip-flops, about 165,000 (luma) and 51,000
-  (chroma) of the cache's 317,000 generic gates (`make synth-cache`). Every
-  lookup window covers one line of every set of its group, so an SRAM tag
-  store would need one bank per set for a lookup per clock, or a serial
-  lookup of up to 81 clocks that breaks the 41-clock block budget, and
-  fewer ways miss the traffic target (1.477 at four luma ways on the
-  (+8, +7) pan).
+- The cache's lookup reads 8 luma and 4 chroma sets a clock instead of
+  comparing every set, but its tags stay in flip-flops, so every set read
+  is a multiplexer over a class bank. The generic gates of the cache
+  (`make synth-cache`) fell only from 317,208 to 302,307: luma tags with
+  their read probes from 174,375 (tags and line scan) to 169,719, chroma
+  from 51,134 to 41,431. The storage with its write enables, the sweep's
+  read of any set and the pin raise of the written sets are most of what
+  is left.
+- The cache's read ports probe the sets of their own lines rather than
+  taking the set and way from a table kept per block, because such a table
+  would bound the blocks in flight and the shape of a footprint, which the
+  pin interface does not bound.
 - The cache's worst path before placement has +494.6 ps of slack over 50
   logic levels (luma tag decision window to `pin_chroma.ready`), mapped
   with the ABC area script because the speed script ran for over an hour.
@@ -218,17 +225,26 @@ run in every `make test` and are reported as failures without failing it.
   figure moves by hundreds of picoseconds between runs, and the path may
   fail after placement.
 - On its own stream of a pan with four moving objects and 128-clock fill
-  latency, the cache unit testbench reaches 61.8 clocks per block at 64 KiB
-  with 24 reads, against 39.5, at 0.40 fill beats per clock. Only 13 to 20%
-  of its fills are whole tiles, so the pixel-class read IDs limit the rate.
-  The top-level throughput test meets its target on the project's pan.
+  latency, the cache unit testbench reaches 65.0 clocks per block at 64 KiB
+  with 24 reads, against 39.5, at 0.377 fill beats per clock (`make
+  test-cache`, test `full_load`). Only 13 to 20% of its fills are whole
+  tiles, so the pixel-class read IDs limit the rate. The same test on the
+  RTL before the stepped lookup gave 61.8 clocks per block at 0.397 beats
+  per clock, with the same traffic (2.05 against 2.04 frame sizes), and the
+  cause of the 5% loss has not been found. The lookups themselves take
+  30.6 luma and 23.0 chroma clocks per block there (32.6 and 23.3 before),
+  including the clocks they wait for an allocation. The top-level
+  throughput test meets its target on the project's pan.
 - The cache's victim ranks estimate the reach of the next block row from
   the lookups it has seen, because no port carries the matcher's candidate
   vectors, so they only approximate the traced policy.
-- At CACHE_KB 16 a footprint can need more ways of a set than it has. The
-  cache then completes the oldest block's lookup unplaced after three
-  clocks and that block passes through with an error mark, which avoids
-  the hang but degrades blocks on adversarial vectors.
+- A client region larger than the matcher sends can need more ways of a set
+  than it has. The cache then completes the oldest block's lookup unplaced
+  after three clocks and that block passes through with an error mark. No
+  cache unit test looks up such a region, so the path is not exercised.
+- The cache's pipeline model (`make model-tsh_cache_pipe`) took 264 s of its
+  300-s limit on a heavily loaded machine, and it leaves out the sweep, the
+  error table and a second read ID.
 - Synthesis covers each unit as its own top. Every unit but the FFT
   engine, the correlation unit and the AXI arbiter was synthesized on the
   current RTL, and those three have not changed since their runs. The
