@@ -823,7 +823,7 @@ latch, loop, undriven or multiply driven net.
 
 ``make test-cache`` runs the cache unit testbench with the checker bound on
 three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
-32). Every test of the list passes on every build, 57 runs in all (ELAPSED).
+32). Every test of the list passes on every build, 57 runs in all.
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
 
