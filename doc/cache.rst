@@ -869,3 +869,22 @@ clock, and a read port 8 luma or 4 chroma sets, but with the tags in
 flip-flops every set read is a multiplexer over the sets of a class bank. The
 storage with its write enables, the sweep's read of any set and the pin raise
 of every written set take much of the rest.
+
+``make synth-unit-tsh_cache`` maps the default build to ASAP7 with the ABC area
+script and times it at the slow corner before placement.
+
+==========================  ==========  =========  ===========  ===================
+Instance                    Area (um2)  Cells      Flip-flops   Worst slack (ps)
+==========================  ==========  =========  ===========  ===================
+``u_luma_tags``             24,976.9    199,557    20,683
+``u_chroma_tags``           6,838.4     55,517     5,381
+``u_luma_port``             6,033.7     57,621     1,478
+``u_chroma_port``           6,097.4     57,257     1,389
+``u_mshr``                  2,535.4     18,425     2,922
+every other instance        3,884.9     30,940     3,959
+``tsh_cache``               50,366.7    419,317    35,812       +993.7 (38 levels)
+==========================  ==========  =========  ===========  ===================
+
+The worst path runs from ``pin_luma.x`` through the clamp and the first lookup
+step to the hit and way registers of the luma decide stage. The run with the
+ABC speed script did not finish, and the cache has not been placed.

@@ -137,14 +137,14 @@ named in its row.
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 clocks, and 4,520 clocks as well since the tile writer reads each column as soon as it is final. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits over all units, as the Memories document gives | `make synth` |
-| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +494.6 ps in the cache (mapped with the ABC area script), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
+| Worst setup slack at the slow corner, before placement, 320 MHz | at least 0 | at least 0 in every unit, the least +993.7 ps in the cache (mapped with the ABC area script, `make synth-unit-tsh_cache`), +1,102.9 ps or more in every other unit. Whole design not timed | `make synth` |
 
 Standard-cell area per unit at the slow corner, before placement, from
 `make synth`:
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits | Worst slack (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 46,619.4 | 381,570 | 35,832 | 78 | 500,352 | 494.6 |
+| tsh_cache | 50,366.7 | 419,317 | 35,812 | 78 | 500,352 | 993.7 |
 | tsh_filter | 23,158.2 | 166,158 | 28,177 | 4 | 32,768 | 1,596.2 |
 | tsh_corr | 15,057.8 | 117,304 | 13,818 | 34 | 155,648 | 1,102.9 |
 | tsh_mcfetch | 12,368.2 | 90,993 | 13,528 | 7 | 28,672 | 1,911.1 |
@@ -157,7 +157,7 @@ Standard-cell area per unit at the slow corner, before placement, from
 | tsh_writer | 3,530.0 | 26,564 | 4,062 | 0 | 0 | 1,812.1 |
 | tsh_stats | 1,660.3 | 12,628 | 1,713 | 1 | 8,192 | 1,554.8 |
 | tsh_axi_arb | 1,206.7 | 9,289 | 1,375 | 0 | 0 | 1,548.5 |
-| Total | 144,596.9 | 1,132,398 | 134,069 | 285 | 1,802,624 | |
+| Total | 148,344.2 | 1,170,145 | 134,049 | 285 | 1,802,624 | |
 
 The noise table in control takes about 2,186 um^2 of control's 3,597 um^2
 (two banks of 1,536 flip-flops with their read and write paths, and the
@@ -218,12 +218,20 @@ run in every `make test` and are reported as failures without failing it.
   taking the set and way from a table kept per block, because such a table
   would bound the blocks in flight and the shape of a footprint, which the
   pin interface does not bound.
-- The cache's worst path before placement has +494.6 ps of slack over 50
-  logic levels (luma tag decision window to `pin_chroma.ready`), mapped
-  with the ABC area script because the speed script ran for over an hour.
-  The previous run of the same script gave +26.0 ps over 74 levels, so the
-  figure moves by hundreds of picoseconds between runs, and the path may
-  fail after placement.
+- The stepped lookup made the cache larger after mapping, although its
+  generic gates fell. With the ABC area script (`make
+  synth-unit-tsh_cache`) the cache takes 50,366.7 um^2, 419,317 cells and
+  35,812 flip-flops, against 46,619.4 um^2, 381,570 cells and 35,832
+  flip-flops before, of which the luma tags take 24,976.9 um^2 and the
+  chroma tags 6,838.4 um^2. The least-area goal of the change is not met.
+  The read multiplexers over the flip-flop tags, which replaced the
+  all-set compare, map to more cells than the compare did.
+- The cache's worst path before placement now has +993.7 ps of slack over
+  38 logic levels (`pin_luma.x` through the first lookup step to the luma
+  decide stage), against +494.6 ps over 50 levels before, both with the
+  ABC area script. The run with the speed script
+  (`make synth-unit-tsh_cache SYNTH_AREA_UNITS=`) was still mapping the
+  luma tags after 85 minutes and gave no figure.
 - On its own stream of a pan with four moving objects and 128-clock fill
   latency, the cache unit testbench reaches 65.0 clocks per block at 64 KiB
   with 24 reads, against 39.5, at 0.377 fill beats per clock (`make
