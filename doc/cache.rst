@@ -827,6 +827,11 @@ three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
 
+The top-level list (``make test-top``) was run on its three builds with this
+cache. Every test passes except the five entries of the known-failures list,
+which fail as before (the half-pel ``filter_pan`` and the four 24-line pans
+of ``traffic``).
+
 The test ``full_load`` offers reads on every clock of both luma ports with a
 fill latency of 128 clocks, on 480 blocks of a pan with four moving objects.
 Lookup clocks per block count the clocks in which a lookup is presented on
