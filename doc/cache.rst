@@ -891,5 +891,6 @@ every other instance        3,884.9     30,940     3,959
 ==========================  ==========  =========  ===========  ===================
 
 The worst path runs from ``pin_luma.x`` through the clamp and the first lookup
-step to the hit and way registers of the luma decide stage. The run with the
-ABC speed script did not finish, and the cache has not been placed.
+step to the hit and way registers of the luma decide stage. With the ABC speed
+script (``SYNTH_AREA_UNITS=``) the cache maps to 50,516.9 um2 and 432,591 cells
+with +912.0 ps over 33 levels on the same path. The cache has not been placed.

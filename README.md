@@ -229,9 +229,11 @@ run in every `make test` and are reported as failures without failing it.
 - The cache's worst path before placement now has +993.7 ps of slack over
   38 logic levels (`pin_luma.x` through the first lookup step to the luma
   decide stage), against +494.6 ps over 50 levels before, both with the
-  ABC area script. The run with the speed script
-  (`make synth-unit-tsh_cache SYNTH_AREA_UNITS=`) was still mapping the
-  luma tags after 85 minutes and gave no figure.
+  ABC area script. The speed script now finishes, in about 95 minutes on
+  a heavily loaded machine (`make synth-unit-tsh_cache SYNTH_AREA_UNITS=`):
+  50,516.9 um^2, 432,591 cells and +912.0 ps over 33 levels
+  (`pin_luma.y` to the luma decide stage), so the area script stays the
+  default for the cache.
 - On its own stream of a pan with four moving objects and 128-clock fill
   latency, the cache unit testbench reaches 65.0 clocks per block at 64 KiB
   with 24 reads, against 39.5, at 0.377 fill beats per clock (`make
