@@ -174,23 +174,60 @@ Misses, MSHRs and fills
 -----------------------
 
 A miss allocates the victim (state pending, pin set to the requester) and an
-MSHR. When both halves of a tile miss in the same block's footprint they are
-fetched as one six-beat read with one ID and two MSHRs, and both lines are
-pinned by that block. No line outside a footprint is fetched. The cache keeps
-MAX_OUTSTANDING_READS MSHRs, one per line, shared by both groups, and it keeps
-no more than MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share
-that the arbiter gives the pixel class. A lookup that finds its line pending
-only updates the pin. Nothing is attached to the MSHR, and the reader waits for
-the line to become valid.
+MSHR. The cache keeps MAX_OUTSTANDING_READS MSHRs, one per line, shared by
+both groups. A lookup that finds its line pending only updates the pin.
+Nothing is attached to the MSHR, and the reader waits for the line to become
+valid. Only missed lines are allocated, so no line outside a footprint is
+fetched.
 
-The read's ``ar_tag`` is the index of the MSHR of the line that takes the last
-beat (the lower half for a tile), so the read's own MSHR cannot be freed and
-reused while beats of the read are still to come. Beats of different IDs can
-interleave and return in any order. Each MSHR assembles its own rows from its
+Lines that are contiguous in DDR are fetched as one read. In the reference
+tile layout of the interface specification, the 16 lines of one plane in one
+tile row and one 4 KiB page lie back to back, in the order upper half, lower
+half, next tile column. Line (``hr``, ``tc``) has the position
+k = 2 x (``tc`` mod 8) + (``hr`` mod 2) within its page, at byte 96k of the
+plane's run. The read issue stage keeps one open read for each group. An
+allocation joins the open read of its group when all of the following hold:
+
+* it is in the same tile row (``hr`` / 2) and page (``tc`` / 8),
+* its first line has the position one above the open read's last line,
+* the read then holds no more than 8 lines (24 beats).
+
+A whole tile (both halves allocated in one clock) joins as two lines. An
+allocation that does not join closes the open read and opens a new one. An
+open read is also closed when it holds 8 lines, when its last line has
+position 15, or when no allocation has joined it for 4 clocks while the
+request queue is empty and the cache has a read ID to spare. The last rule
+keeps a read open only while it could not have been issued anyway, or while
+the walk is still likely to extend it. Only one read enters the queue in a
+clock. A read closed by an allocation goes first, otherwise luma before
+chroma, and a read that is not taken stays open for the next clock.
+
+The longest read is therefore 24 beats (four whole tiles), never crosses a 4
+KiB boundary, and carries only allocated lines. The cache keeps no more than
+MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share that the
+arbiter gives the pixel class.
+
+Each line of a read keeps its own MSHR. The MSHR of every line but the last
+holds the index of the next line's MSHR. The read's ``ar_tag`` is the index of
+the MSHR of its last line, and the tag's entry also holds the read's current
+line and beat phase (0 to 2). Beat phase 0 of a line follows phase 2 of the
+line before, and the current line then moves to the next MSHR. Because the
+last line takes the last beat, the tag's MSHR cannot be freed and reused while
+beats of the read are still to come. Earlier lines may complete and free their
+MSHRs while later beats of the same read arrive, and a freed MSHR can be
+allocated again at once, because a line's link is read at its last beat,
+before its rows reach the banks.
+
+Beats of different IDs can interleave and return in any order. Within one
+read they come in address order. Each MSHR assembles its own rows from its
 beats. Completed rows go through the fill buffer into the banks that the
 current read leaves idle. R is never held off, so a read is held off for one
-clock whenever the fill buffer is full. The line becomes valid, and its MSHR is
+clock whenever the fill buffer is full. A line becomes valid, and its MSHR is
 freed, in the clock after its last row is written to the banks, not at RLAST.
+
+A beat with SLVERR or DECERR marks only the line that the beat belongs to. The
+other lines of the read complete clean if their own beats are OKAY, and each
+errored line enters the error table on its own completion (see Errors).
 
 Errors
 ------
@@ -383,12 +420,14 @@ Fills
 ~~~~~
 
 The arbiter's R beats enter a two-clock assembly path. In the clock of the beat
-the read's beat counter selects the line and its place, and the MSHR's partial
-row is read. In the next clock beat 0 of a line is stored as the partial row,
-beat 1 completes row pair 0 and leaves half a beat, and beat 2 completes row
-pair 1. A partial row written in one clock is forwarded to a beat of the same
-read in the next. Completed row pairs (384 bits) enter the fill buffer of their
-group, four entries for luma and two for chroma.
+the tag's current line and beat phase select the MSHR and the place of the
+beat, and the read's partial row is read. In the next clock phase 0 of a line
+is stored as the partial row, phase 1 completes row pair 0 and leaves half a
+beat, and phase 2 completes row pair 1. The partial row belongs to the read,
+because its lines take their beats one after the other. A partial row written
+in one clock is forwarded to a beat of the same read in the next. Completed row
+pairs (384 bits) enter the fill buffer of their group, four entries for luma
+and two for chroma.
 
 A luma row pair is written to its two column banks in a clock in which the read
 port does not use them. The lowest such entry drains, one per clock. A push may
@@ -396,13 +435,19 @@ take the entry that drains in the same clock, and the read port is held off in
 any clock that starts with the buffer full, so the buffer never overflows.
 Chroma banks have their own write port, and the chroma buffer drains every
 clock. A drained row is reported back to its MSHR a clock later, and the line
-completes when both row pairs are back.
+completes when both row pairs are back. Rows of one read may drain out of
+order, so lines of one read may complete in any order.
 
-Read issue takes one clock after allocation to form the address. Requests wait
-in a queue of MAX_OUTSTANDING_READS entries. ``ar_valid`` is raised only while
-fewer than MAX_OUTSTANDING_READS - 2 reads are in flight and is held until
-``ar_ready``. The address is ``ref_rd_base`` plus the tile offset of the
-interface specification, plus 96 for a lower half read alone.
+Allocations reach the read issue stage one clock after the lookup's decision.
+In that clock an allocation is compared with the open read of its group and
+either joins it (the previous last line is linked to the new line) or opens a
+new read. The byte offset of the first line and the line count of a read are
+kept with the open read. A closed read enters a queue of MAX_OUTSTANDING_READS
+entries, with its address formed in the clock it is closed as ``ref_rd_base``
+plus the line offset of the interface specification and ``ar_len`` as three
+times the line count less one. ``ar_valid`` is raised only while fewer than
+MAX_OUTSTANDING_READS - 2 reads are in flight and is held until ``ar_ready``.
+The cache is idle for rotation only when no read is open.
 
 Read ports
 ~~~~~~~~~~

@@ -1093,21 +1093,24 @@ Reference tiles
 ~~~~~~~~~~~~~~~
 
 The reference frame is stored as tiles of 16 × 8 pixels, one tile column
-per 16 pixels and one tile row per 8 lines. Every tile has a 256-byte slot
-for its luma plane and one for its chroma plane, of which 192 bytes are used
-and the rest is never written. The tile row pitch is the smallest power of
-two of at least WIDTH/16 tiles, times 512 bytes (65,536 bytes for a
-1920-pixel line). The luma slot of tile (*tx*, *ty*) is at::
+per 16 pixels and one tile row per 8 lines. Each tile has a luma plane and a
+chroma plane of 192 bytes. The tile row pitch is the smallest power of two of
+at least WIDTH/16 tiles, times 512 bytes (65,536 bytes for a 1920-pixel line),
+and a tile row is cut into 4 KiB pages of eight tile columns. In its page the
+luma planes of the eight tiles lie back to back from byte 0 and the chroma
+planes from byte 2048, so the luma plane of tile (*tx*, *ty*) is at::
 
-   base + ty * pitch + tx * 512
+   base + ty * pitch + (tx / 8) * 4096 + (tx % 8) * 192
 
-and its chroma slot 256 bytes above it.
+and its chroma plane 2048 bytes above it. Bytes 1536 to 2047 and 3584 to 4095
+of a page are never written. The planes of adjacent tiles in one page are
+contiguous, so a run of them can be read as one burst.
 
-A plane slot holds 128 samples of 12 bits, packed without gaps in raster
+A plane holds 128 samples of 12 bits, packed without gaps in raster
 order: the sample of tile row *r* (0 to 7) and tile column *c* (0 to 15)
-occupies bits 12\ *n* + 11 to 12\ *n* of the slot, counted from bit 0 of its
-first byte, where *n* = 16\ *r* + *c*. In the luma slot this sample is the Y of
-pixel (16\ *tx* + *c*, 8\ *ty* + *r*), in the chroma slot its C. Chroma is
+occupies bits 12\ *n* + 11 to 12\ *n* of the plane, counted from bit 0 of its
+first byte, where *n* = 16\ *r* + *c*. In the luma plane this sample is the Y of
+pixel (16\ *tx* + *c*, 8\ *ty* + *r*), in the chroma plane its C. Chroma is
 therefore interleaved Cb, Cr along each row. Rows 0 to 3 fill the first 96
 bytes (three beats) and rows 4 to 7 the next 96, so each half-tile is three
 whole beats.
@@ -1181,15 +1184,38 @@ row, and the bytes of a row beyond its last block are not written.
 Memory traffic
 --------------
 
-Every burst is INCR with 32-byte beats (``awsize`` and ``arsize`` 5), of at
-most 16 beats, and never crosses a 4 KiB boundary. ``awlock``, ``awcache``,
-``awprot`` and ``awqos`` are zero, and so are their read counterparts. A write
-strobe is low on every byte that the layouts above do not define.
+Every burst is INCR with 32-byte beats (``awsize`` and ``arsize`` 5) and never
+crosses a 4 KiB boundary. ``awlock``, ``awcache``, ``awprot`` and ``awqos`` are
+zero, and so are their read counterparts. A write strobe is low on every byte
+that the layouts above do not define.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Beats
+   * - Write of any store
+     - 1 to 16
+   * - Read of reference tiles
+     - 3 to 24, a multiple of 3
+   * - Read of decimated luma, spectra or the vector field
+     - 1 to 16
+
+A reference read covers a run of one to eight consecutive half-tile planes
+(96 bytes each) of one plane, one tile row and one page, starting at a
+multiple of 96 bytes from the page's luma or chroma origin. Every half-tile
+that a read covers was missed by a lookup of a block in flight. The memory
+must accept every burst in the table.
 
 All writes use ID 0, so their responses return in order. Reads use IDs 0
 to ``MAX_OUTSTANDING_READS`` − 1, each ID by at most one read at a time, and
-may return in any order with beats of different IDs interleaved. The block
-holds ``rready`` and ``bready`` high.
+may return in any order with beats of different IDs interleaved. The beats of
+one read return in address order. The block holds ``rready`` and ``bready``
+high.
+
+Each read beat carries its own ``rresp``. A reference half-tile is errored
+when any of its three beats is not OKAY, and the other half-tiles of the same
+read are not affected (see Errors).
 
 The order of writes from different stores is free. Writes of one store to
 one address are issued in frame order, so the memory holds the last frame's
