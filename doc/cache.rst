@@ -501,26 +501,30 @@ The protocol is model-checked in Murphi with rumur before the RTL is written.
 ``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16``,
 runs it with a five-minute time-out and fails on any error trace, time-out or
 missing tool. Both models run at the smallest sizes at which requests collide.
-On the shared build machine the message model took 30 to 60 seconds and the
+On the shared build machine the message model took 59 seconds and the
 pipeline model 55 to 116 seconds, depending on its load.
 
 ================================  ====================================================  ==========
 Model                             Size                                                  States
 ================================  ====================================================  ==========
-message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one           2,214,692
-                                  set, 2 forming a tile), 3 MSHRs, 2 IDs, 2 blocks
-                                  per frame both in flight, 2 lines per footprint,
-                                  3-beat lines and 6-beat tiles, 1 error-table
-                                  entry and 2 addresses that may return SLVERR
+message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one           3,364,888
+                                  set, 3 contiguous in one tile row, 2 of them
+                                  forming a tile), 3 MSHRs, 2 IDs, 2 blocks per
+                                  frame both in flight, 2 lines per footprint,
+                                  3-beat lines, reads of up to 3 lines (9 beats),
+                                  1 error-table entry and 2 addresses that may
+                                  return SLVERR
 pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, 2 MSHRs, 2 IDs,          422,632
                                   2 blocks, lines of 2 rows delivered one row per
                                   beat, 2 banks, a 2-row fill buffer, 1 address
                                   that may return SLVERR
 ================================  ====================================================  ==========
 
-The message model is asynchronous. Every lookup, read issue, beat, line read,
-retirement and rotation is a separate step, and a message that a state does
-not expect is an error. The pipeline model is one rule per clock whose inputs
+The message model is asynchronous. Every lookup, read close, read issue,
+beat, line read, retirement and rotation is a separate step, and a message
+that a state does not expect is an error. An allocation joins the open read
+when it continues the run, and the open read may close at any step, which
+covers every wait rule of the read issue stage. The pipeline model is one rule per clock whose inputs
 (a lookup, a beat on any ID, a read leaving any bank idle) are chosen freely,
 with only the stalls and forwarding listed above. Both check:
 
@@ -531,7 +535,8 @@ with only the stalls and forwarding listed above. Both check:
   row in the pipeline model), and an address that returned an error in this
   frame is never read as clean.
 * Responses and order. No beat arrives without an outstanding read or after
-  RLAST, RLAST comes exactly on the last beat, no ID is reused while outstanding,
+  RLAST, every beat reaches the MSHR of its own line, RLAST comes exactly on the
+  last beat of the tag's line, no ID is reused while outstanding,
   the ID pool matches the reads outstanding, and no fill row is left over at
   rotation.
 * Deadlock. A state with no enabled step other than idling is an error. Every
@@ -549,7 +554,10 @@ The models leave out the following.
 
 * The message model had to be cut to 2 blocks per frame and 2 lines per
   footprint, because with 3 and 3 it ran past five minutes. A new block starting while
-  an older one retires, with a third still in flight, is not covered.
+  an older one retires, with a third still in flight, is not covered. Its reads
+  hold at most 3 lines of one run, so the 8-line limit, the page end and the
+  two groups' open reads are not covered, and a run of two whole tiles is not
+  possible at this size.
 * The pipeline model had to be cut to 2-row lines. With 3 rows it ran past five
   minutes. It has no six-beat reads, and the error-table overflow is covered by
   the message model only.
@@ -582,6 +590,17 @@ M2    message   Block 0 pins lines 0 and 3, block 1     Chroma lookups are issue
                 decided line 1 finds both ways of set                                         way of the set of n's decided line. Block
                 0 pinned. Neither block can retire, a                                         n's lookups must go first and both blocks
                 deadlock.                                                                     complete without a hang.
+M3    message   A read of lines 1 and 2 frees line 1's  A line's link to the next line is     A run of two lines whose first line
+                MSHR at its third beat and then looks   taken at its last beat, before its    completes while the second is still
+                up the link, so the fourth beat goes    MSHR can free.                        arriving, and a new miss takes the freed
+                to a free MSHR.                                                               MSHR at once. Every beat must land in its
+                                                                                              own line.
+M4    message   Lines 1 and 3 are joined while line 2   A line joins only at the position     A lookup misses positions k and k + 2 of a
+                is valid, so beats 4 to 6 carry line    one above the open read's last line.  page with k + 1 valid. Two reads must be
+                2 and are written into line 3.                                                issued and both lines filled correctly.
+M5    message   The read is kept under its first line,  The read's tag is the MSHR of its     Runs of two and more lines with every
+                which frees after three beats, and the  last line.                            MSHR in use, so freed MSHRs are taken
+                pending second line loses its MSHR.                                           again while their reads are in flight.
 P1    pipeline  Two misses to one set in consecutive    Forward the tag write to the decide   Back-to-back misses to one set with two
                 clocks. The second decides from a       stage and into the tag-read           free ways. The misses must take different
                 stale snapshot and takes the way the    snapshot.                             ways, and neither line is allocated twice.
@@ -604,9 +623,11 @@ P5    pipeline  A stalled lookup keeps a snapshot of    A stalled lookup reads i
 
 Each rule was checked by reverting it in the final pipeline model. Every
 reverted rule fails again, within 4 to 11 clocks. In the final message model,
-allowing a pinned victim, skipping the error table and freeing the ID before
-RLAST each fail. Rotating without the wait for fills does not fail, for the
-reason given under Rotation.
+allowing a pinned victim, skipping the error table, freeing the ID before
+RLAST, taking a line's link after its MSHR is freed, joining a line that does
+not continue the run and keeping the read under its first line each fail.
+Rotating without the wait for fills does not fail, for the reason given under
+Rotation.
 
 Replacement trace
 -----------------

@@ -9,11 +9,12 @@ const
   BLOCKS_IN_FLIGHT: 2;
   FOOTPRINT_LINES: 2;
   LINE_BEATS: 3;
-  TILE_BEATS: 6;
+  READ_LINES: 3;
   ERROR_TABLE_ENTRIES: 1;
   ERROR_ADDRESS_LOW: 1;
   ERROR_ADDRESS_HIGH: 3;
   TILE_TOP: 2;
+  RUN_FIRST: 1;
 
 type
   set_t: 0..SET_COUNT-1;
@@ -25,7 +26,8 @@ type
   seq_count_t: 0..BLOCKS_PER_FRAME;
   slot_count_t: 0..FOOTPRINT_LINES;
   line_beat_t: 0..LINE_BEATS;
-  read_beat_t: 0..TILE_BEATS;
+  read_line_t: 0..READ_LINES;
+  read_beat_t: 0..LINE_BEATS*READ_LINES;
   frame_t: 0..1;
   table_index_t: 0..ERROR_TABLE_ENTRIES-1;
   table_count_t: 0..ERROR_TABLE_ENTRIES;
@@ -34,7 +36,7 @@ type
   response_t: enum { RESP_OKAY, RESP_SLVERR };
   block_state_t: enum { BLOCK_FREE, BLOCK_LOOKUP, BLOCK_READY };
   entry_t: enum { ENTRY_NONE, ENTRY_LOOKED_UP, ENTRY_TABLE_ERROR, ENTRY_READ };
-  mshr_state_t: enum { MSHR_FREE, MSHR_WAIT, MSHR_ISSUED };
+  mshr_state_t: enum { MSHR_FREE, MSHR_OPEN, MSHR_QUEUED, MSHR_ISSUED };
 
   line_t: record
     state: line_state_t;
@@ -52,6 +54,7 @@ type
     entry: array [address_t] of entry_t;
   end;
 
+  -- a read is kept under the MSHR of its last line, which is its tag
   mshr_entry_t: record
     state: mshr_state_t;
     set: set_t;
@@ -59,25 +62,22 @@ type
     address: address_t;
     beats: line_beat_t;
     errored: boolean;
-    leader: boolean;
-    has_partner: boolean;
-    partner: mshr_t;
+    has_next: boolean;
+    next: mshr_t;
     id: id_t;
+    first: mshr_t;
+    current: mshr_t;
+    lines: read_line_t;
   end;
 
   route_t: record
     valid: boolean;
-    first: mshr_t;
-    has_second: boolean;
-    second: mshr_t;
-    beats: read_beat_t;
-    total: read_beat_t;
+    tag: mshr_t;
   end;
 
   memory_read_t: record
     busy: boolean;
     first_address: address_t;
-    second_address: address_t;
     total: read_beat_t;
     sent: read_beat_t;
     frame: frame_t;
@@ -97,8 +97,11 @@ var
   error_count: table_count_t;
   pass_through: boolean;
   error_seen: array [address_t] of boolean;
+  open_valid: boolean;
+  open_last: mshr_t;
 
--- three lines compete for set 0, and lines 2 and 3 are the halves of one tile
+-- three lines compete for set 0, lines 2 and 3 are the halves of one tile,
+-- and lines 1 to 3 lie back to back in one tile row
 function set_of(a: address_t): set_t;
 begin
   if a = ADDRESS_COUNT - 1 then
@@ -231,12 +234,52 @@ begin
   cache[s][w].pinned := true;
   cache[s][w].pin := b;
   clear mshr[m];
-  mshr[m].state := MSHR_WAIT;
+  mshr[m].state := MSHR_OPEN;
   mshr[m].set := s;
   mshr[m].way := w;
   mshr[m].address := a;
-  mshr[m].leader := true;
   return m;
+end;
+
+-- an open read takes the allocation if it continues the run
+function joins(a: address_t; lines: read_line_t): boolean;
+begin
+  return open_valid
+    & a >= RUN_FIRST & mshr[open_last].address >= RUN_FIRST
+    & a = mshr[open_last].address + 1
+    & mshr[open_last].lines + lines <= READ_LINES;
+end;
+
+procedure close_read();
+begin
+  if open_valid then
+    mshr[open_last].state := MSHR_QUEUED;
+    open_valid := false;
+  end;
+end;
+
+-- m is the first line of the allocation and n its last
+procedure place(m: mshr_t; n: mshr_t; lines: read_line_t);
+var
+  first: mshr_t;
+  count: read_line_t;
+begin
+  if joins(mshr[m].address, lines) then
+    first := mshr[open_last].first;
+    count := mshr[open_last].lines + lines;
+    mshr[open_last].has_next := true;
+    mshr[open_last].next := m;
+    mshr[open_last].state := MSHR_OPEN;
+  else
+    close_read();
+    first := m;
+    count := lines;
+  end;
+  mshr[n].first := first;
+  mshr[n].current := first;
+  mshr[n].lines := count;
+  open_valid := true;
+  open_last := n;
 end;
 
 -- error table
@@ -283,7 +326,6 @@ begin
     if mshr[m].errored then
       record_error(a);
     end;
-    clear mshr[m];
   end;
 end;
 
@@ -304,6 +346,8 @@ begin
   error_count := 0;
   pass_through := false;
   clear error_seen;
+  open_valid := false;
+  open_last := 0;
 end;
 
 -- block sequencing
@@ -380,11 +424,12 @@ ruleset a: address_t; w: way_t do
   begin
     b := next_block - 1;
     m := allocate(set_of(a), w, a, b);
+    place(m, m, 1);
     add_entry(b, a, false);
   end;
 end;
 
--- both halves of a tile miss for the same block: one six-beat read
+-- both halves of a tile miss for the same block in one decision
 ruleset w: way_t; v: way_t do
   rule "lookup miss whole tile"
     open_block()
@@ -405,24 +450,32 @@ ruleset w: way_t; v: way_t do
     b := next_block - 1;
     m := allocate(set_of(TILE_TOP), w, TILE_TOP, b);
     p := allocate(set_of(TILE_TOP + 1), v, TILE_TOP + 1, b);
-    mshr[m].has_partner := true;
-    mshr[m].partner := p;
-    mshr[p].leader := false;
+    mshr[m].has_next := true;
+    mshr[m].next := p;
+    place(m, p, 2);
     add_entry(b, TILE_TOP, false);
     add_entry(b, TILE_TOP + 1, false);
   end;
 end;
 
+-- an open read may close at any time, which covers every wait rule
+rule "close read"
+  open_valid
+==>
+begin
+  close_read();
+end;
+
 -- read issue through the arbiter, first free ID
 ruleset m: mshr_t do
   rule "issue read"
-    mshr[m].state = MSHR_WAIT & mshr[m].leader
+    mshr[m].state = MSHR_QUEUED
     & (exists n: id_t do id_free[n] end)
   ==>
   var
-    p: mshr_t;
     i: id_t;
     found: boolean;
+    l: mshr_t;
   begin
     found := false;
     for n: id_t do
@@ -435,32 +488,31 @@ ruleset m: mshr_t do
       error "read ID reused while outstanding";
     end;
     id_free[i] := false;
-    mshr[m].state := MSHR_ISSUED;
-    mshr[m].id := i;
     route[i].valid := true;
-    route[i].beats := 0;
-    route[i].first := m;
+    route[i].tag := m;
     memory[i].busy := true;
     memory[i].sent := 0;
     memory[i].frame := frame;
-    memory[i].first_address := mshr[m].address;
-    if mshr[m].has_partner then
-      p := mshr[m].partner;
-      if mshr[p].state != MSHR_WAIT | mshr[p].leader then
-        error "partner MSHR not waiting";
+    memory[i].first_address := mshr[mshr[m].first].address;
+    memory[i].total := LINE_BEATS * mshr[m].lines;
+    l := mshr[m].first;
+    for k: read_line_t do
+      if k < mshr[m].lines then
+        if mshr[l].state != MSHR_OPEN & l != m then
+          error "line of a queued read not waiting";
+        end;
+        mshr[l].state := MSHR_ISSUED;
+        mshr[l].id := i;
+        if l != m then
+          if !mshr[l].has_next then
+            error "read broken before its last line";
+          end;
+          l := mshr[l].next;
+        end;
       end;
-      mshr[p].state := MSHR_ISSUED;
-      mshr[p].id := i;
-      route[i].total := TILE_BEATS;
-      route[i].has_second := true;
-      route[i].second := p;
-      memory[i].total := TILE_BEATS;
-      memory[i].second_address := mshr[p].address;
-    else
-      route[i].total := LINE_BEATS;
-      route[i].has_second := false;
-      memory[i].total := LINE_BEATS;
-      memory[i].second_address := mshr[m].address;
+    end;
+    if l != m then
+      error "read does not end at its tag";
     end;
   end;
 end;
@@ -471,20 +523,17 @@ ruleset i: id_t; r: response_t do
   rule "read beat"
     memory[i].busy & memory[i].sent < memory[i].total
     & (r = RESP_OKAY
-       | (memory[i].sent = 0 & errorable(memory[i].first_address))
-       | (memory[i].sent = LINE_BEATS & errorable(memory[i].second_address)))
+       | (memory[i].sent % LINE_BEATS = 0
+          & errorable(memory[i].first_address + memory[i].sent / LINE_BEATS)))
   ==>
   var
     a: address_t;
     f: frame_t;
     last: boolean;
+    t: mshr_t;
     m: mshr_t;
   begin
-    if memory[i].sent < LINE_BEATS then
-      a := memory[i].first_address;
-    else
-      a := memory[i].second_address;
-    end;
+    a := memory[i].first_address + memory[i].sent / LINE_BEATS;
     f := memory[i].frame;
     memory[i].sent := memory[i].sent + 1;
     last := memory[i].sent = memory[i].total;
@@ -495,20 +544,28 @@ ruleset i: id_t; r: response_t do
     if !route[i].valid then
       error "read beat with no outstanding read";
     end;
-    if route[i].beats < LINE_BEATS then
-      m := route[i].first;
-    else
-      if !route[i].has_second then
-        error "read beat past the end of a three-beat read";
-      end;
-      m := route[i].second;
+    t := route[i].tag;
+    if mshr[t].state != MSHR_ISSUED then
+      error "read beat for a tag that is not outstanding";
     end;
-    route[i].beats := route[i].beats + 1;
-    if last != (route[i].beats = route[i].total) then
+    m := mshr[t].current;
+    fill_beat(m, i, a, f, r);
+    if last != (m = t & mshr[m].beats = LINE_BEATS) then
       error "RLAST on the wrong beat";
     end;
-    fill_beat(m, i, a, f, r);
+
+    -- the link is taken before the line frees, and the tag frees last
+    if mshr[m].beats = LINE_BEATS then
+      if m != t then
+        if !mshr[m].has_next then
+          error "read runs past its last line";
+        end;
+        mshr[t].current := mshr[m].next;
+        clear mshr[m];
+      end;
+    end;
     if last then
+      clear mshr[t];
       clear route[i];
       id_free[i] := true;
     end;
@@ -600,5 +657,14 @@ invariant "ID pool matches outstanding reads"
 
 invariant "issued MSHR has its read outstanding"
   forall m: mshr_t do
-    mshr[m].state = MSHR_ISSUED -> route[mshr[m].id].valid
+    mshr[m].state = MSHR_ISSUED
+    -> (route[mshr[m].id].valid & mshr[route[mshr[m].id].tag].state = MSHR_ISSUED)
+  end;
+
+invariant "one open read"
+  open_valid -> mshr[open_last].state = MSHR_OPEN;
+
+invariant "a read never exceeds its lines"
+  forall m: mshr_t do
+    mshr[m].state != MSHR_FREE -> mshr[m].lines <= READ_LINES
   end;
