@@ -197,7 +197,7 @@ module tsh_axi_chk #(
 
   ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arsize == AXI_SIZE_BEAT &&
-      arburst == AXI_BURST_INCR && arlen < AXI_MAX_BURST && araddr[4:0] == '0 &&
+      arburst == AXI_BURST_INCR && arlen < AXI_MAX_READ_BURST && araddr[4:0] == '0 &&
       {1'b0, araddr[11:0]} + 13'((arlen + 1) * AXI_BEAT_BYTES) <= 13'(PAGE_BYTES))
   else $error("axi: AR burst addr %h len %0d size %0d burst %0d", araddr, arlen, arsize, arburst);
 

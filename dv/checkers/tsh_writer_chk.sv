@@ -345,13 +345,16 @@ module tsh_writer_chk
     addr_t pitch;
     addr_t row;
     addr_t col;
+    addr_t in_plane;
     offset = addr - base;
     pitch = addr_t'(TILE_BYTES) << pitch_log2;
     row = offset >> ($clog2(TILE_BYTES) + 32'(pitch_log2));
-    col = (offset & (pitch - 1'b1)) >> $clog2(TILE_BYTES);
-    return addr >= base && addr[$clog2(
-        TILE_PLANE_BYTES
-    )-1:0] == '0 && row < (addr_t'(height) >> 3) && col < (addr_t'(width) >> 4);
+    in_plane = (offset & (pitch - 1'b1)) % addr_t'(TILE_CHROMA_OFFSET);
+    col = ((offset & (pitch - 1'b1)) / addr_t'(TILE_PAGE_BYTES)) * addr_t'(TILE_PAGE_TILES) +
+        in_plane / addr_t'(TILE_PLANE_BYTES);
+    return addr >= base && in_plane % addr_t'(TILE_PLANE_BYTES) == '0 &&
+        in_plane < addr_t'(TILE_PAGE_TILES * TILE_PLANE_BYTES) &&
+        row < (addr_t'(height) >> 3) && col < (addr_t'(width) >> 4);
   endfunction
 
   a_tile_addr :

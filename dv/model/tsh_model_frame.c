@@ -174,11 +174,10 @@ static void write_block_row(const tsh_frame_t *frame, int by, const tsh_pixel_t 
   /* tiles */
   for (bx = 0; bx < blocks; bx++) {
     uint8_t slot[TSH_TILE_USED_BYTES];
-    tsh_addr_t tile = row_addr + (tsh_addr_t)bx * TSH_TILE_BYTES;
     pack_plane(rows, bx * TSH_BLOCK_WIDTH, 0, slot);
-    tsh_mem_write(tile, slot, sizeof(slot));
+    tsh_mem_write(tsh_tile_plane_addr(row_addr, bx, 0), slot, sizeof(slot));
     pack_plane(rows, bx * TSH_BLOCK_WIDTH, 1, slot);
-    tsh_mem_write(tile + TSH_TILE_PLANE_BYTES, slot, sizeof(slot));
+    tsh_mem_write(tsh_tile_plane_addr(row_addr, bx, 1), slot, sizeof(slot));
   }
 
   /* vector records */

@@ -45,9 +45,19 @@ typedef struct {
 #define TSH_BEAT_DATA_WORDS 8
 #define TSH_BASE_LO_MASK 0xFFFFF000u
 #define TSH_BASE_HI_MASK 0xFFu
-#define TSH_TILE_PLANE_BYTES 256
 #define TSH_TILE_BYTES 512
 #define TSH_TILE_USED_BYTES 192
+#define TSH_TILE_PAGE_BYTES 4096
+#define TSH_TILE_PAGE_TILES 8
+#define TSH_TILE_CHROMA_OFFSET 2048
+
+/* plane 0 is luma and plane 1 chroma; a 4 KiB page of a tile row holds eight tiles */
+static inline tsh_addr_t tsh_tile_plane_addr(tsh_addr_t row_addr, int tx, int plane)
+{
+  return row_addr + (tsh_addr_t)(tx / TSH_TILE_PAGE_TILES) * TSH_TILE_PAGE_BYTES +
+         (tsh_addr_t)plane * TSH_TILE_CHROMA_OFFSET +
+         (tsh_addr_t)(tx % TSH_TILE_PAGE_TILES) * TSH_TILE_USED_BYTES;
+}
 #define TSH_DEC_WINDOW_BYTES 2048
 #define TSH_DEC_ROW_BYTES 64
 #define TSH_DEC_WINDOW_ROW_PITCH 65536

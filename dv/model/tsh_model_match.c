@@ -398,10 +398,9 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
     for (tx = 0; tx < motion->tiles_x; tx++) {
       int plane;
       for (plane = 0; plane < 2; plane++) {
-        tsh_addr_t slot = (ctx->ref_rd_base + (tsh_addr_t)ty * pitch +
-                           (tsh_addr_t)tx * TSH_TILE_BYTES +
-                           (tsh_addr_t)plane * TSH_TILE_PLANE_BYTES) &
-                          TSH_ADDR_MASK;
+        tsh_addr_t slot =
+            tsh_tile_plane_addr(ctx->ref_rd_base + (tsh_addr_t)ty * pitch, tx, plane) &
+            TSH_ADDR_MASK;
         uint8_t bytes[TSH_TILE_USED_BYTES];
         uint8_t error = 0;
         int half;

@@ -39,7 +39,6 @@ module tsh_tb_ddr (
     int len;
     int beat;
     longint ready_cycle;
-    logic [1:0] resp;
   } read_t;
 
   typedef struct {
@@ -182,11 +181,41 @@ module tsh_tb_ddr (
     end
   endfunction
 
+  // a beat's response comes from its own address, so one burst can mix OKAY and errored beats
   function automatic logic [1:0] read_resp(input longint addr, input int len);
     longint hi;
     hi = addr + longint'(len + 1) * AXI_BEAT_BYTES;
     foreach (error_lo[k]) if (addr < error_hi[k] && hi > error_lo[k]) return error_resp[k];
     return AXI_RESP_OKAY;
+  endfunction
+
+  // burst rules of the interface specification, so a longer or crossing burst is reported
+  function automatic void check_read(input read_t entry);
+    longint last_byte;
+    last_byte = entry.addr + longint'(entry.len + 1) * AXI_BEAT_BYTES - 1;
+    if (entry.len >= AXI_MAX_READ_BURST) begin
+      $error("ddr: read at 0x%0h of %0d beats, the limit is %0d", entry.addr, entry.len + 1,
+             AXI_MAX_READ_BURST);
+    end
+    if ((entry.addr >> 12) != (last_byte >> 12)) begin
+      $error("ddr: read at 0x%0h of %0d beats crosses a 4 KiB boundary", entry.addr,
+             entry.len + 1);
+    end
+    foreach (reads[k]) begin
+      if (reads[k].id == entry.id) begin
+        $error("ddr: read ID %0d reused while its read at 0x%0h is outstanding", entry.id,
+               reads[k].addr);
+      end
+    end
+  endfunction
+
+  function automatic void check_write(input longint addr, input int len);
+    if (len >= AXI_MAX_BURST) begin
+      $error("ddr: write at 0x%0h of %0d beats, the limit is %0d", addr, len + 1, AXI_MAX_BURST);
+    end
+    if ((addr >> 12) != ((addr + longint'(len + 1) * AXI_BEAT_BYTES - 1) >> 12)) begin
+      $error("ddr: write at 0x%0h of %0d beats crosses a 4 KiB boundary", addr, len + 1);
+    end
   endfunction
 
   function automatic logic [1:0] write_resp(input longint addr, input int len);
@@ -379,6 +408,7 @@ module tsh_tb_ddr (
     end else begin
       // address and data acceptance
       if (awvalid && awready) begin
+        check_write(longint'(awaddr), int'(awlen));
         writes.push_back('{addr: longint'(awaddr), len: int'(awlen), beat: 0,
                          resp: write_resp(longint'(awaddr), int'(awlen))});
         writes_accepted++;
@@ -395,7 +425,7 @@ module tsh_tb_ddr (
         entry.len = int'(arlen);
         entry.beat = 0;
         entry.ready_cycle = longint'(cycle) + read_latency + urandom_between(0, read_jitter);
-        entry.resp = read_resp(longint'(araddr), int'(arlen));
+        check_read(entry);
         reads.push_back(entry);
         reads_accepted++;
         count_region(longint'(araddr), longint'(arlen + 1) * AXI_BEAT_BYTES, 1'b1);
@@ -465,7 +495,7 @@ module tsh_tb_ddr (
           rvalid <= 1'b1;
           rid    <= reads[pick].id;
           rdata  <= read_beat(reads[pick].addr + longint'(reads[pick].beat) * AXI_BEAT_BYTES);
-          rresp  <= reads[pick].resp;
+          rresp  <= read_resp(reads[pick].addr + longint'(reads[pick].beat) * AXI_BEAT_BYTES, 0);
           rlast  <= reads[pick].beat == reads[pick].len;
         end else begin
           rvalid <= 1'b0;

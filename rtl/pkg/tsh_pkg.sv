@@ -83,6 +83,8 @@ package tsh_pkg;
   localparam int unsigned AXI_LEN_BITS = 8;
   localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_BITS / 8;
   localparam int unsigned AXI_MAX_BURST = 16;
+  localparam int unsigned REF_READ_LINES = 8;
+  localparam int unsigned AXI_MAX_READ_BURST = 3 * REF_READ_LINES;
   localparam int unsigned RD_TAG_BITS = 6;
   localparam int unsigned NONPIXEL_READ_IDS = 2;
   localparam int unsigned ARB_WAIT_LIMIT = 4;
@@ -101,8 +103,11 @@ package tsh_pkg;
 
   // memory layout
   localparam int unsigned BASE_ALIGN_BITS = 12;
-  localparam int unsigned TILE_PLANE_BYTES = 256;
-  localparam int unsigned TILE_BYTES = 2 * TILE_PLANE_BYTES;
+  localparam int unsigned TILE_PLANE_BYTES = 192;
+  localparam int unsigned TILE_BYTES = 512;
+  localparam int unsigned TILE_PAGE_BYTES = 4096;
+  localparam int unsigned TILE_PAGE_TILES = 8;
+  localparam int unsigned TILE_CHROMA_OFFSET = 2048;
   localparam int unsigned TILE_BEATS = 6;
   localparam int unsigned HALF_TILE_BEATS = 3;
   localparam int unsigned TILE_PITCH_BITS = 4;

@@ -117,6 +117,10 @@ module tsh_cache_tb
   longint read_error_pulses = 0;
   longint fills_total = 0;
   longint six_beat_fills = 0;
+  longint whole_tile_fills = 0;
+  longint multi_tile_fills = 0;
+  longint split_tile_fills = 0;
+  longint fill_lines = 0;
   longint fill_beats = 0;
   longint reads_checked = 0;
   longint reads_errored = 0;
@@ -280,8 +284,7 @@ module tsh_cache_tb
     int lines;
     int len;
     int beats;
-    bit error0;
-    bit error1;
+    bit errors[MAX_READ_LINES];
   } fill_t;
 
   fill_t tags_busy[int];
@@ -307,7 +310,10 @@ module tsh_cache_tb
     len   = int'(fill.ar_len);
     if (!decode_address(
             frame, longint'(fill.ar_addr), group, tx, ty, beat
-        ) || !((len == 2 && (beat == 0 || beat == 3)) || (len == 5 && beat == 0))) begin
+        ) || beat % LINE_BEATS != 0 || beat >= TILE_BEATS || (len + 1) % LINE_BEATS != 0 ||
+        (len + 1) / LINE_BEATS > MAX_READ_LINES ||
+        2 * (tx % TILE_PAGE_TILES) + beat / LINE_BEATS + (len + 1) / LINE_BEATS >
+        2 * TILE_PAGE_TILES) begin
       fail($sformatf(
            "fill at 0x%0h with ar_len %0d is not a line of the frame at 0x%0h",
            fill.ar_addr,
@@ -320,17 +326,16 @@ module tsh_cache_tb
       fail($sformatf("fill at 0x%0h after the error table overflowed", fill.ar_addr));
     end
     entry.key = line_key(group, 2 * ty + beat / LINE_BEATS, tx);
-    entry.lines = (len == 5) ? 2 : 1;
+    entry.lines = (len + 1) / LINE_BEATS;
     entry.len = len;
     entry.beats = 0;
-    entry.error0 = 1'b0;
-    entry.error1 = 1'b0;
+    foreach (entry.errors[index]) entry.errors[index] = 1'b0;
     if (tags_busy.exists(int'(fill.ar_tag))) begin
       fail($sformatf("ar_tag %0d reused while its read is outstanding", fill.ar_tag));
     end
     for (int index = 0; index < entry.lines; index++) begin
       int key;
-      key = entry.key + (index << 12);
+      key = run_key(entry.key, index);
       if (!looked_up.exists(key))
         fail($sformatf("fill of %s, which no lookup named", key_name(key)));
       if (in_flight.exists(key))
@@ -340,12 +345,18 @@ module tsh_cache_tb
     end
     tags_busy[int'(fill.ar_tag)] = entry;
     last_fill_cycle = cycle;
-    if (trace_key == entry.key || (entry.lines == 2 && trace_key == entry.key + (1 << 12))) begin
-      $display("trace %0d: fill tag %0d addr 0x%0h len %0d, %s", cycle, fill.ar_tag, fill.ar_addr,
-               len, key_name(entry.key));
+    for (int index = 0; index < entry.lines; index++) begin
+      if (trace_key == run_key(entry.key, index)) begin
+        $display("trace %0d: fill tag %0d addr 0x%0h len %0d, %s", cycle, fill.ar_tag,
+                 fill.ar_addr, len, key_name(entry.key));
+      end
     end
     fills_total++;
+    fill_lines += entry.lines;
     if (len == 5) six_beat_fills++;
+    if (entry.lines > 2) multi_tile_fills++;
+    if (entry.lines >= 2 && (entry.lines > 2 || beat == 0)) whole_tile_fills++;
+    if (beat != 0 || entry.lines % 2 != 0) split_tile_fills++;
   endfunction
 
   function automatic void accept_beat();
@@ -357,10 +368,14 @@ module tsh_cache_tb
     end
     entry = tags_busy[int'(fill.r_tag)];
     index = entry.beats / LINE_BEATS;
+    if (index >= entry.lines) begin
+      fail($sformatf("R beat %0d of tag %0d past its %0d lines", entry.beats, fill.r_tag,
+                     entry.lines));
+      return;
+    end
     if (fill.r_resp != AXI_RESP_OKAY) begin
-      if (index == 0 ? !entry.error0 : !entry.error1) errored_lines_seen++;
-      if (index == 0) entry.error0 = 1'b1;
-      else entry.error1 = 1'b1;
+      if (!entry.errors[index]) errored_lines_seen++;
+      entry.errors[index] = 1'b1;
     end
     entry.beats++;
     fill_beats++;
@@ -370,8 +385,8 @@ module tsh_cache_tb
     if (entry.beats % LINE_BEATS == 0) begin
       int key;
       bit line_error;
-      key = entry.key + ((entry.beats / LINE_BEATS - 1) << 12);
-      line_error = (entry.beats == LINE_BEATS) ? entry.error0 : entry.error1;
+      key = run_key(entry.key, entry.beats / LINE_BEATS - 1);
+      line_error = entry.errors[entry.beats/LINE_BEATS-1];
       delivered[key] = 1'b1;
       in_flight.delete(key);
       if (key == trace_key) $display("trace %0d: last beat, error %0d", cycle, line_error);
@@ -383,7 +398,7 @@ module tsh_cache_tb
     end
     if (!fill.r_last) return;
     if (entry.beats != entry.len + 1) testbench_fault("responder burst length");
-    if (entry.error0 || entry.error1) errored_reads_total++;
+    if (entry.errors.or() != 0) errored_reads_total++;
     tags_busy.delete(int'(fill.r_tag));
   endfunction
 
@@ -413,7 +428,7 @@ module tsh_cache_tb
       if (tags_busy.size() > reads_in_flight_max) reads_in_flight_max = tags_busy.size();
       lines = 0;
       foreach (tags_busy[tag]) lines += tags_busy[tag].lines;
-      if (fill.ar_valid && !fill.ar_ready) lines += (fill.ar_len == 5) ? 2 : 1;
+      if (fill.ar_valid && !fill.ar_ready) lines += (int'(fill.ar_len) + 1) / LINE_BEATS;
       if (lines > lines_in_flight_max) lines_in_flight_max = lines;
     end
   end

@@ -11,6 +11,7 @@ package tsh_cache_tb_pkg;
 
   localparam int LINE_WAYS_LUMA = 16;
   localparam int LINE_BEATS = HALF_TILE_BEATS;
+  localparam int MAX_READ_LINES = 8;
   localparam int SLOT_BITS = BLOCK_WIDTH * BLOCK_HEIGHT * SAMPLE_BITS;
 
   typedef struct {
@@ -153,6 +154,15 @@ package tsh_cache_tb_pkg;
     return key & 12'hfff;
   endfunction
 
+  // the line index places after key along its tile row, upper half before lower half
+  function automatic int run_key(input int key, input int index);
+    int hr;
+    int position;
+    hr = key_row(key);
+    position = 2 * key_column(key) + hr % 2 + index;
+    return line_key(key_group(key), 2 * (hr / 2) + position % 2, position / 2);
+  endfunction
+
   function automatic string key_name(input int key);
     return $sformatf(
         "%s line (tc %0d, hr %0d)",
@@ -275,8 +285,8 @@ package tsh_cache_tb_pkg;
   // memory layout of the reference tiles
   function automatic longint slot_address(input frame_t frame, input int group, input int tx,
                                           input int ty);
-    return frame.base + (longint'(ty) << (9 + frame.pitch_log2)) + longint'(tx) * TILE_BYTES +
-        longint'(group) * TILE_PLANE_BYTES;
+    return frame.base + (longint'(ty) << (9 + frame.pitch_log2)) + longint'(tx / TILE_PAGE_TILES) * TILE_PAGE_BYTES +
+        longint'(group) * TILE_CHROMA_OFFSET + longint'(tx % TILE_PAGE_TILES) * TILE_PLANE_BYTES;
   endfunction
 
   function automatic longint frame_bytes(input frame_t frame);
@@ -287,8 +297,8 @@ package tsh_cache_tb_pkg;
     return addr >= frame.base && addr < frame.base + frame_bytes(frame);
   endfunction
 
-  // The beat covers bytes 32 * beat to 32 * beat + 31 of the plane slot. Beats 6 and 7 are
-  // outside the 192 bytes that are written, and read as a pattern of the address.
+  // The beat covers bytes 32 * beat to 32 * beat + 31 of the plane. Beats from 6 on lie in the
+  // unwritten end of a page, and read as a pattern of the address.
   function automatic logic [AXI_DATA_BITS-1:0] slot_beat(
       input frame_t frame, input int group, input int tx, input int ty, input int beat);
     /*verilator no_inline_task*/
@@ -315,6 +325,7 @@ package tsh_cache_tb_pkg;
     /*verilator no_inline_task*/
     longint offset;
     longint in_row;
+    longint in_page;
     group = 0;
     tx = 0;
     ty = 0;
@@ -323,9 +334,16 @@ package tsh_cache_tb_pkg;
     offset = addr - frame.base;
     ty = int'(offset >> (9 + frame.pitch_log2));
     in_row = offset & ((longint'(1) << (9 + frame.pitch_log2)) - 1);
-    tx = int'(in_row / TILE_BYTES);
-    group = int'((in_row / TILE_PLANE_BYTES) % 2);
-    beat = int'((in_row % TILE_PLANE_BYTES) / AXI_BEAT_BYTES);
+    group = int'((in_row % TILE_PAGE_BYTES) / TILE_CHROMA_OFFSET);
+    in_page = in_row % TILE_CHROMA_OFFSET;
+    tx = int'(in_row / TILE_PAGE_BYTES) * TILE_PAGE_TILES;
+    if (in_page < TILE_PAGE_TILES * TILE_PLANE_BYTES) begin
+      tx += int'(in_page / TILE_PLANE_BYTES);
+      beat = int'((in_page % TILE_PLANE_BYTES) / AXI_BEAT_BYTES);
+    end else begin
+      tx += TILE_PAGE_TILES - 1;
+      beat = TILE_BEATS + int'((in_page - TILE_PAGE_TILES * TILE_PLANE_BYTES) / AXI_BEAT_BYTES);
+    end
     return tx < frame.width / BLOCK_WIDTH && (in_row % AXI_BEAT_BYTES) == 0;
   endfunction
 

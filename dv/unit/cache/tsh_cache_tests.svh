@@ -319,12 +319,12 @@
     wait_reads();
     retire_to(block + 1);
 
-    // whole tiles, one six-beat read and two MSHRs each
+    // whole tiles in a row, read in runs of whole tiles with one MSHR per line
     block = next_id++;
     responder.hold = 1'b1;
     reads_in_flight_max = 0;
     lines_in_flight_max = 0;
-    six_before = six_beat_fills;
+    six_before = split_tile_fills;
     fills_before = fills_total;
     lookups_done_flag = 1'b0;
     fork
@@ -348,9 +348,9 @@
         reads_peak = reads_in_flight_max;
         require(lines_peak >= READ_LIMIT, $sformatf(
                 "%0d lines in flight with whole-tile fills held", lines_peak));
-        require(six_beat_fills - six_before == fills_total - fills_before, $sformatf(
-                "%0d of %0d whole-tile misses were fetched as three-beat reads",
-                (fills_total - fills_before) - (six_beat_fills - six_before),
+        require(split_tile_fills == six_before, $sformatf(
+                "%0d of %0d reads of whole-tile misses split a tile",
+                split_tile_fills - six_before,
                 fills_total - fills_before
                 ));
         require(!lookups_done_flag, "whole-tile misses completed with every fill held");
@@ -361,6 +361,87 @@
       end
     join
     for (int k = 0; k < tiles - 1; k++) read(PORT_MC, block, BLOCK_WIDTH * k + 2, 162);
+    wait_reads();
+    retire_to(block + 1);
+  endtask
+
+  // runs of lines: a line's MSHR taken again while later beats of its read arrive (m3), a
+  // valid line inside a run (m4) and every MSHR busy with runs (m5)
+
+  task automatic test_m3(input int group);
+    int block;
+    int columns;
+    longint multi_before;
+    rotate_to(new_frame(BASE_A, 1920, 1080));
+    columns = 2 * MAX_OUTSTANDING_READS;
+    multi_before = multi_tile_fills;
+    responder.latency_min = 20;
+    responder.latency_max = 60;
+    responder.beat_percent = 25;
+    block = next_id++;
+    for (int k = 0; k < columns; k += 2) lookup(group, block, window(BLOCK_WIDTH * k, 48));
+    for (int k = 0; k < columns; k += 2) read(group_port(group, k / 2), block, BLOCK_WIDTH * k, 48);
+    wait_reads();
+    retire_to(block + 1);
+    require(multi_tile_fills > multi_before, "no read carried more than one tile");
+  endtask
+
+  task automatic test_m4(input int group);
+    int block;
+    int middle;
+    longint fills_before;
+    rotate_to(new_frame(BASE_A, 1920, 1080));
+    block = next_id++;
+    lookup(group, block, rect(2 * BLOCK_WIDTH, 52, BLOCK_WIDTH, HALF_TILE_ROWS));
+    wait_fills();
+    middle = line_key(group, 13, 2);
+    require(fetches.exists(middle) && fetches[middle] == 1, $sformatf(
+            "%s was not fetched alone", key_name(middle)));
+    fills_before = fills_total;
+    lookup(group, block, rect(2 * BLOCK_WIDTH, 48, 2 * BLOCK_WIDTH, BLOCK_HEIGHT));
+    wait_fills();
+    require(fetches[middle] == 1, $sformatf(
+            "%s was fetched again inside a run", key_name(middle)));
+    require(fills_total - fills_before == 2, $sformatf(
+            "%0d reads for the lines on either side of a valid line, expected 2",
+            fills_total - fills_before));
+    read(group_port(group, 0), block, 2 * BLOCK_WIDTH, 48);
+    read(group_port(group, 1), block, 2 * BLOCK_WIDTH + 12, 51);
+    wait_reads();
+    retire_to(block + 1);
+  endtask
+
+  task automatic test_m5(input int group);
+    int block;
+    int columns;
+    bit lookups_done_flag;
+    rotate_to(new_frame(BASE_A, 1920, 1080));
+    columns = (MAX_OUTSTANDING_READS > 28) ? 112 : 4 * MAX_OUTSTANDING_READS;
+    responder.latency_min = 1;
+    responder.latency_max = 200;
+    responder.beat_percent = 70;
+    block = next_id++;
+    responder.hold = 1'b1;
+    lines_in_flight_max = 0;
+    lookups_done_flag = 1'b0;
+    fork
+      begin
+        for (int k = 0; k < columns; k += 4) begin
+          lookup(group, block, rect(BLOCK_WIDTH * k, 96, 4 * BLOCK_WIDTH, BLOCK_HEIGHT));
+        end
+        lookups_done_flag = 1'b1;
+      end
+      begin
+        wait_clocks(600);
+        require(!lookups_done_flag, "run misses completed with every fill held");
+        require(lines_in_flight_max >= MAX_OUTSTANDING_READS, $sformatf(
+                "%0d lines in flight with every fill held, %0d MSHRs", lines_in_flight_max,
+                MAX_OUTSTANDING_READS));
+        responder.hold = 1'b0;
+        responder.release_all();
+      end
+    join
+    for (int k = 0; k < columns - 1; k++) read(group_port(group, k), block, BLOCK_WIDTH * k + 3, 97);
     wait_reads();
     retire_to(block + 1);
   endtask
@@ -1112,6 +1193,18 @@
         m2(CHROMA);
         m2(LUMA);
       end
+      "m3": begin
+        test_m3(LUMA);
+        test_m3(CHROMA);
+      end
+      "m4": begin
+        test_m4(LUMA);
+        test_m4(CHROMA);
+      end
+      "m5": begin
+        test_m5(LUMA);
+        test_m5(CHROMA);
+      end
       "p1": test_p1();
       "p2": test_p2();
       "p3": test_p3();
@@ -1141,6 +1234,10 @@
         "measure %s: %0d lookups, %0d reads checked (%0d errored, %0d compared), %0d fills (%0d six-beat), %0d rotations, %0d clocks",
         test_name, lookups_done, reads_checked, reads_errored, data_compared, fills_total,
         six_beat_fills, rotations, cycle);
+    $display(
+        "measure %s: %0d fill lines, %.2f lines per fill, %0d fills with a whole tile, %0d with more than one tile",
+        test_name, fill_lines, real'(fill_lines) / real'((fills_total > 0) ? fills_total : 1),
+        whole_tile_fills, multi_tile_fills);
     $display("measure %s: at most %0d reads and %0d lines in flight, %0d error pulses", test_name,
              reads_in_flight_max, lines_in_flight_max, read_error_pulses);
     if (errors == 0) $display("PASS %s", test_name);
