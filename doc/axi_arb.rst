@@ -75,6 +75,12 @@ are broadcast to all four clients. The last beat of a burst clears the busy
 bit, and the pixel count falls if the ID belonged to the pixel class. A beat
 for an ID that is not busy, or outside the pool, is dropped.
 
+The arbiter passes ``ar_len`` through unchanged and keeps no per-burst beat
+count, so it accepts reads of any length that AXI4 allows. The lengths that
+reach it are those of the interface specification under Memory traffic, up to
+24 beats for a reference read. Beats of different IDs may interleave on any
+beat, and each beat is routed on its own ID.
+
 Write half
 ----------
 
