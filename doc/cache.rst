@@ -173,12 +173,11 @@ not on the RTL.
 Misses, MSHRs and fills
 -----------------------
 
-A miss allocates the victim (state pending, pin set to the requester) and an
-MSHR. The cache keeps MAX_OUTSTANDING_READS MSHRs, one per line, shared by
-both groups. A lookup that finds its line pending only updates the pin.
-Nothing is attached to the MSHR, and the reader waits for the line to become
-valid. Only missed lines are allocated, so no line outside a footprint is
-fetched.
+A miss allocates the victim (state pending, pin set to the requester) and a
+fill line, the record that follows one line through its fill. A lookup that
+finds its line pending only updates the pin. Nothing is attached to the fill
+line, and the reader waits for the line to become valid. Only missed lines are
+allocated, so no line outside a footprint is fetched.
 
 Lines that are contiguous in DDR are fetched as one read. In the reference
 tile layout of the interface specification, the 16 lines of one plane in one
@@ -194,36 +193,61 @@ allocation joins the open read of its group when all of the following hold:
 
 A whole tile (both halves allocated in one clock) joins as two lines. An
 allocation that does not join closes the open read and opens a new one. An
-open read is also closed when it holds 8 lines, when its last line has
-position 15, or when no allocation has joined it for 4 clocks while the
-request queue is empty and the cache has a read ID to spare. The last rule
-keeps a read open only while it could not have been issued anyway, or while
-the walk is still likely to extend it. Only one read enters the queue in a
-clock. A read closed by an allocation goes first, otherwise luma before
-chroma, and a read that is not taken stays open for the next clock.
+open read also closes when it holds 8 lines or its last line has position 15,
+and when it has waited its group's limit:
+
+=======  ================================================
+Group    Closed after
+=======  ================================================
+luma     32 clocks open
+chroma   4 clocks without a join, or 8 clocks open
+=======  ================================================
+
+The luma limit lets a run take the next block's tile column, which the
+prefetch allocates about one block time later, while the first line still
+lands before its block is searched (PREFETCH_BLOCKS blocks of 39.5 clocks
+leave about 40 clocks beside the 128-clock latency and a 24-beat transfer).
+Chroma is looked up at the decision and read soon after, so its reads close
+as soon as one lookup stops extending them. The limits do not depend on the
+request queue, so a read never waits behind reads that closed after it.
+Only one read enters the queue in a clock. A read closed by an allocation
+goes first, otherwise luma before chroma, and a read that is not taken stays
+open for the next clock.
 
 The longest read is therefore 24 beats (four whole tiles), never crosses a 4
 KiB boundary, and carries only allocated lines. The cache keeps no more than
 MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share that the
 arbiter gives the pixel class.
 
-Each line of a read keeps its own MSHR. The MSHR of every line but the last
-holds the index of the next line's MSHR. The read's ``ar_tag`` is the index of
-the MSHR of its last line, and the tag's entry also holds the read's current
-line and beat phase (0 to 2). Beat phase 0 of a line follows phase 2 of the
-line before, and the current line then moves to the next MSHR. Because the
-last line takes the last beat, the tag's MSHR cannot be freed and reused while
-beats of the read are still to come. Earlier lines may complete and free their
-MSHRs while later beats of the same read arrive, and a freed MSHR can be
-allocated again at once, because a line's link is read at its last beat,
-before its rows reach the banks.
+The cache has MAX_OUTSTANDING_READS MSHRs, one per read, and
+2 x MAX_OUTSTANDING_READS fill lines, shared by both groups. An MSHR is taken
+when a read opens and freed at its last beat (RLAST). The MSHR holds the read's
+first and current fill line, its line count and its beat phase (0 to 2), and
+its index is the read's ``ar_tag``. A fill line holds the line's group, set,
+way and address, its error bit, its written row pairs and a link to the next
+fill line of its read. Beat phase 0 of a line follows phase 2 of the line
+before, and the current fill line then moves along the link. A fill line is
+freed in the clock after its last row is written to the banks, and it can be
+allocated again at once, because its link is read at its last beat, before
+its rows reach the banks.
+
+The tags see one or two free entries (``mshr_one``, ``mshr_two``) when that
+many fill lines are free and an MSHR is free beyond the one that the
+allocation in the read issue stage may take. The MSHRs then cover the
+MAX_OUTSTANDING_READS - 2 reads in flight and the two open reads.
+
+A line holds its fill line for about 140 clocks at 128 clocks of latency, plus
+up to 32 clocks in an open luma read. With 48 fill lines the default build
+therefore sustains about 0.28 lines a clock, 2.7 frame sizes at 39.5 clocks
+per block, and 0.34 lines a clock without the open-read wait.
 
 Beats of different IDs can interleave and return in any order. Within one
-read they come in address order. Each MSHR assembles its own rows from its
-beats. Completed rows go through the fill buffer into the banks that the
+read they come in address order. Each fill line assembles its own rows from
+its beats. Completed rows go through the fill buffer into the banks that the
 current read leaves idle. R is never held off, so a read is held off for one
-clock whenever the fill buffer is full. A line becomes valid, and its MSHR is
-freed, in the clock after its last row is written to the banks, not at RLAST.
+clock whenever the fill buffer is full. A line becomes valid, and its fill
+line is freed, in the clock after its last row is written to the banks, not
+at RLAST.
 
 A beat with SLVERR or DECERR marks only the line that the beat belongs to. The
 other lines of the read complete clean if their own beats are OKAY, and each
@@ -260,11 +284,11 @@ Rotation
 
 Rotation waits until every block of the old frame has retired, every MSHR is
 free and every read ID has returned, then invalidates every line, clears the
-error table and pass-through, and restarts the block numbers. With whole-tile
-reads limited to one block's footprint, every fill serves a line that some
-block in flight must read, so the last retirement already implies that no fill
-is outstanding. The explicit wait is kept so that a block which passes through
-without reading all of its lines cannot leave a fill to land in the new frame.
+error table and pass-through, and restarts the block numbers. The wait is
+needed because a block can retire without reading every line it looked up (a
+refinement offset that the search never evaluates), so a fill can still be
+outstanding after the last retirement and would otherwise land in the new
+frame.
 
 While ``request`` is high, no new lookup is accepted. The cache waits until
 ``oldest`` equals ``first_seq`` and both lookup pipelines, both read ports and
@@ -420,32 +444,32 @@ Fills
 ~~~~~
 
 The arbiter's R beats enter a two-clock assembly path. In the clock of the beat
-the tag's current line and beat phase select the MSHR and the place of the
-beat, and the read's partial row is read. In the next clock phase 0 of a line
-is stored as the partial row, phase 1 completes row pair 0 and leaves half a
-beat, and phase 2 completes row pair 1. The partial row belongs to the read,
-because its lines take their beats one after the other. A partial row written
-in one clock is forwarded to a beat of the same read in the next. Completed row
-pairs (384 bits) enter the fill buffer of their group, four entries for luma
-and two for chroma.
+the MSHR named by the tag gives the current fill line and the beat phase, and
+the read's partial row is read. In the next clock phase 0 of a line is stored
+as the partial row, phase 1 completes row pair 0 and leaves half a beat, and
+phase 2 completes row pair 1. The partial row belongs to the MSHR, because the
+lines of a read take their beats one after the other. A partial row written
+in one clock is forwarded to a beat of the same read in the next. Completed
+row pairs (384 bits) enter the fill buffer of their group, four entries for
+luma and two for chroma.
 
 A luma row pair is written to its two column banks in a clock in which the read
 port does not use them. The lowest such entry drains, one per clock. A push may
 take the entry that drains in the same clock, and the read port is held off in
 any clock that starts with the buffer full, so the buffer never overflows.
 Chroma banks have their own write port, and the chroma buffer drains every
-clock. A drained row is reported back to its MSHR a clock later, and the line
-completes when both row pairs are back. Rows of one read may drain out of
-order, so lines of one read may complete in any order.
+clock. A drained row is reported back to its fill line a clock later, and the
+line completes when both row pairs are back. Rows of one read may drain out of
+order, so the lines of one read may complete in any order.
 
 Allocations reach the read issue stage one clock after the lookup's decision.
 In that clock an allocation is compared with the open read of its group and
-either joins it (the previous last line is linked to the new line) or opens a
-new read. The byte offset of the first line and the line count of a read are
-kept with the open read. A closed read enters a queue of MAX_OUTSTANDING_READS
-entries, with its address formed in the clock it is closed as ``ref_rd_base``
-plus the line offset of the interface specification and ``ar_len`` as three
-times the line count less one. ``ar_valid`` is raised only while fewer than
+either joins it (the previous last fill line is linked to the new one) or
+takes a free MSHR and opens a new read. The address of a read is formed when
+it opens, as ``ref_rd_base`` plus the line offset of the interface
+specification, and kept with the open read. A closed read enters a queue of
+MAX_OUTSTANDING_READS entries with ``ar_len`` set to three times its line
+count less one. ``ar_valid`` is raised only while fewer than
 MAX_OUTSTANDING_READS - 2 reads are in flight and is held until ``ar_ready``.
 The cache is idle for rotation only when no read is open.
 
@@ -501,19 +525,19 @@ The protocol is model-checked in Murphi with rumur before the RTL is written.
 ``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16``,
 runs it with a five-minute time-out and fails on any error trace, time-out or
 missing tool. Both models run at the smallest sizes at which requests collide.
-On the shared build machine the message model took 59 seconds and the
+On the shared build machine the message model took 216 seconds and the
 pipeline model 55 to 116 seconds, depending on its load.
 
 ================================  ====================================================  ==========
 Model                             Size                                                  States
 ================================  ====================================================  ==========
-message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one           3,364,888
+message (``tsh_cache_msg.m``)     2 sets x 2 ways, 4 line addresses (3 in one           5,519,352
                                   set, 3 contiguous in one tile row, 2 of them
-                                  forming a tile), 3 MSHRs, 2 IDs, 2 blocks per
-                                  frame both in flight, 2 lines per footprint,
-                                  3-beat lines, reads of up to 3 lines (9 beats),
-                                  1 error-table entry and 2 addresses that may
-                                  return SLVERR
+                                  forming a tile), 3 fill lines, 2 MSHRs, 2 IDs,
+                                  2 blocks per frame both in flight, 2 lines per
+                                  footprint, 3-beat lines, reads of up to 3 lines
+                                  (9 beats), 1 error-table entry and 2 addresses
+                                  that may return SLVERR
 pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, 2 MSHRs, 2 IDs,          422,632
                                   2 blocks, lines of 2 rows delivered one row per
                                   beat, 2 banks, a 2-row fill buffer, 1 address
@@ -522,7 +546,8 @@ pipeline (``tsh_cache_pipe.m``)   the same sets and addresses, 2 MSHRs, 2 IDs,  
 
 The message model is asynchronous. Every lookup, read close, read issue,
 beat, line read, retirement and rotation is a separate step, and a message
-that a state does not expect is an error. An allocation joins the open read
+that a state does not expect is an error. A block may also retire without
+reading a line it looked up. An allocation joins the open read
 when it continues the run, and the open read may close at any step, which
 covers every wait rule of the read issue stage. The pipeline model is one rule per clock whose inputs
 (a lookup, a beat on any ID, a read leaving any bank idle) are chosen freely,
@@ -590,17 +615,21 @@ M2    message   Block 0 pins lines 0 and 3, block 1     Chroma lookups are issue
                 decided line 1 finds both ways of set                                         way of the set of n's decided line. Block
                 0 pinned. Neither block can retire, a                                         n's lookups must go first and both blocks
                 deadlock.                                                                     complete without a hang.
-M3    message   A read of lines 1 and 2 frees line 1's  A line's link to the next line is     A run of two lines whose first line
-                MSHR at its third beat and then looks   taken at its last beat, before its    completes while the second is still
-                up the link, so the fourth beat goes    MSHR can free.                        arriving, and a new miss takes the freed
-                to a free MSHR.                                                               MSHR at once. Every beat must land in its
-                                                                                              own line.
+M3    message   A read of lines 1 and 2 frees line 1's  A line's link to the next line is     A run of lines whose first line completes
+                fill line at its third beat and then    taken at its last beat, before its    while the rest is still arriving, and a
+                looks up the link, so the fourth beat   fill line can free.                   new miss takes the freed fill line at
+                goes to a free fill line.                                                     once. Every beat must land in its own
+                                                                                              line.
 M4    message   Lines 1 and 3 are joined while line 2   A line joins only at the position     A lookup misses positions k and k + 2 of a
                 is valid, so beats 4 to 6 carry line    one above the open read's last line.  page with k + 1 valid. Two reads must be
                 2 and are written into line 3.                                                issued and both lines filled correctly.
-M5    message   The read is kept under its first line,  The read's tag is the MSHR of its     Runs of two and more lines with every
-                which frees after three beats, and the  last line.                            MSHR in use, so freed MSHRs are taken
-                pending second line loses its MSHR.                                           again while their reads are in flight.
+M5    message   The MSHR is freed with the read's       The MSHR frees at RLAST.              Runs of lines with every fill line in
+                first line, after three beats, and the                                        use, so freed entries are taken again
+                beats of the second line find no read.                                        while their reads are in flight.
+M6    message   Rotation does not wait for a fill of a  Rotation waits for every MSHR, fill   Blocks retire without reading their lines
+                line that a block left unread, and the  line and ID.                          while the fills are out at 100 to 300
+                fill lands in the next frame.                                                 clocks of latency, then rotation. No line
+                                                                                              survives and no fill lands after it.
 P1    pipeline  Two misses to one set in consecutive    Forward the tag write to the decide   Back-to-back misses to one set with two
                 clocks. The second decides from a       stage and into the tag-read           free ways. The misses must take different
                 stale snapshot and takes the way the    snapshot.                             ways, and neither line is allocated twice.
@@ -624,10 +653,9 @@ P5    pipeline  A stalled lookup keeps a snapshot of    A stalled lookup reads i
 Each rule was checked by reverting it in the final pipeline model. Every
 reverted rule fails again, within 4 to 11 clocks. In the final message model,
 allowing a pinned victim, skipping the error table, freeing the ID before
-RLAST, taking a line's link after its MSHR is freed, joining a line that does
-not continue the run and keeping the read under its first line each fail.
-Rotating without the wait for fills does not fail, for the reason given under
-Rotation.
+RLAST, taking a line's link after its fill line is freed, joining a line that
+does not continue the run, freeing the MSHR with the read's first line and
+rotating without the wait for fills each fail, within 9 to 16 steps.
 
 Replacement trace
 -----------------

@@ -229,3 +229,57 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        widths that use these layouts a line takes at most half of the
        full-width line time, so the output has the clocks to spare.
      - Not measured. The bubbles are not counted by any test.
+   * - In the reference tile layout with 256-byte plane slots, two tiles of
+       one plane are 512 bytes apart with 64 unused bytes and the other
+       plane between them, so a run of adjacent tiles cannot be one burst
+       without fetching bytes that no footprint holds.
+     - high
+     - The planes of eight tile columns are packed in each 4 KiB page of a
+       tile row, luma from byte 0 and chroma from byte 2048.
+     - Cache unit tests ``m3`` and ``m5`` (runs of whole tiles, data of
+       every line compared) and every top-level test, which compares the
+       memory image with the model.
+   * - One MSHR per line caps the fill rate whatever the burst length. A
+       line is held for about 140 clocks, so 24 entries carry 0.171 lines a
+       clock, 1.69 frame sizes, and 2.5 frame sizes would need 35.5.
+     - high
+     - An MSHR per read (MAX_OUTSTANDING_READS of them) and a separate pool
+       of 2 x MAX_OUTSTANDING_READS fill lines. The default build then
+       sustains about 2.7 frame sizes with the open-read wait.
+     - Cache unit test ``full_load`` (clocks per block and fill beats per
+       clock) and ``m5`` (every fill line in use).
+   * - With reads closed 4 clocks after the last join, each new tile column
+       of a pan arrives one block time after the last and is read alone. On
+       a (0, +24) pan the new lines are a lower and an upper half of two
+       tile rows, so every read is 3 beats, a ceiling of about 1.63 frame
+       sizes.
+     - medium
+     - An open luma read waits up to 32 clocks, so it takes the next
+       block's column while the first line still lands in time. Lines split
+       across tile rows stay 3-beat reads, and a page order with the lower
+       halves after the upper halves was not evaluated.
+     - Cache unit test ``full_load`` (lines per fill reported). The
+       top-level traffic tests report reads and the input held off.
+   * - An open read waits for an empty request queue, so luma reads closed
+       later overtake a chroma read and delay the MC fetch by about 120
+       clocks in row 0.
+     - medium
+     - The close limits count clocks only and do not depend on the queue,
+       which keeps the issue order.
+     - Cache unit test ``full_load`` and the top-level ``throughput`` test.
+   * - The message model reads every looked-up line, so a rotation that does
+       not wait for outstanding fills passes it, although a block can retire
+       without reading a refinement offset's line.
+     - medium
+     - Blocks in the model may retire with unread lines. Rotating without
+       the wait now fails the model.
+     - ``make model-tsh_cache_msg`` and the cache unit test ``rotation``.
+   * - A read is defined as errored when it touches a tile plane with an
+       errored byte, but the cache marks half-tile lines. SLVERR on the
+       lower half and a read of the upper half alone is filtered by the
+       cache and passed by the model.
+     - medium
+     - The specification defines the errored read on half-tile planes of
+       96 bytes, and the model follows it.
+     - Top-level ``read_error`` tests and the cache unit test
+       ``error_table``.

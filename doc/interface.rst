@@ -414,13 +414,15 @@ FALLBACK mode, the two luma and two chroma MC reads at its final vector, the
 luma and chroma seam reads at the vector of the block above when that seam
 is blended, and for a FALLBACK block the two luma and two chroma reads at
 the zero vector. A read is errored when any byte of the
-reference tile planes it touches lies in a read range that returns SLVERR
-or DECERR. Each read covers 20 × 5 samples of one plane: for luma the
+half-tile planes it touches lies in a read range that returns SLVERR
+or DECERR. A half-tile plane is rows 0 to 3 or rows 4 to 7 of a tile plane,
+96 bytes. Each read covers 20 × 5 samples of one plane: for luma the
 columns (*X0* + (*vx* >> 1)) to (*X0* + (*vx* >> 1) + 19), for chroma
 (*X0* + 2 · (*vx* >> 2)) to (*X0* + 2 · (*vx* >> 2) + 19), and rows
 (*Y0* + (*vy* >> 1) + 5\ *r*) to (*Y0* + (*vy* >> 1) + 5\ *r* + 4) for the
 read *r* (0 or 1), each coordinate clamped as for a sample. The seam read is
-read 0 only. A tile plane is touched when it holds a sample of the read.
+read 0 only. A half-tile plane is touched when it holds a sample of the
+read.
 
 Seams and the motion-compensated prediction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

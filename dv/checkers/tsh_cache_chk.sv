@@ -16,6 +16,7 @@ module tsh_cache_chk
     localparam int unsigned LUMA_WAY_BITS     = $clog2(LUMA_WAYS),
     localparam int unsigned CHROMA_SET_BITS   = $clog2(CHROMA_SETS),
     localparam int unsigned CHROMA_WAY_BITS   = $clog2(CHROMA_WAYS),
+    localparam int unsigned FILL_LINES        = 2 * MSHRS,
     localparam int unsigned COUNT_WIDTH       = $clog2(MSHRS + 1)
 ) (
     input logic clk,
@@ -86,11 +87,12 @@ module tsh_cache_chk
     input logic       chroma_excused,
 
     // miss handling
-    input logic       [      MSHRS-1:0] mshr_busy,
-    input logic       [      MSHRS-1:0] mshr_issued,
-    input logic       [      MSHRS-1:0] mshr_chroma,
-    input set_index_t [      MSHRS-1:0] mshr_set,
-    input way_index_t [      MSHRS-1:0] mshr_way,
+    input logic       [ FILL_LINES-1:0] mshr_busy,
+    input logic       [ FILL_LINES-1:0] mshr_chroma,
+    input set_index_t [ FILL_LINES-1:0] mshr_set,
+    input way_index_t [ FILL_LINES-1:0] mshr_way,
+    input logic       [      MSHRS-1:0] read_busy,
+    input logic       [      MSHRS-1:0] read_issued,
     input logic       [COUNT_WIDTH-1:0] reads_in_flight,
 
     // fill buffers and luma banks
@@ -337,7 +339,7 @@ module tsh_cache_chk
       end
     end
     entry_without_line = 1'b0;
-    for (int entry = 0; entry < MSHRS; entry++) begin
+    for (int entry = 0; entry < FILL_LINES; entry++) begin
       if (mshr_busy[entry]) begin
         if (mshr_chroma[entry]) begin
           if (chroma_state[mshr_set[entry][CHROMA_SET_BITS-1:0]]
@@ -405,22 +407,22 @@ module tsh_cache_chk
   else $error("cache: read request dropped or changed before it was taken");
 
   ar_legal :
-  assert property (fill.ar_valid |-> (fill.ar_len == axi_len_t'(HALF_TILE_BEATS - 1) ||
-      fill.ar_len == axi_len_t'(TILE_BEATS - 1)) && fill.ar_addr[4:0] == '0 &&
+  assert property (fill.ar_valid |-> (32'(fill.ar_len) + 1) % HALF_TILE_BEATS == 0 &&
+      32'(fill.ar_len) < AXI_MAX_READ_BURST && fill.ar_addr[4:0] == '0 &&
       32'(fill.ar_addr[11:0]) + 32 * (32'(fill.ar_len) + 1) <= 4096)
   else
     $error(
-        "cache: read request at %h length %0d is not a line or a tile", fill.ar_addr, fill.ar_len
+        "cache: read request at %h length %0d is not a run of lines", fill.ar_addr, fill.ar_len
     );
 
-  // the tag names the entry of the read's last line
+  // the tag names the read's own MSHR
   logic [$clog2(MSHRS)-1:0] ar_entry;
 
   assign ar_entry = fill.ar_tag[$clog2(MSHRS)-1:0];
 
   ar_tag_free :
   assert property (fill.ar_valid && fill.ar_ready |-> !outstanding[fill.ar_tag] &&
-      32'(fill.ar_tag) < MSHRS && mshr_busy[ar_entry] && !mshr_issued[ar_entry])
+      32'(fill.ar_tag) < MSHRS && read_busy[ar_entry] && !read_issued[ar_entry])
   else $error("cache: read tag %0d issued while in use or without its entry", fill.ar_tag);
 
   reads_within_limit :
@@ -588,6 +590,9 @@ module tsh_cache_chk
 
   cover_six_beat_read :
   cover property (fill.ar_valid && fill.ar_ready && fill.ar_len == axi_len_t'(TILE_BEATS - 1));
+  cover_longest_read :
+  cover property (fill.ar_valid && fill.ar_ready &&
+      32'(fill.ar_len) == AXI_MAX_READ_BURST - 1);
 
   cover_merge_pending :
   cover property (merge_pending);

@@ -7,7 +7,6 @@
 tsh_motion_t tsh_motion;
 
 /* plane_error bits per tile plane, and line_counted bits for the errored lines already counted */
-#define PLANE_ERRORED 0x1u
 #define HALF_ERRORED 0x2u
 
 /* previous_state bits per vector record, set for every record of an errored read beat */
@@ -408,8 +407,6 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
         motion->undefined += (unsigned long)tsh_mem_read(slot, bytes, TSH_TILE_USED_BYTES);
         unpack_plane(bytes, plane ? motion->ref_chroma : motion->ref_luma, ctx->width,
                      tx * TSH_BLOCK_WIDTH, ty * TSH_BLOCK_HEIGHT);
-        if (tsh_mem_read_response(slot, TSH_TILE_USED_BYTES) != 0)
-          error |= PLANE_ERRORED;
         for (half = 0; half < 2; half++) {
           if (tsh_mem_read_response(slot + (tsh_addr_t)half * (TSH_TILE_USED_BYTES / 2),
                                     TSH_TILE_USED_BYTES / 2) != 0)
@@ -442,7 +439,7 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
   }
 }
 
-/* reads of 20 x 5 samples, errored when a tile plane they touch is */
+/* reads of 20 x 5 samples, errored when a half-tile plane they touch is */
 static int read_errored(int chroma, int x0, int y0, int vx, int vy, int r)
 {
   tsh_motion_t *motion = &tsh_motion;
@@ -470,7 +467,7 @@ static int read_errored(int chroma, int x0, int y0, int vx, int vy, int r)
                      (size_t)chroma;
       uint8_t half = (uint8_t)(HALF_ERRORED << (half_row % 2));
 
-      if (motion->plane_error[plane] & PLANE_ERRORED)
+      if (motion->plane_error[plane] & half)
         errored = 1;
       if ((motion->plane_error[plane] & half) && !(motion->line_counted[plane] & half)) {
         motion->line_counted[plane] |= half;

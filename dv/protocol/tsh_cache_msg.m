@@ -4,6 +4,7 @@ const
   WAY_COUNT: 2;
   ADDRESS_COUNT: 4;
   MSHR_COUNT: 3;
+  READ_COUNT: 2;
   ID_COUNT: 2;
   BLOCKS_PER_FRAME: 2;
   BLOCKS_IN_FLIGHT: 2;
@@ -21,6 +22,7 @@ type
   way_t: 0..WAY_COUNT-1;
   address_t: 0..ADDRESS_COUNT-1;
   mshr_t: 0..MSHR_COUNT-1;
+  read_t: 0..READ_COUNT-1;
   id_t: 0..ID_COUNT-1;
   seq_t: 0..BLOCKS_PER_FRAME-1;
   seq_count_t: 0..BLOCKS_PER_FRAME;
@@ -36,7 +38,8 @@ type
   response_t: enum { RESP_OKAY, RESP_SLVERR };
   block_state_t: enum { BLOCK_FREE, BLOCK_LOOKUP, BLOCK_READY };
   entry_t: enum { ENTRY_NONE, ENTRY_LOOKED_UP, ENTRY_TABLE_ERROR, ENTRY_READ };
-  mshr_state_t: enum { MSHR_FREE, MSHR_OPEN, MSHR_QUEUED, MSHR_ISSUED };
+  mshr_state_t: enum { MSHR_FREE, MSHR_WAIT, MSHR_ISSUED };
+  read_state_t: enum { READ_FREE, READ_OPEN, READ_QUEUED, READ_ISSUED };
 
   line_t: record
     state: line_state_t;
@@ -54,7 +57,7 @@ type
     entry: array [address_t] of entry_t;
   end;
 
-  -- a read is kept under the MSHR of its last line, which is its tag
+  -- a fill line, one per line in flight
   mshr_entry_t: record
     state: mshr_state_t;
     set: set_t;
@@ -65,14 +68,20 @@ type
     has_next: boolean;
     next: mshr_t;
     id: id_t;
+  end;
+
+  -- an MSHR, one per read, whose index is the read's tag
+  read_entry_t: record
+    state: read_state_t;
     first: mshr_t;
     current: mshr_t;
+    last: mshr_t;
     lines: read_line_t;
   end;
 
   route_t: record
     valid: boolean;
-    tag: mshr_t;
+    tag: read_t;
   end;
 
   memory_read_t: record
@@ -97,8 +106,9 @@ var
   error_count: table_count_t;
   pass_through: boolean;
   error_seen: array [address_t] of boolean;
+  read: array [read_t] of read_entry_t;
   open_valid: boolean;
-  open_last: mshr_t;
+  open_read: read_t;
 
 -- three lines compete for set 0, lines 2 and 3 are the halves of one tile,
 -- and lines 1 to 3 lie back to back in one tile row
@@ -234,52 +244,80 @@ begin
   cache[s][w].pinned := true;
   cache[s][w].pin := b;
   clear mshr[m];
-  mshr[m].state := MSHR_OPEN;
+  mshr[m].state := MSHR_WAIT;
   mshr[m].set := s;
   mshr[m].way := w;
   mshr[m].address := a;
   return m;
 end;
 
+function free_reads(): 0..READ_COUNT;
+var
+  n: 0..READ_COUNT;
+begin
+  n := 0;
+  for r: read_t do
+    if read[r].state = READ_FREE then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
 -- an open read takes the allocation if it continues the run
 function joins(a: address_t; lines: read_line_t): boolean;
 begin
   return open_valid
-    & a >= RUN_FIRST & mshr[open_last].address >= RUN_FIRST
-    & a = mshr[open_last].address + 1
-    & mshr[open_last].lines + lines <= READ_LINES;
+    & a >= RUN_FIRST & mshr[read[open_read].last].address >= RUN_FIRST
+    & a = mshr[read[open_read].last].address + 1
+    & read[open_read].lines + lines <= READ_LINES;
+end;
+
+function may_place(a: address_t; lines: read_line_t): boolean;
+begin
+  return joins(a, lines) | free_reads() >= 1;
 end;
 
 procedure close_read();
 begin
   if open_valid then
-    mshr[open_last].state := MSHR_QUEUED;
+    read[open_read].state := READ_QUEUED;
     open_valid := false;
   end;
 end;
 
--- m is the first line of the allocation and n its last
+-- m is the first fill line of the allocation and n its last
 procedure place(m: mshr_t; n: mshr_t; lines: read_line_t);
 var
-  first: mshr_t;
-  count: read_line_t;
+  found: boolean;
+  r: read_t;
 begin
   if joins(mshr[m].address, lines) then
-    first := mshr[open_last].first;
-    count := mshr[open_last].lines + lines;
-    mshr[open_last].has_next := true;
-    mshr[open_last].next := m;
-    mshr[open_last].state := MSHR_OPEN;
+    r := open_read;
+    mshr[read[r].last].has_next := true;
+    mshr[read[r].last].next := m;
+    read[r].last := n;
+    read[r].lines := read[r].lines + lines;
   else
     close_read();
-    first := m;
-    count := lines;
+    found := false;
+    for q: read_t do
+      if !found & read[q].state = READ_FREE then
+        found := true;
+        r := q;
+      end;
+    end;
+    if !found then
+      error "no free MSHR for a new read";
+    end;
+    read[r].state := READ_OPEN;
+    read[r].first := m;
+    read[r].current := m;
+    read[r].last := n;
+    read[r].lines := lines;
+    open_read := r;
+    open_valid := true;
   end;
-  mshr[n].first := first;
-  mshr[n].current := first;
-  mshr[n].lines := count;
-  open_valid := true;
-  open_last := n;
 end;
 
 -- error table
@@ -346,8 +384,9 @@ begin
   error_count := 0;
   pass_through := false;
   clear error_seen;
+  clear read;
   open_valid := false;
-  open_last := 0;
+  open_read := 0;
 end;
 
 -- block sequencing
@@ -417,6 +456,7 @@ ruleset a: address_t; w: way_t do
     & !pass_through & !in_table(a) & !present(a)
     & can_evict(set_of(a), w)
     & free_mshrs() >= 1
+    & may_place(a, 1)
   ==>
   var
     b: seq_t;
@@ -441,6 +481,7 @@ ruleset w: way_t; v: way_t do
     & can_evict(set_of(TILE_TOP), w)
     & can_evict(set_of(TILE_TOP + 1), v)
     & free_mshrs() >= 2
+    & may_place(TILE_TOP, 2)
   ==>
   var
     b: seq_t;
@@ -467,9 +508,9 @@ begin
 end;
 
 -- read issue through the arbiter, first free ID
-ruleset m: mshr_t do
+ruleset r: read_t do
   rule "issue read"
-    mshr[m].state = MSHR_QUEUED
+    read[r].state = READ_QUEUED
     & (exists n: id_t do id_free[n] end)
   ==>
   var
@@ -489,21 +530,22 @@ ruleset m: mshr_t do
     end;
     id_free[i] := false;
     route[i].valid := true;
-    route[i].tag := m;
+    route[i].tag := r;
+    read[r].state := READ_ISSUED;
     memory[i].busy := true;
     memory[i].sent := 0;
     memory[i].frame := frame;
-    memory[i].first_address := mshr[mshr[m].first].address;
-    memory[i].total := LINE_BEATS * mshr[m].lines;
-    l := mshr[m].first;
+    memory[i].first_address := mshr[read[r].first].address;
+    memory[i].total := LINE_BEATS * read[r].lines;
+    l := read[r].first;
     for k: read_line_t do
-      if k < mshr[m].lines then
-        if mshr[l].state != MSHR_OPEN & l != m then
+      if k < read[r].lines then
+        if mshr[l].state != MSHR_WAIT then
           error "line of a queued read not waiting";
         end;
         mshr[l].state := MSHR_ISSUED;
         mshr[l].id := i;
-        if l != m then
+        if k + 1 < read[r].lines then
           if !mshr[l].has_next then
             error "read broken before its last line";
           end;
@@ -511,8 +553,8 @@ ruleset m: mshr_t do
         end;
       end;
     end;
-    if l != m then
-      error "read does not end at its tag";
+    if l != read[r].last then
+      error "read does not end at its last line";
     end;
   end;
 end;
@@ -545,30 +587,43 @@ ruleset i: id_t; r: response_t do
       error "read beat with no outstanding read";
     end;
     t := route[i].tag;
-    if mshr[t].state != MSHR_ISSUED then
-      error "read beat for a tag that is not outstanding";
+    if read[t].state != READ_ISSUED then
+      error "read beat for an MSHR that is not outstanding";
     end;
-    m := mshr[t].current;
+    m := read[t].current;
     fill_beat(m, i, a, f, r);
-    if last != (m = t & mshr[m].beats = LINE_BEATS) then
+    if last != (m = read[t].last & mshr[m].beats = LINE_BEATS) then
       error "RLAST on the wrong beat";
     end;
 
-    -- the link is taken before the line frees, and the tag frees last
+    -- the link is taken before the fill line frees, and the MSHR frees last
     if mshr[m].beats = LINE_BEATS then
-      if m != t then
+      if m != read[t].last then
         if !mshr[m].has_next then
           error "read runs past its last line";
         end;
-        mshr[t].current := mshr[m].next;
-        clear mshr[m];
+        read[t].current := mshr[m].next;
       end;
+      clear mshr[m];
     end;
     if last then
-      clear mshr[t];
+      clear read[t];
       clear route[i];
       id_free[i] := true;
     end;
+  end;
+end;
+
+-- a block may retire without reading a line it looked up, as for a
+-- refinement offset that the search never evaluates
+ruleset b: seq_t; a: address_t do
+  rule "leave line unread"
+    b >= oldest & b < next_block
+    & block[b].state = BLOCK_READY
+    & block[b].entry[a] = ENTRY_LOOKED_UP
+  ==>
+  begin
+    block[b].entry[a] := ENTRY_READ;
   end;
 end;
 
@@ -609,6 +664,7 @@ end;
 rule "rotate"
   oldest = BLOCKS_PER_FRAME & next_block = BLOCKS_PER_FRAME
   & (forall m: mshr_t do mshr[m].state = MSHR_FREE end)
+  & (forall r: read_t do read[r].state = READ_FREE end)
   & (forall i: id_t do id_free[i] end)
 ==>
 begin
@@ -655,16 +711,19 @@ invariant "ID pool matches outstanding reads"
     (id_free[i] = !route[i].valid) & (memory[i].busy = route[i].valid)
   end;
 
-invariant "issued MSHR has its read outstanding"
+invariant "issued fill line has its read outstanding"
   forall m: mshr_t do
     mshr[m].state = MSHR_ISSUED
-    -> (route[mshr[m].id].valid & mshr[route[mshr[m].id].tag].state = MSHR_ISSUED)
+    -> (route[mshr[m].id].valid & read[route[mshr[m].id].tag].state = READ_ISSUED)
   end;
 
 invariant "one open read"
-  open_valid -> mshr[open_last].state = MSHR_OPEN;
+  forall r: read_t do
+    read[r].state = READ_OPEN -> (open_valid & open_read = r)
+  end;
 
-invariant "a read never exceeds its lines"
-  forall m: mshr_t do
-    mshr[m].state != MSHR_FREE -> mshr[m].lines <= READ_LINES
+invariant "issued MSHR has its ID"
+  forall r: read_t do
+    read[r].state = READ_ISSUED
+    -> exists i: id_t do route[i].valid & route[i].tag = r end
   end;

@@ -49,62 +49,112 @@ module tsh_cache_mshr
     output logic                                      idle
 );
 
-  localparam int unsigned MB = $clog2(MSHRS);
+  localparam int unsigned LINES = 2 * MSHRS;
+  localparam int unsigned LB = $clog2(LINES);
+  localparam int unsigned RB = $clog2(MSHRS);
   localparam int unsigned COUNT_WIDTH = $clog2(MSHRS + 1);
   localparam int unsigned PARTIAL_BITS = AXI_DATA_BITS;
   localparam int unsigned HALF_BEAT = AXI_DATA_BITS / 2;
-  localparam logic [8:0] HALF_TILE_OFFSET = 9'd96;
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned RUN_BITS = $clog2(REF_READ_LINES + 1);
+  localparam int unsigned PAGE_COLUMN_BITS = $clog2(TILE_PAGE_TILES);
+  localparam int unsigned POSITION_BITS = PAGE_COLUMN_BITS + 1;
+  localparam int unsigned PAGE_SHIFT = $clog2(TILE_PAGE_BYTES);
+  localparam int unsigned CHROMA_SHIFT = $clog2(TILE_CHROMA_OFFSET);
+  localparam int unsigned LINE_BYTES = TILE_PLANE_BYTES / 2;
+  localparam int unsigned WAIT_BITS = 6;
+  localparam int unsigned ROW_SHIFT = $clog2(TILE_BYTES);
+  localparam int unsigned LUMA = 0;
 
-  typedef logic [MB-1:0] index_t;
+  // read close limits, in clocks
+  localparam logic [WAIT_BITS-1:0] LUMA_OPEN_LIMIT = WAIT_BITS'(32);
+  localparam logic [WAIT_BITS-1:0] CHROMA_OPEN_LIMIT = WAIT_BITS'(8);
+  localparam logic [WAIT_BITS-1:0] CHROMA_IDLE_LIMIT = WAIT_BITS'(4);
+
+  typedef logic [LB-1:0] line_index_t;
+  typedef logic [RB-1:0] read_index_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
+  typedef logic [RUN_BITS-1:0] run_t;
+  typedef logic [POSITION_BITS-1:0] position_t;
+  typedef logic [WAIT_BITS-1:0] wait_t;
+  typedef logic [HR_BITS-2:0] tile_row_t;
+  typedef logic [TC_BITS-PAGE_COLUMN_BITS-1:0] page_t;
 
-  // entries and reads
-  logic   [MSHRS-1:0]      busy;
-  logic   [MSHRS-1:0]      issued;
-  logic   [MSHRS-1:0]      six_beat;
-  logic   [MSHRS-1:0][2:0] beat_count;
-  count_t                  in_flight;
+  function automatic line_index_t lowest_line(logic [LINES-1:0] mask);
+    line_index_t index;
+    index = '0;
+    for (int entry = LINES - 1; entry >= 0; entry--) begin
+      if (mask[entry]) index = line_index_t'(entry);
+    end
+    return index;
+  endfunction
 
-  function automatic index_t lowest(logic [MSHRS-1:0] mask);
-    index_t index;
+  function automatic line_index_t highest_line(logic [LINES-1:0] mask);
+    line_index_t index;
+    index = '0;
+    for (int entry = 0; entry < LINES; entry++) begin
+      if (mask[entry]) index = line_index_t'(entry);
+    end
+    return index;
+  endfunction
+
+  function automatic read_index_t lowest_read(logic [MSHRS-1:0] mask);
+    read_index_t index;
     index = '0;
     for (int entry = MSHRS - 1; entry >= 0; entry--) begin
-      if (mask[entry]) index = index_t'(entry);
+      if (mask[entry]) index = read_index_t'(entry);
     end
     return index;
   endfunction
 
-  function automatic index_t highest(logic [MSHRS-1:0] mask);
-    index_t index;
+  function automatic read_index_t highest_read(logic [MSHRS-1:0] mask);
+    read_index_t index;
     index = '0;
     for (int entry = 0; entry < MSHRS; entry++) begin
-      if (mask[entry]) index = index_t'(entry);
+      if (mask[entry]) index = read_index_t'(entry);
     end
     return index;
   endfunction
 
-  // line records
-  logic       [MSHRS-1:0]      line_chroma;
-  set_index_t [MSHRS-1:0]      line_set;
-  way_index_t [MSHRS-1:0]      line_way;
-  line_t      [MSHRS-1:0]      line_address;
-  logic       [MSHRS-1:0]      line_errored;
-  logic       [MSHRS-1:0][1:0] line_written;
+  // fill lines
+  logic        [LINES-1:0]      line_busy;
+  logic        [LINES-1:0]      line_chroma;
+  set_index_t  [LINES-1:0]      line_set;
+  way_index_t  [LINES-1:0]      line_way;
+  line_t       [LINES-1:0]      line_address;
+  logic        [LINES-1:0]      line_errored;
+  logic        [LINES-1:0][1:0] line_written;
+  line_index_t [LINES-1:0]      line_next;
 
-  // read records are kept under the index of the line that takes the last
-  // beat, which is also the tag, so no entry frees while its read is out.
-  index_t     [MSHRS-1:0]      second;
+  // MSHRs, one per read, indexed by the read's tag
+  logic        [MSHRS-1:0]      read_busy;
+  logic        [MSHRS-1:0]      read_issued;
+  line_index_t [MSHRS-1:0]      read_current;
+  logic        [MSHRS-1:0][1:0] read_phase;
+  count_t                       in_flight;
 
-  // two free entries, lowest and highest, so a tile takes both in a clock
-  logic       [MSHRS-1:0]      free;
-  index_t                      free_low;
-  index_t                      free_high;
+  // free entries
+  logic        [LINES-1:0]      line_free;
+  line_index_t                  line_low;
+  line_index_t                  line_high;
+  logic        [MSHRS-1:0]      read_free;
+  read_index_t                  read_low;
+  read_index_t                  read_high;
+  logic                         read_spare;
+  logic                         issue_valid;
 
-  assign free      = ~busy;
-  assign free_low  = lowest(free);
-  assign free_high = highest(free);
-  assign mshr_one  = |free;
-  assign mshr_two  = |free && free_low != free_high;
+  assign line_free  = ~line_busy;
+  assign line_low   = lowest_line(line_free);
+  assign line_high  = highest_line(line_free);
+  assign read_free  = ~read_busy;
+  assign read_low   = lowest_read(read_free);
+  assign read_high  = highest_read(read_free);
+
+  // The allocation in the issue stage may still take an MSHR, so one more
+  // must be free for the next.
+  assign read_spare = issue_valid ? (|read_free && read_low != read_high) : |read_free;
+  assign mshr_one   = |line_free && read_spare;
+  assign mshr_two   = |line_free && line_low != line_high && read_spare;
 
   // one group allocates in a clock, alternating when both ask
   logic prefer_luma;
@@ -120,6 +170,7 @@ module tsh_cache_mshr
     end
   end
 
+  // allocation
   logic       take;
   logic       take_pair;
   logic       take_chroma;
@@ -130,12 +181,12 @@ module tsh_cache_mshr
   way_index_t take_partner_way;
   line_t      take_partner_line;
   logic       take_swap;
-  line_t      tag_line;
-  set_index_t tag_set;
-  way_index_t tag_way;
-  line_t      upper_line;
-  set_index_t upper_set;
-  way_index_t upper_way;
+  line_t      first_line;
+  set_index_t first_set;
+  way_index_t first_way;
+  line_t      second_line;
+  set_index_t second_set;
+  way_index_t second_way;
 
   assign take              = luma_alloc || chroma_alloc;
   assign take_chroma       = chroma_alloc;
@@ -147,22 +198,21 @@ module tsh_cache_mshr
   assign take_partner_way  = chroma_alloc ? chroma_partner_way : luma_partner_way;
   assign take_partner_line = '{hr: take_line.hr ^ hr_t'(1), tc: take_line.tc};
 
-  // a tile puts its lower half under the tag and its upper half in the
-  // second entry
-  assign take_swap         = take_pair && !take_line.hr[0];
-  assign tag_line          = take_swap ? take_partner_line : take_line;
-  assign tag_set           = take_swap ? take_partner_set : take_set;
-  assign tag_way           = take_swap ? take_partner_way : take_way;
-  assign upper_line        = take_swap ? take_line : take_partner_line;
-  assign upper_set         = take_swap ? take_set : take_partner_set;
-  assign upper_way         = take_swap ? take_way : take_partner_way;
+  // a tile is read upper half first
+  assign take_swap         = take_pair && take_line.hr[0];
+  assign first_line        = take_swap ? take_partner_line : take_line;
+  assign first_set         = take_swap ? take_partner_set : take_set;
+  assign first_way         = take_swap ? take_partner_way : take_way;
+  assign second_line       = take_swap ? take_line : take_partner_line;
+  assign second_set        = take_swap ? take_set : take_partner_set;
+  assign second_way        = take_swap ? take_way : take_partner_way;
 
-  // read issue, a clock after allocation
-  logic   issue_valid;
-  index_t issue_tag;
-  logic   issue_chroma;
-  logic   issue_pair;
-  line_t  issue_line;
+  // read issue stage, a clock after allocation
+  logic        issue_chroma;
+  logic        issue_pair;
+  line_t       issue_line;
+  line_index_t issue_first;
+  line_index_t issue_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,35 +224,136 @@ module tsh_cache_mshr
 
   always_ff @(posedge clk) begin
     if (take) begin
-      issue_tag    <= free_low;
       issue_chroma <= take_chroma;
       issue_pair   <= take_pair;
-      issue_line   <= take_line;
+      issue_line   <= first_line;
+      issue_first  <= line_low;
+      issue_last   <= take_pair ? line_high : line_low;
     end
   end
 
+  // position of the allocation in its page
+  tile_row_t issue_row;
+  page_t     issue_page;
+  position_t issue_position;
+  position_t issue_end;
+  run_t      issue_lines;
+  addr_t     issue_offset;
+  addr_t     issue_addr;
+
+  assign issue_row = issue_line.hr[HR_BITS-1:1];
+  assign issue_page = issue_line.tc[TC_BITS-1:PAGE_COLUMN_BITS];
+  assign issue_position = {issue_line.tc[PAGE_COLUMN_BITS-1:0], issue_line.hr[0]};
+  assign issue_end = issue_position + position_t'(issue_pair);
+  assign issue_lines = issue_pair ? run_t'(2) : run_t'(1);
+
+  // the fields never overlap, because a page holds a plane's run and the pitch holds the pages
+  assign issue_offset = (AXI_ADDR_BITS'(issue_row) << (ROW_SHIFT + 32'(pitch_log2))) |
+      (AXI_ADDR_BITS'(issue_page) << PAGE_SHIFT) | (AXI_ADDR_BITS'(issue_chroma) << CHROMA_SHIFT) |
+      AXI_ADDR_BITS'(32'(issue_position) * LINE_BYTES);
+  assign issue_addr = base + issue_offset;
+
+  // open reads, one per group
+  logic        [GROUPS-1:0] open_valid;
+  read_index_t [GROUPS-1:0] open_read;
+  line_index_t [GROUPS-1:0] open_last;
+  tile_row_t   [GROUPS-1:0] open_row;
+  page_t       [GROUPS-1:0] open_page;
+  position_t   [GROUPS-1:0] open_end;
+  run_t        [GROUPS-1:0] open_lines;
+  wait_t       [GROUPS-1:0] open_age;
+  wait_t       [GROUPS-1:0] open_idle;
+  addr_t       [GROUPS-1:0] open_addr;
+
+  logic                     issue_group;
+  logic                     extend;
+  logic                     forced;
+  logic        [GROUPS-1:0] ready;
+  logic                     push_valid;
+  logic                     push_group;
+  logic                     open_new;
+
+  assign issue_group = issue_chroma;
+
+  assign extend = issue_valid && open_valid[issue_group] &&
+      open_row[issue_group] == issue_row && open_page[issue_group] == issue_page &&
+      {1'b0, issue_position} == {1'b0, open_end[issue_group]} + 1'b1 &&
+      {1'b0, open_lines[issue_group]} + {1'b0, issue_lines} <= (RUN_BITS + 1)'(REF_READ_LINES);
+
+  assign open_new = issue_valid && !extend;
+  assign forced = open_new && open_valid[issue_group];
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      logic full;
+      logic waited;
+      full = open_lines[group] == run_t'(REF_READ_LINES) || &open_end[group];
+      if (group == LUMA) begin
+        waited = open_age[group] >= LUMA_OPEN_LIMIT;
+      end else begin
+        waited = open_age[group] >= CHROMA_OPEN_LIMIT || open_idle[group] >= CHROMA_IDLE_LIMIT;
+      end
+      ready[group] = open_valid[group] && !(issue_valid && issue_group == 1'(group)) &&
+          (full || waited);
+    end
+  end
+
+  // one read enters the queue in a clock
+  assign push_valid = forced || |ready;
+  assign push_group = forced ? issue_group : !ready[LUMA];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid <= '0;
+    end else begin
+      if (push_valid) begin
+        open_valid[push_group] <= 1'b0;
+      end
+      if (open_new) begin
+        open_valid[issue_group] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      if (open_age[group] != '1) open_age[group] <= open_age[group] + 1'b1;
+      if (open_idle[group] != '1) open_idle[group] <= open_idle[group] + 1'b1;
+    end
+    if (extend) begin
+      open_last[issue_group]  <= issue_last;
+      open_end[issue_group]   <= issue_end;
+      open_lines[issue_group] <= open_lines[issue_group] + issue_lines;
+      open_idle[issue_group]  <= '0;
+    end
+    if (open_new) begin
+      open_read[issue_group]  <= read_low;
+      open_last[issue_group]  <= issue_last;
+      open_row[issue_group]   <= issue_row;
+      open_page[issue_group]  <= issue_page;
+      open_end[issue_group]   <= issue_end;
+      open_lines[issue_group] <= issue_lines;
+      open_age[issue_group]   <= '0;
+      open_idle[issue_group]  <= '0;
+      open_addr[issue_group]  <= issue_addr;
+    end
+  end
+
+  // read requests
   typedef struct packed {
     addr_t    addr;
     axi_len_t len;
     rd_tag_t  tag;
   } request_t;
 
-  request_t                     issue_request;
-  request_t                     head;
-  logic                         fifo_empty;
-  logic     [AXI_ADDR_BITS-1:0] tile_row;
-  logic     [AXI_ADDR_BITS-1:0] offset;
+  request_t push_request;
+  request_t head;
+  logic     fifo_empty;
 
-  assign tile_row = AXI_ADDR_BITS'(issue_line.hr >> 1) << (9 + 32'(pitch_log2));
-  // the fields of a tile offset never overlap, because the pitch holds a row
-  assign offset = tile_row | (AXI_ADDR_BITS'(issue_line.tc) << 9) |
-      (AXI_ADDR_BITS'(issue_chroma) << 8) |
-      ((issue_line.hr[0] && !issue_pair) ? AXI_ADDR_BITS'(HALF_TILE_OFFSET) : '0);
-
-  assign issue_request = '{
-          addr: base + offset,
-          len: issue_pair ? axi_len_t'(TILE_BEATS - 1) : axi_len_t'(HALF_TILE_BEATS - 1),
-          tag: rd_tag_t'(issue_tag)
+  assign push_request = '{
+          addr: open_addr[push_group],
+          len: axi_len_t'(3 * 32'(open_lines[push_group]) - 1),
+          tag: rd_tag_t'(open_read[push_group])
       };
 
   tsh_fifo #(
@@ -211,10 +362,10 @@ module tsh_cache_mshr
   ) u_requests (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (issue_valid),
-      .push_data(issue_request),
+      .push     (push_valid),
+      .push_data(push_request),
       // verilator lint_off PINCONNECTEMPTY
-      // an entry holds at most one read, so the queue never fills
+      // every queued read holds its own MSHR, so the queue never fills
       .full     (),
       .pop      (fill.ar_valid && fill.ar_ready),
       .pop_data (head),
@@ -231,28 +382,22 @@ module tsh_cache_mshr
   assign fill.ar_tag   = head.tag;
 
   // beat arrival
-  index_t beat_tag;
-  logic beat_known;
-  logic [2:0] beat_index;
-  logic [1:0] beat_phase;
-  logic beat_upper;
-  index_t beat_line;
-  logic beat_error;
+  read_index_t beat_tag;
+  logic        beat_known;
+  logic        beat_error;
+  line_index_t beat_line;
+  logic  [1:0] beat_phase;
 
-
-  assign beat_tag   = index_t'(fill.r_tag);
-  assign beat_known = fill.r_valid && busy[beat_tag] && issued[beat_tag];
-  assign beat_index = beat_count[beat_tag];
-  assign beat_upper = beat_index < 3'd3;
-  assign beat_phase = beat_upper ? beat_index[1:0] : 2'(beat_index - 3'd3);
+  assign beat_tag   = read_index_t'(fill.r_tag);
+  assign beat_known = fill.r_valid && read_busy[beat_tag] && read_issued[beat_tag];
+  assign beat_line  = read_current[beat_tag];
+  assign beat_phase = read_phase[beat_tag];
   assign beat_error = fill.r_resp != AXI_RESP_OKAY;
-
-  assign beat_line  = (six_beat[beat_tag] && beat_upper) ? second[beat_tag] : beat_tag;
 
   // partial rows between beats
   logic                         stage_valid;
-  index_t                       stage_tag;
-  index_t                       stage_line;
+  read_index_t                  stage_tag;
+  line_index_t                  stage_line;
   logic      [             1:0] stage_phase;
   axi_data_t                    stage_data;
   logic      [PARTIAL_BITS-1:0] partial_read;
@@ -260,7 +405,7 @@ module tsh_cache_mshr
   logic      [PARTIAL_BITS-1:0] partial_write;
   logic                         partial_we;
   logic                         bypass_valid;
-  index_t                       bypass_tag;
+  read_index_t                  bypass_tag;
   logic      [PARTIAL_BITS-1:0] bypass_data;
 
   tsh_ram_1r1w #(
@@ -326,15 +471,15 @@ module tsh_cache_mshr
   end
 
   // rows written to the banks come back a clock later. The line turns valid
-  // and its entry frees in the clock after its last row was written.
-  logic   luma_written;
-  index_t luma_written_line;
-  logic   luma_written_pair;
-  logic   chroma_written;
-  index_t chroma_written_line;
-  logic   chroma_written_pair;
-  logic   luma_done;
-  logic   chroma_done;
+  // and its fill line frees in the clock after its last row was written.
+  logic        luma_written;
+  line_index_t luma_written_line;
+  logic        luma_written_pair;
+  logic        chroma_written;
+  line_index_t chroma_written_line;
+  logic        chroma_written_pair;
+  logic        luma_done;
+  logic        chroma_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,9 +492,9 @@ module tsh_cache_mshr
   end
 
   always_ff @(posedge clk) begin
-    luma_written_line   <= index_t'(luma_drain_mshr);
+    luma_written_line   <= line_index_t'(luma_drain_mshr);
     luma_written_pair   <= luma_drain_pair;
-    chroma_written_line <= index_t'(chroma_drain_mshr);
+    chroma_written_line <= line_index_t'(chroma_drain_mshr);
     chroma_written_pair <= chroma_drain_pair;
   end
 
@@ -372,61 +517,76 @@ module tsh_cache_mshr
       };
 
   // entry control
-  index_t take_second;
-
-  assign take_second = free_high;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy       <= '0;
-      issued     <= '0;
-      beat_count <= '0;
-      in_flight  <= '0;
+      line_busy   <= '0;
+      read_busy   <= '0;
+      read_issued <= '0;
+      in_flight   <= '0;
     end else begin
       if (take) begin
-        busy[free_low] <= 1'b1;
+        line_busy[line_low] <= 1'b1;
         if (take_pair) begin
-          busy[take_second] <= 1'b1;
+          line_busy[line_high] <= 1'b1;
         end
       end
       if (luma_done) begin
-        busy[luma_written_line] <= 1'b0;
+        line_busy[luma_written_line] <= 1'b0;
       end
       if (chroma_done) begin
-        busy[chroma_written_line] <= 1'b0;
+        line_busy[chroma_written_line] <= 1'b0;
+      end
+      if (open_new) begin
+        read_busy[read_low] <= 1'b1;
       end
       if (fill.ar_valid && fill.ar_ready) begin
-        issued[index_t'(head.tag)] <= 1'b1;
+        read_issued[read_index_t'(head.tag)] <= 1'b1;
       end
-      if (beat_known) begin
-        beat_count[beat_tag] <= fill.r_last ? 3'd0 : beat_index + 3'd1;
-        if (fill.r_last) begin
-          issued[beat_tag] <= 1'b0;
-        end
+      if (beat_known && fill.r_last) begin
+        read_busy[beat_tag]   <= 1'b0;
+        read_issued[beat_tag] <= 1'b0;
       end
       in_flight <= in_flight + COUNT_WIDTH'(fill.ar_valid && fill.ar_ready) -
           COUNT_WIDTH'(beat_known && fill.r_last);
     end
   end
 
+  // beat steering, the next line's link read at the last beat of a line
+  always_ff @(posedge clk) begin
+    if (open_new) begin
+      read_current[read_low] <= issue_first;
+      read_phase[read_low]   <= 2'd0;
+    end
+    if (beat_known) begin
+      if (beat_phase == 2'd2) begin
+        read_phase[beat_tag]   <= 2'd0;
+        read_current[beat_tag] <= line_next[beat_line];
+      end else begin
+        read_phase[beat_tag] <= beat_phase + 2'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
-      line_chroma[free_low]  <= take_chroma;
-      line_set[free_low]     <= tag_set;
-      line_way[free_low]     <= tag_way;
-      line_address[free_low] <= tag_line;
-      line_errored[free_low] <= 1'b0;
-      line_written[free_low] <= '0;
-      six_beat[free_low]     <= take_pair;
-      second[free_low]       <= take_second;
+      line_chroma[line_low]  <= take_chroma;
+      line_set[line_low]     <= first_set;
+      line_way[line_low]     <= first_way;
+      line_address[line_low] <= first_line;
+      line_errored[line_low] <= 1'b0;
+      line_written[line_low] <= '0;
       if (take_pair) begin
-        line_chroma[take_second]  <= take_chroma;
-        line_set[take_second]     <= upper_set;
-        line_way[take_second]     <= upper_way;
-        line_address[take_second] <= upper_line;
-        line_errored[take_second] <= 1'b0;
-        line_written[take_second] <= '0;
+        line_next[line_low]     <= line_high;
+        line_chroma[line_high]  <= take_chroma;
+        line_set[line_high]     <= second_set;
+        line_way[line_high]     <= second_way;
+        line_address[line_high] <= second_line;
+        line_errored[line_high] <= 1'b0;
+        line_written[line_high] <= '0;
       end
+    end
+    if (extend) begin
+      line_next[open_last[issue_group]] <= issue_first;
     end
     if (beat_known && beat_error) begin
       line_errored[beat_line] <= 1'b1;
@@ -439,6 +599,7 @@ module tsh_cache_mshr
     end
   end
 
-  assign idle = !(|busy) && in_flight == '0 && fifo_empty && !issue_valid && !stage_valid;
+  assign idle = !(|line_busy) && !(|read_busy) && in_flight == '0 && fifo_empty &&
+      !issue_valid && !stage_valid && !(|open_valid);
 
 endmodule

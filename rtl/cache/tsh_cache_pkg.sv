@@ -12,7 +12,7 @@ package tsh_cache_pkg;
   // widest set and way indices over all sizes
   localparam int unsigned SET_INDEX_BITS = 6;
   localparam int unsigned WAY_INDEX_BITS = 4;
-  localparam int unsigned MSHR_INDEX_BITS = 5;
+  localparam int unsigned MSHR_INDEX_BITS = 6;
 
   // data banks
   localparam int unsigned COLUMN_BANKS = 4;

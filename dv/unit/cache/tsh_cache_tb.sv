@@ -858,7 +858,9 @@ module tsh_cache_tb
     while (!abort && responses_taken != reads_posted) @(posedge clk);
   endtask
 
+  // A read can stay open in the cache for up to 32 clocks before it is requested.
   task automatic wait_fills();
+    wait_clocks(OPEN_READ_CLOCKS + 4);
     while (responder.outstanding() != 0 || fill.ar_valid || tags_busy.size() != 0) @(posedge clk);
   endtask
 

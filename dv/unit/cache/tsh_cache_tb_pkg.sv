@@ -12,6 +12,7 @@ package tsh_cache_tb_pkg;
   localparam int LINE_WAYS_LUMA = 16;
   localparam int LINE_BEATS = HALF_TILE_BEATS;
   localparam int MAX_READ_LINES = 8;
+  localparam int OPEN_READ_CLOCKS = 32;
   localparam int SLOT_BITS = BLOCK_WIDTH * BLOCK_HEIGHT * SAMPLE_BITS;
 
   typedef struct {
