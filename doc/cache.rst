@@ -199,16 +199,16 @@ and when it has waited its group's limit:
 =======  ================================================
 Group    Closed after
 =======  ================================================
-luma     32 clocks open
+luma     8 clocks without a join, or 32 clocks open
 chroma   4 clocks without a join, or 8 clocks open
 =======  ================================================
 
-The luma limit lets a run take the next block's tile column, which the
-prefetch allocates about one block time later, while the first line still
-lands before its block is searched (PREFETCH_BLOCKS blocks of 39.5 clocks
-leave about 40 clocks beside the 128-clock latency and a 24-beat transfer).
-Chroma is looked up at the decision and read soon after, so its reads close
-as soon as one lookup stops extending them. The limits do not depend on the
+The luma limits let a run grow over the windows of a lookup and over the
+lookups of one block, which come a few clocks apart, while the first line
+still lands before its block is searched (PREFETCH_BLOCKS blocks of 39.5
+clocks leave about 40 clocks beside the 128-clock latency and a 24-beat
+transfer). Chroma is looked up at the decision and read soon after, so its
+reads close as soon as one lookup stops extending them. The limits do not depend on the
 request queue, so a read never waits behind reads that closed after it.
 Only one read enters the queue in a clock. A read closed by an allocation
 goes first, otherwise luma before chroma, and a read that is not taken stays
@@ -220,7 +220,7 @@ MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share that the
 arbiter gives the pixel class.
 
 The cache has MAX_OUTSTANDING_READS MSHRs, one per read, and
-2 x MAX_OUTSTANDING_READS fill lines, shared by both groups. An MSHR is taken
+3 x MAX_OUTSTANDING_READS fill lines, at most 64, shared by both groups. An MSHR is taken
 when a read opens and freed at its last beat (RLAST). The MSHR holds the read's
 first and current fill line, its line count and its beat phase (0 to 2), and
 its index is the read's ``ar_tag``. A fill line holds the line's group, set,
@@ -237,9 +237,9 @@ allocation in the read issue stage may take. The MSHRs then cover the
 MAX_OUTSTANDING_READS - 2 reads in flight and the two open reads.
 
 A line holds its fill line for about 140 clocks at 128 clocks of latency, plus
-up to 32 clocks in an open luma read. With 48 fill lines the default build
-therefore sustains about 0.28 lines a clock, 2.7 frame sizes at 39.5 clocks
-per block, and 0.34 lines a clock without the open-read wait.
+up to 32 clocks in an open luma read. With 64 fill lines the default build
+therefore sustains at least 0.37 lines a clock, 3.7 frame sizes at 39.5
+clocks per block, and the 8-read build (24 fill lines) 1.4 frame sizes.
 
 Beats of different IDs can interleave and return in any order. Within one
 read they come in address order. Each fill line assembles its own rows from

@@ -244,8 +244,8 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        clock, 1.69 frame sizes, and 2.5 frame sizes would need 35.5.
      - high
      - An MSHR per read (MAX_OUTSTANDING_READS of them) and a separate pool
-       of 2 x MAX_OUTSTANDING_READS fill lines. The default build then
-       sustains about 2.7 frame sizes with the open-read wait.
+       of 3 x MAX_OUTSTANDING_READS fill lines, at most 64. The default
+       build then sustains at least 3.7 frame sizes.
      - Cache unit test ``full_load`` (clocks per block and fill beats per
        clock) and ``m5`` (every fill line in use).
    * - With reads closed 4 clocks after the last join, each new tile column
@@ -254,9 +254,11 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        tile rows, so every read is 3 beats, a ceiling of about 1.63 frame
        sizes.
      - medium
-     - An open luma read waits up to 32 clocks, so it takes the next
-       block's column while the first line still lands in time. Lines split
-       across tile rows stay 3-beat reads, and a page order with the lower
+     - An open luma read waits up to 8 clocks for a join and 32 in all, so
+       it takes the rest of its block's lookups while the first line still
+       lands in time. A wait for the next block's column (about 40 clocks)
+       does not fit beside the 128-clock latency, so those columns and lines
+       split across tile rows stay short reads. A page order with the lower
        halves after the upper halves was not evaluated.
      - Cache unit test ``full_load`` (lines per fill reported). The
        top-level traffic tests report reads and the input held off.

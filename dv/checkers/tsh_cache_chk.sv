@@ -16,7 +16,7 @@ module tsh_cache_chk
     localparam int unsigned LUMA_WAY_BITS     = $clog2(LUMA_WAYS),
     localparam int unsigned CHROMA_SET_BITS   = $clog2(CHROMA_SETS),
     localparam int unsigned CHROMA_WAY_BITS   = $clog2(CHROMA_WAYS),
-    localparam int unsigned FILL_LINES        = 2 * MSHRS,
+    localparam int unsigned FILL_LINES        = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
     localparam int unsigned COUNT_WIDTH       = $clog2(MSHRS + 1)
 ) (
     input logic clk,
@@ -411,9 +411,7 @@ module tsh_cache_chk
       32'(fill.ar_len) < AXI_MAX_READ_BURST && fill.ar_addr[4:0] == '0 &&
       32'(fill.ar_addr[11:0]) + 32 * (32'(fill.ar_len) + 1) <= 4096)
   else
-    $error(
-        "cache: read request at %h length %0d is not a run of lines", fill.ar_addr, fill.ar_len
-    );
+    $error("cache: read request at %h length %0d is not a run of lines", fill.ar_addr, fill.ar_len);
 
   // the tag names the read's own MSHR
   logic [$clog2(MSHRS)-1:0] ar_entry;
@@ -591,8 +589,7 @@ module tsh_cache_chk
   cover_six_beat_read :
   cover property (fill.ar_valid && fill.ar_ready && fill.ar_len == axi_len_t'(TILE_BEATS - 1));
   cover_longest_read :
-  cover property (fill.ar_valid && fill.ar_ready &&
-      32'(fill.ar_len) == AXI_MAX_READ_BURST - 1);
+  cover property (fill.ar_valid && fill.ar_ready && 32'(fill.ar_len) == AXI_MAX_READ_BURST - 1);
 
   cover_merge_pending :
   cover property (merge_pending);

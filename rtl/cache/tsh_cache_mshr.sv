@@ -49,7 +49,7 @@ module tsh_cache_mshr
     output logic                                      idle
 );
 
-  localparam int unsigned LINES = 2 * MSHRS;
+  localparam int unsigned LINES = (3 * MSHRS < 64) ? 3 * MSHRS : 64;
   localparam int unsigned LB = $clog2(LINES);
   localparam int unsigned RB = $clog2(MSHRS);
   localparam int unsigned COUNT_WIDTH = $clog2(MSHRS + 1);
@@ -68,6 +68,7 @@ module tsh_cache_mshr
 
   // read close limits, in clocks
   localparam logic [WAIT_BITS-1:0] LUMA_OPEN_LIMIT = WAIT_BITS'(32);
+  localparam logic [WAIT_BITS-1:0] LUMA_IDLE_LIMIT = WAIT_BITS'(8);
   localparam logic [WAIT_BITS-1:0] CHROMA_OPEN_LIMIT = WAIT_BITS'(8);
   localparam logic [WAIT_BITS-1:0] CHROMA_IDLE_LIMIT = WAIT_BITS'(4);
 
@@ -289,7 +290,7 @@ module tsh_cache_mshr
       logic waited;
       full = open_lines[group] == run_t'(REF_READ_LINES) || &open_end[group];
       if (group == LUMA) begin
-        waited = open_age[group] >= LUMA_OPEN_LIMIT;
+        waited = open_age[group] >= LUMA_OPEN_LIMIT || open_idle[group] >= LUMA_IDLE_LIMIT;
       end else begin
         waited = open_age[group] >= CHROMA_OPEN_LIMIT || open_idle[group] >= CHROMA_IDLE_LIMIT;
       end
@@ -382,11 +383,11 @@ module tsh_cache_mshr
   assign fill.ar_tag   = head.tag;
 
   // beat arrival
-  read_index_t beat_tag;
-  logic        beat_known;
-  logic        beat_error;
-  line_index_t beat_line;
-  logic  [1:0] beat_phase;
+  read_index_t       beat_tag;
+  logic              beat_known;
+  logic              beat_error;
+  line_index_t       beat_line;
+  logic        [1:0] beat_phase;
 
   assign beat_tag   = read_index_t'(fill.r_tag);
   assign beat_known = fill.r_valid && read_busy[beat_tag] && read_issued[beat_tag];
@@ -395,18 +396,18 @@ module tsh_cache_mshr
   assign beat_error = fill.r_resp != AXI_RESP_OKAY;
 
   // partial rows between beats
-  logic                         stage_valid;
-  read_index_t                  stage_tag;
-  line_index_t                  stage_line;
-  logic      [             1:0] stage_phase;
-  axi_data_t                    stage_data;
-  logic      [PARTIAL_BITS-1:0] partial_read;
-  logic      [PARTIAL_BITS-1:0] partial;
-  logic      [PARTIAL_BITS-1:0] partial_write;
-  logic                         partial_we;
-  logic                         bypass_valid;
-  read_index_t                  bypass_tag;
-  logic      [PARTIAL_BITS-1:0] bypass_data;
+  logic                           stage_valid;
+  read_index_t                    stage_tag;
+  line_index_t                    stage_line;
+  logic        [             1:0] stage_phase;
+  axi_data_t                      stage_data;
+  logic        [PARTIAL_BITS-1:0] partial_read;
+  logic        [PARTIAL_BITS-1:0] partial;
+  logic        [PARTIAL_BITS-1:0] partial_write;
+  logic                           partial_we;
+  logic                           bypass_valid;
+  read_index_t                    bypass_tag;
+  logic        [PARTIAL_BITS-1:0] bypass_data;
 
   tsh_ram_1r1w #(
       .DEPTH(MSHRS),

@@ -36,8 +36,8 @@ module tsh_tile_writer
   localparam int unsigned TILE_SHIFT = $clog2(TILE_BYTES);
   localparam int unsigned PLANE_SHIFT = $clog2(TILE_CHROMA_OFFSET);
   localparam int unsigned PAGE_COLUMN_BITS = $clog2(TILE_PAGE_TILES);
-  localparam addr_t NEXT_PAGE_STEP =
-      addr_t'(TILE_PAGE_BYTES - (TILE_PAGE_TILES - 1) * TILE_PLANE_BYTES);
+  localparam int unsigned NEXT_PAGE_BYTES =
+      TILE_PAGE_BYTES - (TILE_PAGE_TILES - 1) * TILE_PLANE_BYTES;
   localparam logic [ROW_INDEX_BITS-1:0] ROW_LAST = ROW_INDEX_BITS'(BLOCK_HEIGHT - 1);
 
   typedef logic [COL_BITS-1:0] col_t;
@@ -222,7 +222,7 @@ module tsh_tile_writer
     if (state == TILE_BASE) begin
       tile_addr <= frame_base + row_offset;
     end else if (read_take && plane_done && chroma) begin
-      tile_addr <= tile_addr + ((&col[PAGE_COLUMN_BITS-1:0]) ? NEXT_PAGE_STEP :
+      tile_addr <= tile_addr + ((&col[PAGE_COLUMN_BITS-1:0]) ? addr_t'(NEXT_PAGE_BYTES) :
           addr_t'(TILE_PLANE_BYTES));
     end
   end

@@ -311,9 +311,8 @@ module tsh_cache_tb
     if (!decode_address(
             frame, longint'(fill.ar_addr), group, tx, ty, beat
         ) || beat % LINE_BEATS != 0 || beat >= TILE_BEATS || (len + 1) % LINE_BEATS != 0 ||
-        (len + 1) / LINE_BEATS > MAX_READ_LINES ||
-        2 * (tx % TILE_PAGE_TILES) + beat / LINE_BEATS + (len + 1) / LINE_BEATS >
-        2 * TILE_PAGE_TILES) begin
+            (len + 1) / LINE_BEATS > MAX_READ_LINES || 2 * (tx % TILE_PAGE_TILES) +
+            beat / LINE_BEATS + (len + 1) / LINE_BEATS > 2 * TILE_PAGE_TILES) begin
       fail($sformatf(
            "fill at 0x%0h with ar_len %0d is not a line of the frame at 0x%0h",
            fill.ar_addr,
@@ -325,9 +324,9 @@ module tsh_cache_tb
     if (ar_frozen_from >= 0 && cycle > ar_frozen_from) begin
       fail($sformatf("fill at 0x%0h after the error table overflowed", fill.ar_addr));
     end
-    entry.key = line_key(group, 2 * ty + beat / LINE_BEATS, tx);
+    entry.key   = line_key(group, 2 * ty + beat / LINE_BEATS, tx);
     entry.lines = (len + 1) / LINE_BEATS;
-    entry.len = len;
+    entry.len   = len;
     entry.beats = 0;
     foreach (entry.errors[index]) entry.errors[index] = 1'b0;
     if (tags_busy.exists(int'(fill.ar_tag))) begin
@@ -369,8 +368,8 @@ module tsh_cache_tb
     entry = tags_busy[int'(fill.r_tag)];
     index = entry.beats / LINE_BEATS;
     if (index >= entry.lines) begin
-      fail($sformatf("R beat %0d of tag %0d past its %0d lines", entry.beats, fill.r_tag,
-                     entry.lines));
+      fail($sformatf(
+           "R beat %0d of tag %0d past its %0d lines", entry.beats, fill.r_tag, entry.lines));
       return;
     end
     if (fill.r_resp != AXI_RESP_OKAY) begin

@@ -380,7 +380,9 @@
     responder.beat_percent = 25;
     block = next_id++;
     for (int k = 0; k < columns; k += 2) lookup(group, block, window(BLOCK_WIDTH * k, 48));
-    for (int k = 0; k < columns; k += 2) read(group_port(group, k / 2), block, BLOCK_WIDTH * k, 48);
+    for (int k = 0; k < columns; k += 2) begin
+      read(group_port(group, k / 2), block, BLOCK_WIDTH * k, 48);
+    end
     wait_reads();
     retire_to(block + 1);
     require(multi_tile_fills > multi_before, "no read carried more than one tile");
@@ -416,7 +418,10 @@
     int columns;
     bit lookups_done_flag;
     rotate_to(new_frame(BASE_A, 1920, 1080));
-    columns = (MAX_OUTSTANDING_READS > 28) ? 112 : 4 * MAX_OUTSTANDING_READS;
+    // one tile row of one block, no more lines in a set than it has ways
+    columns = group_ways(group, CACHE_KB) * group_sets(group, CACHE_KB) / 2;
+    if (columns > 4 * MAX_OUTSTANDING_READS) columns = 4 * MAX_OUTSTANDING_READS;
+    if (columns > 112) columns = 112;
     responder.latency_min = 1;
     responder.latency_max = 200;
     responder.beat_percent = 70;
@@ -434,14 +439,16 @@
       begin
         wait_clocks(600);
         require(!lookups_done_flag, "run misses completed with every fill held");
-        require(lines_in_flight_max >= MAX_OUTSTANDING_READS, $sformatf(
-                "%0d lines in flight with every fill held, %0d MSHRs", lines_in_flight_max,
-                MAX_OUTSTANDING_READS));
+        require(lines_in_flight_max > MAX_OUTSTANDING_READS, $sformatf(
+                "%0d lines in flight with every fill held, no more than the %0d MSHRs",
+                lines_in_flight_max, MAX_OUTSTANDING_READS));
         responder.hold = 1'b0;
         responder.release_all();
       end
     join
-    for (int k = 0; k < columns - 1; k++) read(group_port(group, k), block, BLOCK_WIDTH * k + 3, 97);
+    for (int k = 0; k < columns - 1; k++) begin
+      read(group_port(group, k), block, BLOCK_WIDTH * k + 3, 97);
+    end
     wait_reads();
     retire_to(block + 1);
   endtask
