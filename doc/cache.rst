@@ -507,15 +507,16 @@ that every clean read touches only valid lines pinned for a block still in
 flight, that a read finds every line of its region resident unless the line
 is listed, the frame is in pass-through or the block fell back, that the sweep
 releases every lapsed pin of the set it visits, that an
-address has at most one line, that pending lines and busy MSHRs match, that
-every R beat belongs to an outstanding read and RLAST comes exactly on its last
-beat, that no tag is reused while outstanding, that reads in flight stay within
+address has at most one line, that pending lines and busy fill lines match,
+that a read request is a run of lines of at most 24 beats within one page,
+that every R beat belongs to an outstanding read and RLAST comes exactly on
+its last beat, that no tag is reused while outstanding, that reads in flight stay within
 MAX_OUTSTANDING_READS - 2, that the fill buffers never overflow, that no
 single-port bank is read and written in one clock, that only the oldest block
 falls back, that the clients hold their requests stable until they are taken,
 and that outputs are known. It
-covers a full set of pinned ways in either group, all MSHRs busy, a six-beat
-read, a merge into a pending line, the error table overflowing, a rotation
+covers a full set of pinned ways in either group, all fill lines busy, a
+six-beat read, a 24-beat read, a merge into a pending line, the error table overflowing, a rotation
 requested with fills in flight, a fallback and a full luma fill buffer.
 
 Protocol models

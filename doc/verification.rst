@@ -1588,8 +1588,7 @@ outstanding, at a programmable ready percentage. It returns each read after
 a random latency, by default 1 to 300 clocks, with the beats of different
 reads in random order and interleaved, and never holds R off. Beats inside
 an error range return SLVERR or DECERR with random data. Error ranges cover
-whole 256-byte tile planes, so the line rule of the cache and the
-tile-plane rule of the interface specification give the same errored reads.
+whole tile planes, so every line of a plane in a range is errored.
 A test can hold every read and later release the held reads, which then go
 out one burst after another.
 
@@ -1606,9 +1605,9 @@ The following checks apply to every test.
   current frame, or when the read follows the error table overflow. Every
   line under a clean response must have been filled since the last
   rotation, so a line of an earlier frame cannot be returned.
-* A fill request is a three-beat read of one half-tile or a six-beat read of
-  a whole tile plane of the current frame. It names only lines that a
-  lookup of the current frame named and that have no fill outstanding, its
+* A fill request is a read of one to eight consecutive half-tile planes of
+  one page of the current frame, three beats each. It names only lines that
+  a lookup of the current frame named and that have no fill outstanding, its
   ``ar_tag`` is not in use, and it is held until ``ar_ready``.
 * The lines of completed lookups of blocks that have not retired never
   number more than the ways of their set, by the set mapping of the
@@ -1661,8 +1660,9 @@ Tests
      - 2 × ``MAX_OUTSTANDING_READS`` single-line misses with every fill
        held, then as many whole-tile misses
      - Reads in flight reach ``MAX_OUTSTANDING_READS`` − 2 and lookups
-       stall. Every whole-tile miss is one six-beat read, and lines in flight
-       reach at least ``MAX_OUTSTANDING_READS`` − 2. Everything reads back.
+       stall. No read of the whole-tile misses splits a tile, and lines in
+       flight reach at least ``MAX_OUTSTANDING_READS`` − 2. Everything reads
+       back.
    * - ``rotation``
      - One or two block rows each of a 1920 × 1080 frame, a 960 × 544 frame
        at a second base and a new frame at the first base. Fills take 100 to
@@ -1680,6 +1680,23 @@ Tests
        fill every way of its set and one more. Chroma, then luma.
      - Block *n* + 1 stalls until block *n* has read and retired, then both
        complete
+   * - ``m3``
+     - Windows of two whole tiles along one tile row, 2 × ``MAX_OUTSTANDING_READS``
+       columns, with fills of 20 to 60 clocks and a beat on a quarter of the
+       clocks. Luma, then chroma.
+     - At least one read holds more than one tile, and every line reads
+       back, although fill lines free and are taken again while later beats
+       of their read arrive
+   * - ``m4``
+     - The lower half of a tile is filled, then one lookup misses the upper
+       half and the whole next tile. Luma, then chroma.
+     - The valid half is not fetched again, the misses take exactly two
+       reads, and both windows read back
+   * - ``m5``
+     - Lookups of four whole tiles at a time over one tile row with every
+       fill held, as many columns as the sets hold. Luma, then chroma.
+     - The lookups stall, more lines than MSHRs are in flight, and
+       everything reads back after the release
    * - ``p1``
      - A set with two free ways, invalid after a rotation or holding lapsed
        lines, then two misses to it on consecutive clocks
@@ -1773,7 +1790,8 @@ all.
      - small
      - large
    * - ``edges``, ``edges_wide``, ``set_full``, ``mshr_full``, ``rotation``,
-       ``m1``, ``m2``, ``p1``, ``p2``, ``p3``, ``p4``, ``error_table``,
+       ``m1``, ``m2``, ``m3``, ``m4``, ``m5``, ``p1``, ``p2``, ``p3``, ``p4``,
+       ``error_table``,
        ``full_load``, ``block_numbers``, ``reset_traffic``
      - pass
      - pass

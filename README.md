@@ -47,7 +47,8 @@ still fails.
   differences per clock.
 - A 64 KiB reference tile cache of half-tile lines in SRAM macros, with
   region lookups of a whole footprint, pins kept as block numbers,
-  position-based victims, one MSHR per line, whole-tile reads, a fill
+  position-based victims, reads of runs of up to eight lines that are
+  contiguous in DDR (24 beats) with one MSHR per read, a fill
   buffer into idle banks, a per-frame table of errored lines and
   invalidation at every buffer rotation.
 - Motion-compensated prediction with bilinear half-pel luma and
@@ -125,6 +126,7 @@ named in its row.
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 53.5 clocks per block, missed (see the known issues). 0.456 fill beats per clock, 2.03 frame sizes, 1.53 lines per read, 50% of reads with a whole tile and 2% with more than one, at most 22 reads and 44 lines in flight | `make test-cache` (test `full_load`, seed 110) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
@@ -218,10 +220,24 @@ run in every `make test` and are reported as failures without failing it.
   figure moves by hundreds of picoseconds between runs, and the path may
   fail after placement.
 - On its own stream of a pan with four moving objects and 128-clock fill
-  latency, the cache unit testbench reaches 61.8 clocks per block at 64 KiB
-  with 24 reads, against 39.5, at 0.40 fill beats per clock. Only 13 to 20%
-  of its fills are whole tiles, so the pixel-class read IDs limit the rate.
-  The top-level throughput test meets its target on the project's pan.
+  latency, the cache unit testbench reaches 53.5 clocks per block at 64 KiB
+  with 24 reads against a target of 41, at 0.456 fill beats per clock
+  (`make test-cache`, test `full_load`), so the target is missed after two
+  attempts. The first attempt, with luma reads held open for 32 clocks and
+  two fill lines per MSHR, reached 56.0. Reads carry 1.53 lines on
+  average, and 50% of them hold a whole tile but only 2% more than one,
+  because the lookup allocates the lines of a window in set order, which
+  puts adjacent tile columns in different clocks. The pixel-class read IDs
+  then still limit the rate (22 in flight at the peaks).
+- A reference read joins only the next line of its page, so a footprint
+  edge that leaves a lower half of one tile row and the upper half of the
+  next is fetched as 3-beat reads, and the next block's tile column of a
+  pan, about 40 clocks later, is read on its own because a longer wait
+  does not fit beside the 128-clock latency. A page order with the lower
+  halves after the upper halves was not evaluated.
+- The fill lines bound the fill rate at about 140 clocks a line. The
+  8-read build has 24 of them and sustains about 1.4 frame sizes at 39.5
+  clocks per block, which is computed, not measured.
 - The cache's victim ranks estimate the reach of the next block row from
   the lookups it has seen, because no port carries the matcher's candidate
   vectors, so they only approximate the traced policy.
