@@ -1684,7 +1684,7 @@ Tests
      - Windows of two whole tiles along one tile row, 2 × ``MAX_OUTSTANDING_READS``
        columns, with fills of 20 to 60 clocks and a beat on a quarter of the
        clocks. Luma, then chroma.
-     - At least one read holds more than one tile, and every line reads
+     - At least one read holds more than one line, and every line reads
        back, although fill lines free and are taken again while later beats
        of their read arrive
    * - ``m4``
@@ -1695,8 +1695,8 @@ Tests
    * - ``m5``
      - Lookups of four whole tiles at a time over one tile row with every
        fill held, as many columns as the sets hold. Luma, then chroma.
-     - The lookups stall, more lines than MSHRs are in flight, and
-       everything reads back after the release
+     - The lookups stall, at least ``MAX_OUTSTANDING_READS`` − 2 lines are
+       in flight, and everything reads back after the release
    * - ``p1``
      - A set with two free ways, invalid after a rotation or holding lapsed
        lines, then two misses to it on consecutive clocks

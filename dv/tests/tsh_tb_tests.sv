@@ -575,7 +575,8 @@ module tsh_tb_tests #(
         longint slot;
         int n;
         pixel = frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:PIXEL_BITS];
-        slot = ref_at + (y / BLOCK_HEIGHT) * pitch + (x / BLOCK_WIDTH) * 512;
+        slot = ref_at + (y / BLOCK_HEIGHT) * pitch + (x / BLOCK_WIDTH / 8) * 4096 +
+            ((x / BLOCK_WIDTH) % 8) * 192;
         n = (y % BLOCK_HEIGHT) * BLOCK_WIDTH + (x % BLOCK_WIDTH);
         if (sample_at(slot, 12 * n) != pixel[SAMPLE_BITS-1:0]) begin
           return $sformatf(
@@ -589,13 +590,13 @@ module tsh_tb_tests #(
               pixel[SAMPLE_BITS-1:0]
           );
         end
-        if (sample_at(slot + 256, 12 * n) != pixel[PIXEL_BITS-1:SAMPLE_BITS]) begin
+        if (sample_at(slot + 2048, 12 * n) != pixel[PIXEL_BITS-1:SAMPLE_BITS]) begin
           return $sformatf(
               "chroma tile sample (%0d, %0d) is 0x%03h, output 0x%03h",
               x,
               y,
               sample_at(
-                  slot + 256, 12 * n
+                  slot + 2048, 12 * n
               ),
               pixel[PIXEL_BITS-1:SAMPLE_BITS]
           );

@@ -23,13 +23,13 @@ static void check_tiles(uint64_t base, uint64_t pitch, int width, int height, in
 
   for (y = 0; y < height && case_errors == errors; y++) {
     for (x = 0; x < width && case_errors == errors; x++) {
-      uint64_t slot = base + (uint64_t)(y / 8) * pitch + (uint64_t)(x / 16) * 512;
+      uint64_t slot = tsh_tile_plane_addr(base + (uint64_t)(y / 8) * pitch, x / 16, 0);
       int n = 16 * (y % 8) + x % 16;
       int defined;
       unsigned luma = image_sample(slot, n, &defined);
       EXPECT("luma sample defined", defined, 1);
       EXPECT("luma sample", luma, luma_of(x, y, seed));
-      unsigned chroma = image_sample(slot + 256, n, &defined);
+      unsigned chroma = image_sample(slot + TSH_TILE_CHROMA_OFFSET, n, &defined);
       EXPECT("chroma sample defined", defined, 1);
       EXPECT("chroma sample", chroma, chroma_of(x, y, seed));
     }
@@ -58,12 +58,12 @@ static void case_tile_packing(void)
   EXPECT("reference beats", image_beats_in(base, base + 16 * 8192), 9 * 16 * 2 * 6);
   for (ty = 0; ty < 16; ty++) {
     uint64_t row = base + (uint64_t)ty * 8192;
-    EXPECT("bytes past the last tile", image_defined_in(row + 9 * 512, row + 8192), 0);
-    for (tx = 0; tx < 9; tx++) {
-      EXPECT("luma slot tail", image_defined_in(row + tx * 512 + 192, row + tx * 512 + 256), 0);
-      EXPECT("chroma slot tail", image_defined_in(row + tx * 512 + 448, row + tx * 512 + 512),
-             0);
-    }
+    /* tile 8 is the first of the second page */
+    EXPECT("bytes past the last tile", image_defined_in(row + 4096 + 192, row + 4096 + 2048), 0);
+    EXPECT("chroma past the last tile", image_defined_in(row + 6144 + 192, row + 8192), 0);
+    EXPECT("luma page tail", image_defined_in(row + 1536, row + 2048), 0);
+    EXPECT("chroma page tail", image_defined_in(row + 3584, row + 4096), 0);
+    (void)tx;
   }
 
   /* tile (8, 1): Y 0x798 0x79f, C 0xf68 0xf75, last luma samples 0xb8f 0xb96 */
@@ -73,11 +73,11 @@ static void case_tile_packing(void)
   EXPECT("luma byte 1", byte, 0xF7);
   image_byte(0x0123459002ull, &byte);
   EXPECT("luma byte 2", byte, 0x79);
-  image_byte(0x0123459100ull, &byte);
+  image_byte(0x0123459800ull, &byte);
   EXPECT("chroma byte 0", byte, 0x68);
-  image_byte(0x0123459101ull, &byte);
+  image_byte(0x0123459801ull, &byte);
   EXPECT("chroma byte 1", byte, 0x5F);
-  image_byte(0x0123459102ull, &byte);
+  image_byte(0x0123459802ull, &byte);
   EXPECT("chroma byte 2", byte, 0xF7);
   image_byte(0x01234590BEull, &byte);
   EXPECT("luma byte 190", byte, 0x6B);
@@ -101,7 +101,7 @@ static void case_tile_packing(void)
   check_tiles(0x0001000000ull, 65536, 1920, 128, 3);
   EXPECT("reference beats", image_beats_in(0x0001000000ull, 0x0001100000ull), 120 * 16 * 12);
   EXPECT("bytes past the last tile",
-         image_defined_in(0x0001000000ull + 120 * 512, 0x0001000000ull + 65536), 0);
+         image_defined_in(0x0001000000ull + 15 * 4096, 0x0001000000ull + 65536), 0);
 }
 
 /* decimated luma */
@@ -175,7 +175,7 @@ static void case_short_line(void)
 
   /* the padded pixel (127, 3) is pixel 3 of beat 5, (23, 3) */
   image_load();
-  EXPECT("padded tile sample", image_sample(ref1 + 7 * 512, 16 * 3 + 15, &defined),
+  EXPECT("padded tile sample", image_sample(ref1 + 7 * 192, 16 * 3 + 15, &defined),
          luma_of(23, 3, 2));
   EXPECT("unpadded tile sample", image_sample(ref1, 16 * 3 + 7, &defined), luma_of(7, 3, 2));
 

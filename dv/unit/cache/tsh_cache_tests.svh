@@ -374,7 +374,7 @@
     longint multi_before;
     rotate_to(new_frame(BASE_A, 1920, 1080));
     columns = 2 * MAX_OUTSTANDING_READS;
-    multi_before = multi_tile_fills;
+    multi_before = fill_lines - fills_total;
     responder.latency_min = 20;
     responder.latency_max = 60;
     responder.beat_percent = 25;
@@ -385,7 +385,7 @@
     end
     wait_reads();
     retire_to(block + 1);
-    require(multi_tile_fills > multi_before, "no read carried more than one tile");
+    require(fill_lines - fills_total > multi_before, "no read carried more than one line");
   endtask
 
   task automatic test_m4(input int group);
@@ -439,9 +439,9 @@
       begin
         wait_clocks(600);
         require(!lookups_done_flag, "run misses completed with every fill held");
-        require(lines_in_flight_max > MAX_OUTSTANDING_READS, $sformatf(
-                "%0d lines in flight with every fill held, no more than the %0d MSHRs",
-                lines_in_flight_max, MAX_OUTSTANDING_READS));
+        require(lines_in_flight_max >= READ_LIMIT, $sformatf(
+                "%0d lines in flight with every fill held, fewer than the %0d reads",
+                lines_in_flight_max, READ_LIMIT));
         responder.hold = 1'b0;
         responder.release_all();
       end

@@ -122,10 +122,10 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames of the (+8, +4) pan of `throughput`, 33.2, 33.7 and 34.3 clocks per block in the matcher, MC fetch and filter of the first searched frame, 8.68 reads in flight on average and 24 at most. Never in the three frames of each of the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans and the multi-object sequence of `traffic` (seeds 50 to 54) or of the (0, -24) pan (seed 56). Held off 168,061 clocks in the third frame of the (0, +24) pan (seed 55), missed (see the known issues) | `make test` (test `throughput`, `+PERF`), and `traffic` seeds 50 to 56 run with `+PERF` added |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.260, 1.232 and 1.227 frame sizes on a (+8, +4) to (+8, +6) pixel pan of 1920 x 1080, and 1.358 on the (+8, +7) pan, missed (see the known issues) | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.444 frame sizes | `make test` (test `traffic`, seed 54) |
 | Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 53.5 clocks per block, missed (see the known issues). 0.456 fill beats per clock, 2.03 frame sizes, 1.53 lines per read, 50% of reads with a whole tile and 2% with more than one, at most 22 reads and 44 lines in flight | `make test-cache` (test `full_load`, seed 110) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
@@ -229,6 +229,17 @@ run in every `make test` and are reported as failures without failing it.
   because the lookup allocates the lines of a window in set order, which
   puts adjacent tile columns in different clocks. The pixel-class read IDs
   then still limit the rate (22 in flight at the peaks).
+- The (+8, +7) pan reads 1.358 frame sizes of reference, above 1.35
+  (`traffic`, seed 53), where the cache with one read per line or tile read
+  1.333. Reads now wait up to 8 clocks for a join, so lines stay pending
+  longer and the victim choice on this pan, whose band does not fit, finds
+  fewer evictable ways. The test is not in the known failures, so it fails
+  `make test`.
+- On the (0, +24) pan the input is held off for 168,061 clocks in the
+  third frame (`traffic` seed 55 with `+PERF`), at 42.3 clocks per block
+  and 20.3 reads in flight on average. The new lines of each block are a
+  lower and an upper half of two tile rows, which are not contiguous, so
+  almost every read is 3 beats and the read IDs limit the rate.
 - A reference read joins only the next line of its page, so a footprint
   edge that leaves a lower half of one tile row and the upper half of the
   next is fetched as 3-beat reads, and the next block's tile column of a
