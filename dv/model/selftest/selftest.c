@@ -754,8 +754,8 @@ static void case_write_errors(void)
   const uint64_t base = 0x7000000000ull;
   const uint64_t dec = 0x7100000000ull;
   const uint64_t vec = 0x7200000000ull;
-  const uint64_t refused_lo = base + 3 * 4096 + 512 + 64;
-  const uint64_t refused_hi = base + 3 * 4096 + 2 * 512;
+  const uint64_t refused_lo = base + 3 * 4096 + 192 + 64;
+  const uint64_t refused_hi = base + 3 * 4096 + 2048 + 2 * 192;
 
   tsh_model_write_error(refused_lo, refused_hi, 2);
   tsh_model_write_error(vec + 0x80000 + 1024, vec + 0x80000 + 2048, 3);
@@ -777,11 +777,11 @@ static void case_write_errors(void)
   image_load();
 
   EXPECT("refused bytes", image_defined_in(refused_lo, refused_hi), 0);
-  EXPECT("luma bytes kept below", image_defined_in(base + 3 * 4096 + 512, refused_lo), 64);
-  EXPECT("chroma bytes of the tile", image_defined_in(base + 3 * 4096 + 768, base + 3 * 4096 + 1024),
-         0);
-  EXPECT("tile after the range", image_defined_in(base + 3 * 4096 + 1024, base + 3 * 4096 + 1536),
-         384);
+  EXPECT("luma bytes kept below", image_defined_in(base + 3 * 4096 + 192, refused_lo), 64);
+  EXPECT("chroma bytes of the tile",
+         image_defined_in(base + 3 * 4096 + 2048 + 192, base + 3 * 4096 + 2048 + 384), 0);
+  EXPECT("chroma of the tile after the range",
+         image_defined_in(base + 3 * 4096 + 2048 + 384, base + 3 * 4096 + 2048 + 576), 192);
   EXPECT("decimated bytes", image_defined_in(dec, dec + 2048), 2048);
   reg_write(TSH_REG_ERROR, 0xFFFFFFFFu);
   reg_write(TSH_REG_IRQ_STATUS, 0xFFFFFFFFu);

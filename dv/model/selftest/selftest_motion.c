@@ -880,7 +880,9 @@ void case_read_error_blocks(void)
   int bx;
   int by;
 
-  tsh_model_read_error(ref + 5 * 4096 + 3 * 512, ref + 5 * 4096 + 4 * 512, 2);
+  /* both planes of tile (3, 5) */
+  tsh_model_read_error(ref + 5 * 4096 + 3 * 192, ref + 5 * 4096 + 4 * 192, 2);
+  tsh_model_read_error(ref + 5 * 4096 + 2048 + 3 * 192, ref + 5 * 4096 + 2048 + 4 * 192, 2);
   start_motion(128, 128);
   set_base(TSH_REG_BASE + 0x00, ref);
   set_base(TSH_REG_BASE + 0x08, ref + 0x100000);
