@@ -1819,39 +1819,44 @@ The full-load measurements are the following.
      - small
      - large
    * - Clocks per block
-     - 61.8
-     - 198.8
-     - 53.7
+     - 53.5
+     - 176.7
+     - 53.9
    * - Luma reads per clock (``read_match`` and ``read_mc``)
-     - 0.348
-     - 0.108
      - 0.401
+     - 0.122
+     - 0.399
    * - Chroma reads per clock
-     - 0.052
-     - 0.016
-     - 0.061
+     - 0.060
+     - 0.018
+     - 0.060
    * - Clocks with a read held off (match, mc, chroma)
-     - 20,278, 18,061, 9,755
-     - 28,176, 29,157, 8,243
-     - 16,770, 13,028, 9,749
+     - 16,345, 14,693, 10,705
+     - 32,105, 34,559, 9,325
+     - 16,850, 13,198, 10,403
    * - Fill beats per clock
-     - 0.397
-     - 0.137
+     - 0.456
+     - 0.157
      - 0.367
    * - Traffic in frame sizes
-     - 2.05
-     - 2.27
+     - 2.03
+     - 2.31
      - 1.64
-   * - Six-beat share of the fills
-     - 13%
-     - 0.3%
-     - 20%
+   * - Lines per fill
+     - 1.53
+     - 1.15
+     - 1.37
+   * - Fills holding a whole tile, and more than one tile
+     - 50%, 2.1%
+     - 15%, 0.1%
+     - 36%, 0.7%
 
-No build reaches the 39.5 clocks per block that four pixels per clock needs.
+No build reaches the 39.5 clocks per block that four pixels per clock needs,
+nor the 41 clocks per block set for this stream.
 The fill rate stays below the 0.76 beats per clock of the 2.5-frame case,
-because with mostly three-beat fills ``MAX_OUTSTANDING_READS`` − 2 read IDs
-at 128 clocks of latency carry at most 0.52 beats per clock in the default
-build. The stream is the testbench's own and not the trace model's
+because reads carry 1.53 lines (4.6 beats) on average in the default build,
+so ``MAX_OUTSTANDING_READS`` − 2 read IDs at 128 clocks of latency carry at
+most about 0.7 beats per clock, and less at the peaks of the stream. The stream is the testbench's own and not the trace model's
 sequence, so these figures do not measure the traffic target.
 
 Not covered
