@@ -122,7 +122,7 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames of the (+8, +4) pan of `throughput`, 33.2, 33.7 and 34.3 clocks per block in the matcher, MC fetch and filter of the first searched frame, 8.68 reads in flight on average and 24 at most. Never in the three frames of each of the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans and the multi-object sequence of `traffic` (seeds 50 to 54) or of the (0, -24) pan (seed 56). Held off 168,061 clocks in the third frame of the (0, +24) pan (seed 55), missed (see the known issues) | `make test` (test `throughput`, `+PERF`), and `traffic` seeds 50 to 56 run with `+PERF` added |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames of the (+8, +4) pan of `throughput`, 33.2, 33.7 and 34.3 clocks per block in the matcher, MC fetch and filter of the first searched frame, 8.68 reads in flight on average and 24 at most. Never in the three frames of each of the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans and the multi-object sequence of `traffic` (seeds 50 to 54) or of the (0, -24) pan (seed 56). Held off in the third frame for 168,061 clocks on the (0, +24) pan (seed 55), 39,336 on the (+24, -24) pan (seed 57) and 183,975 on the (-16, +24) pan (seed 58), missed (see the known issues) | `make test` (test `throughput`, `+PERF`), and `traffic` seeds 50 to 58 run with `+PERF` added |
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.260, 1.232 and 1.227 frame sizes on a (+8, +4) to (+8, +6) pixel pan of 1920 x 1080, and 1.358 on the (+8, +7) pan, missed (see the known issues) | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.444 frame sizes | `make test` (test `traffic`, seed 54) |
@@ -235,11 +235,13 @@ run in every `make test` and are reported as failures without failing it.
   longer and the victim choice on this pan, whose band does not fit, finds
   fewer evictable ways. The test is not in the known failures, so it fails
   `make test`.
-- On the (0, +24) pan the input is held off for 168,061 clocks in the
-  third frame (`traffic` seed 55 with `+PERF`), at 42.3 clocks per block
-  and 20.3 reads in flight on average. The new lines of each block are a
-  lower and an upper half of two tile rows, which are not contiguous, so
-  almost every read is 3 beats and the read IDs limit the rate.
+- On the 24-line vertical and diagonal pans the input is held off in the
+  third frame (`traffic` seeds 55, 57 and 58 with `+PERF`), for 168,061
+  clocks on the (0, +24) pan at 42.3 clocks per block and 20.3 reads in
+  flight on average. The new lines of each block are a lower and an upper
+  half of two tile rows, which are not contiguous, so almost every read is
+  3 beats and the read IDs limit the rate. These runs are already known
+  failures for their traffic.
 - A reference read joins only the next line of its page, so a footprint
   edge that leaves a lower half of one tile row and the upper half of the
   next is fetched as 3-beat reads, and the next block's tile column of a
