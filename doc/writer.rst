@@ -187,9 +187,10 @@ Sample *n* = 16\ *r* + *c* of the plane therefore lands in bits 12\ *n* + 11 to
 a ``w_data`` register with ``w_last`` on beat 5 and all strobes set.
 
 The address of a plane is registered with the first read of that plane, as
-the tile address plus 256 for chroma, with ``aw_len`` 5. The first read of a
-plane waits while the previous address has not been accepted. The tile
-address steps by 512 after the chroma plane. Note that the address of a
+the tile address plus 2048 for chroma, with ``aw_len`` 5. The first read of a
+plane waits while the previous address has not been accepted. After the
+chroma plane the tile address steps by 192, or to the next 4 KiB page after
+the eighth tile column of a page. Note that the address of a
 burst can be accepted before its data is read. The arbiter then waits for
 the data, which depends only on line buffer reads through the tile port and
 not on the progress of another unit.
@@ -373,8 +374,8 @@ checkers are bound to its queues and its output slice as well.
        ``released`` follows the pulses
    * - Tile bursts
      - Held addresses and data are stable, ``aw_len`` is 5, ``w_last`` on each
-       sixth beat, strobes full, and each address is 256-byte aligned inside
-       the frame's reference buffer (tile row below HEIGHT/8, tile column
+       sixth beat, strobes full, and each address starts a tile plane of the
+       packed layout inside the frame's reference buffer (tile row below HEIGHT/8, tile column
        below WIDTH/16) for a live context
    * - Vector bursts
      - Held addresses and data are stable, bursts of at most 16 beats whose
