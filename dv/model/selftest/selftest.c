@@ -158,6 +158,8 @@ static void case_short_line(void)
 
   start(640, 128, 128, EN);
   set_base(TSH_REG_BASE + 0x08, ref1);
+  /* the reset DEC_BASE puts DEC slot 1 on ref1, over the packed luma planes */
+  set_base(TSH_REG_BASE + 0x18, 0x0000400000ull);
   send_frame(1, 128, 128);
   expect_lines(1, 0, 128, 128);
 

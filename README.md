@@ -242,11 +242,6 @@ run in every `make test` and are reported as failures without failing it.
   half of two tile rows, which are not contiguous, so almost every read is
   3 beats and the read IDs limit the rate. These runs are already known
   failures for their traffic.
-- The model selftest's short-line case fails (`make test-model`, case
-  `short line padding`) since the tile planes were packed by page. The
-  luma plane of tile 7 of the padded line does not hold the padded
-  sample, while tile 0 does, and the cause has not been found. The other
-  42 cases pass.
 - A reference read joins only the next line of its page, so a footprint
   edge that leaves a lower half of one tile row and the upper half of the
   next is fetched as 3-beat reads, and the next block's tile column of a
