@@ -1802,8 +1802,8 @@ all.
      - pass
 
 Each ``random`` run compares about 17,000 reads bit for bit, of which 100
-to 390 report an error. The default build makes about 8,000 fills there, 700
-to 1,000 of them six-beat reads.
+to 390 report an error. The default build makes about 6,600 fills there, of
+which about 2,000 hold a whole tile and 130 more than one tile.
 With every fill held, the cache takes ``MAX_OUTSTANDING_READS`` − 2 read IDs
 and no more, and holds a further request back itself rather than presenting
 it. ``p4`` held reads off for 121 to 329 clocks per burst.
