@@ -208,8 +208,9 @@ lookups of one block, which come a few clocks apart, while the first line
 still lands before its block is searched (PREFETCH_BLOCKS blocks of 39.5
 clocks leave about 40 clocks beside the 128-clock latency and a 24-beat
 transfer). Chroma is looked up at the decision and read soon after, so its
-reads close as soon as one lookup stops extending them. The limits do not depend on the
-request queue, so a read never waits behind reads that closed after it.
+reads close as soon as one lookup stops extending them. The limits do not
+depend on the request queue, so a read never waits behind reads that closed
+after it.
 Only one read enters the queue in a clock. A read closed by an allocation
 goes first, otherwise luma before chroma, and a read that is not taken stays
 open for the next clock.
@@ -220,9 +221,9 @@ MAX_OUTSTANDING_READS - 2 of its own reads in flight, the share that the
 arbiter gives the pixel class.
 
 The cache has MAX_OUTSTANDING_READS MSHRs, one per read, and
-3 x MAX_OUTSTANDING_READS fill lines, at most 64, shared by both groups. An MSHR is taken
-when a read opens and freed at its last beat (RLAST). The MSHR holds the read's
-first and current fill line, its line count and its beat phase (0 to 2), and
+3 x MAX_OUTSTANDING_READS fill lines, at most 64, shared by both groups. An
+MSHR is taken when a read opens and freed at its last beat (RLAST). The MSHR
+holds the read's first and current fill line, its line count and its beat phase (0 to 2), and
 its index is the read's ``ar_tag``. A fill line holds the line's group, set,
 way and address, its error bit, its written row pairs and a link to the next
 fill line of its read. Beat phase 0 of a line follows phase 2 of the line
