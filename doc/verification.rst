@@ -1588,8 +1588,7 @@ outstanding, at a programmable ready percentage. It returns each read after
 a random latency, by default 1 to 300 clocks, with the beats of different
 reads in random order and interleaved, and never holds R off. Beats inside
 an error range return SLVERR or DECERR with random data. Error ranges cover
-whole 256-byte tile planes, so the line rule of the cache and the
-tile-plane rule of the interface specification give the same errored reads.
+whole tile planes, so every line of a plane in a range is errored.
 A test can hold every read and later release the held reads, which then go
 out one burst after another.
 
@@ -1606,9 +1605,9 @@ The following checks apply to every test.
   current frame, or when the read follows the error table overflow. Every
   line under a clean response must have been filled since the last
   rotation, so a line of an earlier frame cannot be returned.
-* A fill request is a three-beat read of one half-tile or a six-beat read of
-  a whole tile plane of the current frame. It names only lines that a
-  lookup of the current frame named and that have no fill outstanding, its
+* A fill request is a read of one to eight consecutive half-tile planes of
+  one page of the current frame, three beats each. It names only lines that
+  a lookup of the current frame named and that have no fill outstanding, its
   ``ar_tag`` is not in use, and it is held until ``ar_ready``.
 * The lines of completed lookups of blocks that have not retired never
   number more than the ways of their set, by the set mapping of the
@@ -1661,8 +1660,9 @@ Tests
      - 2 × ``MAX_OUTSTANDING_READS`` single-line misses with every fill
        held, then as many whole-tile misses
      - Reads in flight reach ``MAX_OUTSTANDING_READS`` − 2 and lookups
-       stall. Every whole-tile miss is one six-beat read, and lines in flight
-       reach at least ``MAX_OUTSTANDING_READS`` − 2. Everything reads back.
+       stall. No read of the whole-tile misses splits a tile, and lines in
+       flight reach at least ``MAX_OUTSTANDING_READS`` − 2. Everything reads
+       back.
    * - ``rotation``
      - One or two block rows each of a 1920 × 1080 frame, a 960 × 544 frame
        at a second base and a new frame at the first base. Fills take 100 to
@@ -1680,6 +1680,23 @@ Tests
        fill every way of its set and one more. Chroma, then luma.
      - Block *n* + 1 stalls until block *n* has read and retired, then both
        complete
+   * - ``m3``
+     - Windows of two whole tiles along one tile row, 2 × ``MAX_OUTSTANDING_READS``
+       columns, with fills of 20 to 60 clocks and a beat on a quarter of the
+       clocks. Luma, then chroma.
+     - At least one read holds more than one line, and every line reads
+       back, although fill lines free and are taken again while later beats
+       of their read arrive
+   * - ``m4``
+     - The lower half of a tile is filled, then one lookup misses the upper
+       half and the whole next tile. Luma, then chroma.
+     - The valid half is not fetched again, the misses take exactly two
+       reads, and both windows read back
+   * - ``m5``
+     - Lookups of four whole tiles at a time over one tile row with every
+       fill held, as many columns as the sets hold. Luma, then chroma.
+     - The lookups stall, at least ``MAX_OUTSTANDING_READS`` − 2 lines are
+       in flight, and everything reads back after the release
    * - ``p1``
      - A set with two free ways, invalid after a rotation or holding lapsed
        lines, then two misses to it on consecutive clocks
@@ -1773,7 +1790,8 @@ all.
      - small
      - large
    * - ``edges``, ``edges_wide``, ``set_full``, ``mshr_full``, ``rotation``,
-       ``m1``, ``m2``, ``p1``, ``p2``, ``p3``, ``p4``, ``error_table``,
+       ``m1``, ``m2``, ``m3``, ``m4``, ``m5``, ``p1``, ``p2``, ``p3``, ``p4``,
+       ``error_table``,
        ``full_load``, ``block_numbers``, ``reset_traffic``
      - pass
      - pass
@@ -1784,8 +1802,8 @@ all.
      - pass
 
 Each ``random`` run compares about 17,000 reads bit for bit, of which 100
-to 390 report an error. The default build makes about 8,000 fills there, 700
-to 1,000 of them six-beat reads.
+to 390 report an error. The default build makes about 6,600 fills there, of
+which about 2,000 hold a whole tile and 130 more than one tile.
 With every fill held, the cache takes ``MAX_OUTSTANDING_READS`` − 2 read IDs
 and no more, and holds a further request back itself rather than presenting
 it. ``p4`` held reads off for 121 to 329 clocks per burst.
@@ -1801,39 +1819,44 @@ The full-load measurements are the following.
      - small
      - large
    * - Clocks per block
-     - 61.8
-     - 198.8
-     - 53.7
+     - 53.5
+     - 176.7
+     - 53.9
    * - Luma reads per clock (``read_match`` and ``read_mc``)
-     - 0.348
-     - 0.108
      - 0.401
+     - 0.122
+     - 0.399
    * - Chroma reads per clock
-     - 0.052
-     - 0.016
-     - 0.061
+     - 0.060
+     - 0.018
+     - 0.060
    * - Clocks with a read held off (match, mc, chroma)
-     - 20,278, 18,061, 9,755
-     - 28,176, 29,157, 8,243
-     - 16,770, 13,028, 9,749
+     - 16,345, 14,693, 10,705
+     - 32,105, 34,559, 9,325
+     - 16,850, 13,198, 10,403
    * - Fill beats per clock
-     - 0.397
-     - 0.137
+     - 0.456
+     - 0.157
      - 0.367
    * - Traffic in frame sizes
-     - 2.05
-     - 2.27
+     - 2.03
+     - 2.31
      - 1.64
-   * - Six-beat share of the fills
-     - 13%
-     - 0.3%
-     - 20%
+   * - Lines per fill
+     - 1.53
+     - 1.15
+     - 1.37
+   * - Fills holding a whole tile, and more than one tile
+     - 50%, 2.1%
+     - 15%, 0.1%
+     - 36%, 0.7%
 
-No build reaches the 39.5 clocks per block that four pixels per clock needs.
+No build reaches the 39.5 clocks per block that four pixels per clock needs,
+nor the 41 clocks per block set for this stream.
 The fill rate stays below the 0.76 beats per clock of the 2.5-frame case,
-because with mostly three-beat fills ``MAX_OUTSTANDING_READS`` − 2 read IDs
-at 128 clocks of latency carry at most 0.52 beats per clock in the default
-build. The stream is the testbench's own and not the trace model's
+because reads carry 1.53 lines (4.6 beats) on average in the default build,
+so ``MAX_OUTSTANDING_READS`` − 2 read IDs at 128 clocks of latency carry at
+most about 0.7 beats per clock, and less at the peaks of the stream. The stream is the testbench's own and not the trace model's
 sequence, so these figures do not measure the traffic target.
 
 Not covered

@@ -4,28 +4,32 @@ const
   WAY_COUNT: 2;
   ADDRESS_COUNT: 4;
   MSHR_COUNT: 3;
+  READ_COUNT: 2;
   ID_COUNT: 2;
   BLOCKS_PER_FRAME: 2;
   BLOCKS_IN_FLIGHT: 2;
   FOOTPRINT_LINES: 2;
   LINE_BEATS: 3;
-  TILE_BEATS: 6;
+  READ_LINES: 3;
   ERROR_TABLE_ENTRIES: 1;
   ERROR_ADDRESS_LOW: 1;
   ERROR_ADDRESS_HIGH: 3;
   TILE_TOP: 2;
+  RUN_FIRST: 1;
 
 type
   set_t: 0..SET_COUNT-1;
   way_t: 0..WAY_COUNT-1;
   address_t: 0..ADDRESS_COUNT-1;
   mshr_t: 0..MSHR_COUNT-1;
+  read_t: 0..READ_COUNT-1;
   id_t: 0..ID_COUNT-1;
   seq_t: 0..BLOCKS_PER_FRAME-1;
   seq_count_t: 0..BLOCKS_PER_FRAME;
   slot_count_t: 0..FOOTPRINT_LINES;
   line_beat_t: 0..LINE_BEATS;
-  read_beat_t: 0..TILE_BEATS;
+  read_line_t: 0..READ_LINES;
+  read_beat_t: 0..LINE_BEATS*READ_LINES;
   frame_t: 0..1;
   table_index_t: 0..ERROR_TABLE_ENTRIES-1;
   table_count_t: 0..ERROR_TABLE_ENTRIES;
@@ -35,6 +39,7 @@ type
   block_state_t: enum { BLOCK_FREE, BLOCK_LOOKUP, BLOCK_READY };
   entry_t: enum { ENTRY_NONE, ENTRY_LOOKED_UP, ENTRY_TABLE_ERROR, ENTRY_READ };
   mshr_state_t: enum { MSHR_FREE, MSHR_WAIT, MSHR_ISSUED };
+  read_state_t: enum { READ_FREE, READ_OPEN, READ_QUEUED, READ_ISSUED };
 
   line_t: record
     state: line_state_t;
@@ -52,6 +57,7 @@ type
     entry: array [address_t] of entry_t;
   end;
 
+  -- a fill line, one per line in flight
   mshr_entry_t: record
     state: mshr_state_t;
     set: set_t;
@@ -59,25 +65,28 @@ type
     address: address_t;
     beats: line_beat_t;
     errored: boolean;
-    leader: boolean;
-    has_partner: boolean;
-    partner: mshr_t;
+    has_next: boolean;
+    next: mshr_t;
     id: id_t;
+  end;
+
+  -- an MSHR, one per read, whose index is the read's tag
+  read_entry_t: record
+    state: read_state_t;
+    first: mshr_t;
+    current: mshr_t;
+    last: mshr_t;
+    lines: read_line_t;
   end;
 
   route_t: record
     valid: boolean;
-    first: mshr_t;
-    has_second: boolean;
-    second: mshr_t;
-    beats: read_beat_t;
-    total: read_beat_t;
+    tag: read_t;
   end;
 
   memory_read_t: record
     busy: boolean;
     first_address: address_t;
-    second_address: address_t;
     total: read_beat_t;
     sent: read_beat_t;
     frame: frame_t;
@@ -97,8 +106,12 @@ var
   error_count: table_count_t;
   pass_through: boolean;
   error_seen: array [address_t] of boolean;
+  read: array [read_t] of read_entry_t;
+  open_valid: boolean;
+  open_read: read_t;
 
--- three lines compete for set 0, and lines 2 and 3 are the halves of one tile
+-- three lines compete for set 0, lines 2 and 3 are the halves of one tile,
+-- and lines 1 to 3 lie back to back in one tile row
 function set_of(a: address_t): set_t;
 begin
   if a = ADDRESS_COUNT - 1 then
@@ -235,8 +248,76 @@ begin
   mshr[m].set := s;
   mshr[m].way := w;
   mshr[m].address := a;
-  mshr[m].leader := true;
   return m;
+end;
+
+function free_reads(): 0..READ_COUNT;
+var
+  n: 0..READ_COUNT;
+begin
+  n := 0;
+  for r: read_t do
+    if read[r].state = READ_FREE then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- an open read takes the allocation if it continues the run
+function joins(a: address_t; lines: read_line_t): boolean;
+begin
+  return open_valid
+    & a >= RUN_FIRST & mshr[read[open_read].last].address >= RUN_FIRST
+    & a = mshr[read[open_read].last].address + 1
+    & read[open_read].lines + lines <= READ_LINES;
+end;
+
+function may_place(a: address_t; lines: read_line_t): boolean;
+begin
+  return joins(a, lines) | free_reads() >= 1;
+end;
+
+procedure close_read();
+begin
+  if open_valid then
+    read[open_read].state := READ_QUEUED;
+    open_valid := false;
+  end;
+end;
+
+-- m is the first fill line of the allocation and n its last
+procedure place(m: mshr_t; n: mshr_t; lines: read_line_t);
+var
+  found: boolean;
+  r: read_t;
+begin
+  if joins(mshr[m].address, lines) then
+    r := open_read;
+    mshr[read[r].last].has_next := true;
+    mshr[read[r].last].next := m;
+    read[r].last := n;
+    read[r].lines := read[r].lines + lines;
+  else
+    close_read();
+    found := false;
+    for q: read_t do
+      if !found & read[q].state = READ_FREE then
+        found := true;
+        r := q;
+      end;
+    end;
+    if !found then
+      error "no free MSHR for a new read";
+    end;
+    read[r].state := READ_OPEN;
+    read[r].first := m;
+    read[r].current := m;
+    read[r].last := n;
+    read[r].lines := lines;
+    open_read := r;
+    open_valid := true;
+  end;
 end;
 
 -- error table
@@ -283,7 +364,6 @@ begin
     if mshr[m].errored then
       record_error(a);
     end;
-    clear mshr[m];
   end;
 end;
 
@@ -304,6 +384,9 @@ begin
   error_count := 0;
   pass_through := false;
   clear error_seen;
+  clear read;
+  open_valid := false;
+  open_read := 0;
 end;
 
 -- block sequencing
@@ -373,6 +456,7 @@ ruleset a: address_t; w: way_t do
     & !pass_through & !in_table(a) & !present(a)
     & can_evict(set_of(a), w)
     & free_mshrs() >= 1
+    & may_place(a, 1)
   ==>
   var
     b: seq_t;
@@ -380,11 +464,12 @@ ruleset a: address_t; w: way_t do
   begin
     b := next_block - 1;
     m := allocate(set_of(a), w, a, b);
+    place(m, m, 1);
     add_entry(b, a, false);
   end;
 end;
 
--- both halves of a tile miss for the same block: one six-beat read
+-- both halves of a tile miss for the same block in one decision
 ruleset w: way_t; v: way_t do
   rule "lookup miss whole tile"
     open_block()
@@ -396,6 +481,7 @@ ruleset w: way_t; v: way_t do
     & can_evict(set_of(TILE_TOP), w)
     & can_evict(set_of(TILE_TOP + 1), v)
     & free_mshrs() >= 2
+    & may_place(TILE_TOP, 2)
   ==>
   var
     b: seq_t;
@@ -405,24 +491,32 @@ ruleset w: way_t; v: way_t do
     b := next_block - 1;
     m := allocate(set_of(TILE_TOP), w, TILE_TOP, b);
     p := allocate(set_of(TILE_TOP + 1), v, TILE_TOP + 1, b);
-    mshr[m].has_partner := true;
-    mshr[m].partner := p;
-    mshr[p].leader := false;
+    mshr[m].has_next := true;
+    mshr[m].next := p;
+    place(m, p, 2);
     add_entry(b, TILE_TOP, false);
     add_entry(b, TILE_TOP + 1, false);
   end;
 end;
 
+-- an open read may close at any time, which covers every wait rule
+rule "close read"
+  open_valid
+==>
+begin
+  close_read();
+end;
+
 -- read issue through the arbiter, first free ID
-ruleset m: mshr_t do
+ruleset r: read_t do
   rule "issue read"
-    mshr[m].state = MSHR_WAIT & mshr[m].leader
+    read[r].state = READ_QUEUED
     & (exists n: id_t do id_free[n] end)
   ==>
   var
-    p: mshr_t;
     i: id_t;
     found: boolean;
+    l: mshr_t;
   begin
     found := false;
     for n: id_t do
@@ -435,32 +529,32 @@ ruleset m: mshr_t do
       error "read ID reused while outstanding";
     end;
     id_free[i] := false;
-    mshr[m].state := MSHR_ISSUED;
-    mshr[m].id := i;
     route[i].valid := true;
-    route[i].beats := 0;
-    route[i].first := m;
+    route[i].tag := r;
+    read[r].state := READ_ISSUED;
     memory[i].busy := true;
     memory[i].sent := 0;
     memory[i].frame := frame;
-    memory[i].first_address := mshr[m].address;
-    if mshr[m].has_partner then
-      p := mshr[m].partner;
-      if mshr[p].state != MSHR_WAIT | mshr[p].leader then
-        error "partner MSHR not waiting";
+    memory[i].first_address := mshr[read[r].first].address;
+    memory[i].total := LINE_BEATS * read[r].lines;
+    l := read[r].first;
+    for k: read_line_t do
+      if k < read[r].lines then
+        if mshr[l].state != MSHR_WAIT then
+          error "line of a queued read not waiting";
+        end;
+        mshr[l].state := MSHR_ISSUED;
+        mshr[l].id := i;
+        if k + 1 < read[r].lines then
+          if !mshr[l].has_next then
+            error "read broken before its last line";
+          end;
+          l := mshr[l].next;
+        end;
       end;
-      mshr[p].state := MSHR_ISSUED;
-      mshr[p].id := i;
-      route[i].total := TILE_BEATS;
-      route[i].has_second := true;
-      route[i].second := p;
-      memory[i].total := TILE_BEATS;
-      memory[i].second_address := mshr[p].address;
-    else
-      route[i].total := LINE_BEATS;
-      route[i].has_second := false;
-      memory[i].total := LINE_BEATS;
-      memory[i].second_address := mshr[m].address;
+    end;
+    if l != read[r].last then
+      error "read does not end at its last line";
     end;
   end;
 end;
@@ -471,20 +565,17 @@ ruleset i: id_t; r: response_t do
   rule "read beat"
     memory[i].busy & memory[i].sent < memory[i].total
     & (r = RESP_OKAY
-       | (memory[i].sent = 0 & errorable(memory[i].first_address))
-       | (memory[i].sent = LINE_BEATS & errorable(memory[i].second_address)))
+       | (memory[i].sent % LINE_BEATS = 0
+          & errorable(memory[i].first_address + memory[i].sent / LINE_BEATS)))
   ==>
   var
     a: address_t;
     f: frame_t;
     last: boolean;
+    t: mshr_t;
     m: mshr_t;
   begin
-    if memory[i].sent < LINE_BEATS then
-      a := memory[i].first_address;
-    else
-      a := memory[i].second_address;
-    end;
+    a := memory[i].first_address + memory[i].sent / LINE_BEATS;
     f := memory[i].frame;
     memory[i].sent := memory[i].sent + 1;
     last := memory[i].sent = memory[i].total;
@@ -495,23 +586,44 @@ ruleset i: id_t; r: response_t do
     if !route[i].valid then
       error "read beat with no outstanding read";
     end;
-    if route[i].beats < LINE_BEATS then
-      m := route[i].first;
-    else
-      if !route[i].has_second then
-        error "read beat past the end of a three-beat read";
-      end;
-      m := route[i].second;
+    t := route[i].tag;
+    if read[t].state != READ_ISSUED then
+      error "read beat for an MSHR that is not outstanding";
     end;
-    route[i].beats := route[i].beats + 1;
-    if last != (route[i].beats = route[i].total) then
+    m := read[t].current;
+    fill_beat(m, i, a, f, r);
+    if last != (m = read[t].last & mshr[m].beats = LINE_BEATS) then
       error "RLAST on the wrong beat";
     end;
-    fill_beat(m, i, a, f, r);
+
+    -- the link is taken before the fill line frees, and the MSHR frees last
+    if mshr[m].beats = LINE_BEATS then
+      if m != read[t].last then
+        if !mshr[m].has_next then
+          error "read runs past its last line";
+        end;
+        read[t].current := mshr[m].next;
+      end;
+      clear mshr[m];
+    end;
     if last then
+      clear read[t];
       clear route[i];
       id_free[i] := true;
     end;
+  end;
+end;
+
+-- a block may retire without reading a line it looked up, as for a
+-- refinement offset that the search never evaluates
+ruleset b: seq_t; a: address_t do
+  rule "leave line unread"
+    b >= oldest & b < next_block
+    & block[b].state = BLOCK_READY
+    & block[b].entry[a] = ENTRY_LOOKED_UP
+  ==>
+  begin
+    block[b].entry[a] := ENTRY_READ;
   end;
 end;
 
@@ -552,6 +664,7 @@ end;
 rule "rotate"
   oldest = BLOCKS_PER_FRAME & next_block = BLOCKS_PER_FRAME
   & (forall m: mshr_t do mshr[m].state = MSHR_FREE end)
+  & (forall r: read_t do read[r].state = READ_FREE end)
   & (forall i: id_t do id_free[i] end)
 ==>
 begin
@@ -598,7 +711,19 @@ invariant "ID pool matches outstanding reads"
     (id_free[i] = !route[i].valid) & (memory[i].busy = route[i].valid)
   end;
 
-invariant "issued MSHR has its read outstanding"
+invariant "issued fill line has its read outstanding"
   forall m: mshr_t do
-    mshr[m].state = MSHR_ISSUED -> route[mshr[m].id].valid
+    mshr[m].state = MSHR_ISSUED
+    -> (route[mshr[m].id].valid & read[route[mshr[m].id].tag].state = READ_ISSUED)
+  end;
+
+invariant "one open read"
+  forall r: read_t do
+    read[r].state = READ_OPEN -> (open_valid & open_read = r)
+  end;
+
+invariant "issued MSHR has its ID"
+  forall r: read_t do
+    read[r].state = READ_ISSUED
+    -> exists i: id_t do route[i].valid & route[i].tag = r end
   end;

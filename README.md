@@ -49,7 +49,8 @@ still fails.
   region lookups walked a few sets per class bank a clock and repeated
   lines of a block dropped, read ports that probe only the sets of their
   lines, pins kept as block numbers,
-  position-based victims, one MSHR per line, whole-tile reads, a fill
+  position-based victims, reads of runs of up to eight lines that are
+  contiguous in DDR (24 beats) with one MSHR per read, a fill
   buffer into idle banks, a per-frame table of errored lines and
   invalidation at every buffer rotation.
 - Motion-compensated prediction with bilinear half-pel luma and
@@ -123,10 +124,11 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames of the (+8, +4) pan of `throughput`, 33.2, 33.7 and 34.3 clocks per block in the matcher, MC fetch and filter of the first searched frame, 8.68 reads in flight on average and 24 at most. Never in the three frames of each of the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans and the multi-object sequence of `traffic` (seeds 50 to 54) or of the (0, -24) pan (seed 56). Held off in the third frame for 168,061 clocks on the (0, +24) pan (seed 55), 39,336 on the (+24, -24) pan (seed 57) and 183,975 on the (-16, +24) pan (seed 58), missed (see the known issues) | `make test` (test `throughput`, `+PERF`), and `traffic` seeds 50 to 58 run with `+PERF` added |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.260, 1.232 and 1.227 frame sizes on a (+8, +4) to (+8, +6) pixel pan of 1920 x 1080, and 1.358 on the (+8, +7) pan, missed (see the known issues) | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.444 frame sizes | `make test` (test `traffic`, seed 54) |
+| Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 53.5 clocks per block, missed (see the known issues). 0.456 fill beats per clock, 2.03 frame sizes, 1.53 lines per read, 50% of reads with a whole tile and 2% with more than one, at most 22 reads and 44 lines in flight | `make test-cache` (test `full_load`, seed 110) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
@@ -235,16 +237,37 @@ run in every `make test` and are reported as failures without failing it.
   (`pin_luma.y` to the luma decide stage), so the area script stays the
   default for the cache.
 - On its own stream of a pan with four moving objects and 128-clock fill
-  latency, the cache unit testbench reaches 65.0 clocks per block at 64 KiB
-  with 24 reads, against 39.5, at 0.377 fill beats per clock (`make
-  test-cache`, test `full_load`). Only 13 to 20% of its fills are whole
-  tiles, so the pixel-class read IDs limit the rate. The same test on the
-  RTL before the stepped lookup gave 61.8 clocks per block at 0.397 beats
-  per clock, with the same traffic (2.05 against 2.04 frame sizes), and the
-  cause of the 5% loss has not been found. The lookups themselves take
-  30.6 luma and 23.0 chroma clocks per block there (32.6 and 23.3 before),
-  including the clocks they wait for an allocation. The top-level
-  throughput test meets its target on the project's pan.
+  latency, the cache unit testbench reaches 53.5 clocks per block at 64 KiB
+  with 24 reads against a target of 41, at 0.456 fill beats per clock
+  (`make test-cache`, test `full_load`), so the target is missed after two
+  attempts. The first attempt, with luma reads held open for 32 clocks and
+  two fill lines per MSHR, reached 56.0. Reads carry 1.53 lines on
+  average, and 50% of them hold a whole tile but only 2% more than one,
+  because the lookup allocates the lines of a window in set order, which
+  puts adjacent tile columns in different clocks. The pixel-class read IDs
+  then still limit the rate (22 in flight at the peaks).
+- The (+8, +7) pan reads 1.358 frame sizes of reference, above 1.35
+  (`traffic`, seed 53), where the cache with one read per line or tile read
+  1.333. Reads now wait up to 8 clocks for a join, so lines stay pending
+  longer and the victim choice on this pan, whose band does not fit, finds
+  fewer evictable ways. The test is not in the known failures, so it fails
+  `make test`.
+- On the 24-line vertical and diagonal pans the input is held off in the
+  third frame (`traffic` seeds 55, 57 and 58 with `+PERF`), for 168,061
+  clocks on the (0, +24) pan at 42.3 clocks per block and 20.3 reads in
+  flight on average. The new lines of each block are a lower and an upper
+  half of two tile rows, which are not contiguous, so almost every read is
+  3 beats and the read IDs limit the rate. These runs are already known
+  failures for their traffic.
+- A reference read joins only the next line of its page, so a footprint
+  edge that leaves a lower half of one tile row and the upper half of the
+  next is fetched as 3-beat reads, and the next block's tile column of a
+  pan, about 40 clocks later, is read on its own because a longer wait
+  does not fit beside the 128-clock latency. A page order with the lower
+  halves after the upper halves was not evaluated.
+- The fill lines bound the fill rate at about 140 clocks a line. The
+  8-read build has 24 of them and sustains about 1.4 frame sizes at 39.5
+  clocks per block, which is computed, not measured.
 - The cache's victim ranks estimate the reach of the next block row from
   the lookups it has seen, because no port carries the matcher's candidate
   vectors, so they only approximate the traced policy.
