@@ -229,3 +229,63 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        widths that use these layouts a line takes at most half of the
        full-width line time, so the output has the clocks to spare.
      - Not measured. The bubbles are not counted by any test.
+
+Search and statistics rules
+---------------------------
+
+Four later changes to the search and statistics rules come from failing
+cases seen in the top-level runs. They were written into the specification
+before the RTL was changed, and have not had a review by readers outside
+the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A vertical pan of 24 lines from reset. The restarted frame writes
+       zero vectors and the next frame, which has no peaks, finds vectors
+       near zero. The third frame takes them as temporal candidates and
+       pins the zero-vector band beside the pan band, so the three-frame
+       run reads 1.54 to 1.77 frame sizes.
+     - high
+     - A frame has temporal candidates only when the two frames before it
+       were both searched, and a frame without them reads no previous
+       vector field.
+     - ``traffic`` seeds 50 to 58 against 1.35 and 2.5 frame sizes.
+   * - A static flat scene at sigma 32. A half-pixel vector lowers the SAD
+       of pure noise by more than LAMBDA 255 costs, so the final vector is
+       not zero, no block counts as still and the histogram is empty. The
+       windows of pure noise fail the zero test at random, so ZERO_SAD is
+       often not even evaluated.
+     - high
+     - A block is still when ZERO_SAD was evaluated and is at most SAD
+       + 5σ, and a window whose first peak is below 4,096 admits the
+       zero-vector fallback.
+     - ``histogram`` at sigma 16, 32 and 48 on static textured and flat
+       scenes, HIST against the model and the sigma from its spread.
+   * - A scene cut in frame *N*. Frame *N* + 1 is restarted, but it still
+       reads the previous vector rows, asks for its peaks and requests a
+       cache rotation. A vector read error in it sets AUX_READ in the
+       design and not in the model.
+     - medium
+     - The matcher reads the restart mark at the first block of a searched
+       frame, after the reference of the frame before it is written and
+       before any vector read or peak request, and a marked frame reads
+       nothing and does not rotate the cache.
+     - A top-level test with a cut, a vector read error in the restarted
+       frame and SLVERR on a reference read in the frame after it.
+   * - Ten searched frames of 128-pixel lines. A block row has eight
+       blocks, and the first block of a row waits for the final record of
+       the second block above, so the row above's search latency is not
+       hidden and the matcher needs about 56 clocks per block against
+       39.5. The line buffer's lag grows by about 180 clocks a row.
+     - medium
+     - The specification states the narrowest width and the blanking at
+       which the rate is sustained (640 pixels at the 1080p480 ratio) and
+       that narrower frames hold the input off without loss or error.
+     - Ten searched frames at 640 pixels with the input never held off,
+       and a run below it with every pixel checked and no ERROR bit.

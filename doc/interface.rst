@@ -233,7 +233,8 @@ Each frame is processed in one of three ways, decided at its commit:
      - None
    * - EN set and the frame restarted
      - The input frame, unchanged
-     - Reference tiles, decimated luma and a zero vector field are written
+     - Reference tiles, decimated luma, spectra and a zero vector field are
+       written
    * - EN set, not restarted, BYPASS set
      - The input frame, unchanged
      - As for a filtered frame
@@ -252,6 +253,36 @@ A frame is restarted when any of these holds at its commit:
 
 A frame that follows a scene cut is also restarted, but when it is searched
 rather than at its commit (see Statistics and scene cuts).
+
+A frame is searched when it has EN set and is restarted neither at its commit
+nor by a scene cut. A restarted frame of either kind reads no reference, no
+previous vector field and no peaks, so no REF_READ or vector-field AUX_READ
+error can arise in it. It still reads its own decimated luma to form its
+spectra. The correlation of a frame restarted by a scene cut runs as for a
+searched frame, because it starts before the cut is known, so its decimated
+luma and spectrum reads and their AUX_READ errors are those of a searched
+frame.
+
+Sustained rate
+~~~~~~~~~~~~~~
+
+With no output backpressure and 128 clocks of read latency, the input is
+never held off for frames from 640 to 1920 pixels wide in a build with
+``CACHE_KB`` 64 and 24 outstanding reads, provided that a
+line of *W* pixels takes at least 592.6 × *W* / 1920 clocks on average and
+that a frame of *H* lines is followed by at least *H* × 45 / 1080 lines of
+blanking. These are the line period and the vertical blanking of the
+1080p480 raster (2200 × 1125 samples) scaled to the frame, and they give
+every block 39.5 clocks whatever the width. The narrowest frame is set by
+the matcher, whose first block of a row waits for the final record of the
+second block of the row above, so a row of fewer blocks hides less of the
+search latency.
+
+A narrower frame, shorter blanking, a smaller cache or fewer outstanding
+reads can hold the input off with ``s_axis_tready`` low. No pixel is lost
+and no ERROR bit is set in that case, and the output is the same as at any
+other rate. Frames wider than 1920 pixels have the same budget per block
+but their rate has not been measured.
 
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,11 +366,27 @@ The candidate list holds up to eight vectors in this order:
 #. the zero vector, when the block's window admits the zero-vector fallback
    (see Confidence and block mode);
 #. the temporal candidate, which is the previous frame's vector record of the
-   same block when the previous frame had EN set, the 32-byte beat that
-   holds the record was read without error and its VALID bit is set;
+   same block when the frame has temporal candidates (see below), the
+   32-byte beat that holds the record was read without error and its VALID
+   bit is set;
 #. the window's peaks (see Correlation peaks) in the table's order;
 #. the first peak of the horizontally nearest window;
 #. the first peak of the vertically nearest window.
+
+A searched frame *N* has temporal candidates when frames *N* − 1 and
+*N* − 2 in input order were both searched (see Frame processing). The
+vectors of a restarted frame are zero, and a frame whose predecessor was
+restarted searches without peaks and finds vectors near zero, so neither
+gives a useful candidate, and its zero band would be read again through
+them. Only a frame with temporal candidates reads the previous vector field. It
+reads the records of block rows 0 and 1 at the first block of its block row
+0, and those of row *r* + 1 at the first block of every later block row
+*r*, up to row HEIGHT/8 − 1, each only when the row holding that first block
+is complete. A row is read as the beats that hold its records (see Vector
+field), and every beat read with a response other than OKAY sets
+ERROR.AUX_READ, whether or not the blocks of that row are searched. Any
+other frame reads no vector record and sets no AUX_READ through the vector
+field.
 
 A block belongs to window (*wx*, *wy*) = (min(*X0* / 128, *NX* − 1),
 min(*Y0* / 128, *NY* − 1)) of the frame's *NX* × *NY* windows. The
@@ -390,8 +437,18 @@ match is *E* = 9σ. The confidence is
    255 − min(255, (max(0, SAD − *E*) × CONF_GAIN) >> 10)
 
 and the block has low confidence when it is below 128. The window admits the
-zero-vector fallback when it has no valid peak for the frame or its phase
-plane passes the zero test (see Correlation peaks). Each block gets a mode:
+zero-vector fallback when any of these holds for the frame:
+
+* it has no valid peak;
+* its phase plane passes the zero test (see Correlation peaks);
+* the height of its first peak is below 4,096, an eighth of a perfect
+  match.
+
+The last case covers flat content and pure noise. Two frames of independent
+noise give a phase plane whose heights have a standard deviation of about
+720, so their highest peak lies near 2,300 and at a random position, while a
+real displacement of textured content reaches well above 4,096. Each block
+gets a mode:
 
 .. list-table::
    :header-rows: 1
@@ -748,9 +805,9 @@ Zero test
 
 The phase plane passes the zero test when h at (0, 0) is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with *h*\ :sub:`1` the height of the first
-entry and PEAK_FRAC committed for frame *N*. The window admits the
-zero-vector fallback (see Confidence and block mode) when it has no valid
-peak or passes the zero test.
+entry and PEAK_FRAC committed for frame *N*. Whether the window admits the
+zero-vector fallback follows from this, its valid peaks and the height of
+its first peak (see Confidence and block mode).
 
 Restarts, errors and readiness
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -790,7 +847,7 @@ yet complete finds the peaks not ready.
 Statistics and scene cuts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every frame that is searched (EN set, not restarted, BYPASS set or clear)
+Every searched frame (see Frame processing), with BYPASS set or clear,
 gathers statistics over the blocks of its complete block rows, in block
 order, and publishes them when its last block has been filtered. A restarted
 frame publishes zero statistics. Frames with EN clear publish nothing.
@@ -799,10 +856,28 @@ A block is flat when its activity is at most 24σ, with σ as for its
 confidence, where the activity is the sum of \|\ *C*\ (*i* + 1, *j*) −
 *C*\ (*i*, *j*)\| over *i* from 0 to 14 and of \|\ *C*\ (*i*, *j* + 1) −
 *C*\ (*i*, *j*)\| over *j* from 0 to 6, saturated to 65535. A block is still
-when its mode is FILTER and its final vector is zero. Each flat and still
-block adds one to histogram entry 16 × (*m* >> 8) + min(15, ZERO_SAD >> 9),
-so the difference bins are four codes of mean absolute difference wide. A
-count saturates at 65535.
+when its mode is FILTER, its ZERO_SAD is not 65535 and
+
+   ZERO_SAD ≤ SAD + 5σ
+
+with SAD at its final vector (see Search) and σ as for its confidence. Each
+flat and still block adds one to histogram entry
+16 × (*m* >> 8) + min(15, ZERO_SAD >> 9), so the difference bins are four
+codes of mean absolute difference wide. A count saturates at 65535.
+
+The margin is what makes the rule hold at any noise level. When the current
+frame and the reference of a static block carry noise of the same σ, its
+ZERO_SAD is about 9σ, the expected SAD *E*. A half-pixel vector averages
+two or four reference samples and removes part of their noise, so the
+search of a flat block often ends at a half-pixel vector whose SAD is
+about 7.1σ, and the lowest of its evaluations lies on average about 2.5σ
+below ZERO_SAD, with a spread of about 0.7σ. Both figures scale with σ, so
+the margin of 5σ keeps such a block still at sigma 16, 32 or 48 codes alike,
+as long as NOISE_LUT holds the true noise. Content that moved adds its own
+difference to ZERO_SAD and leaves the block out once that exceeds the
+margin. The zero vector is evaluated for a flat static block because its
+window admits the fallback, either through the zero test or, for flat
+content, through its low first peak.
 
 The confidence statistics are the number of blocks of the frame with low
 confidence, taken at the search (a block with a read error counts with
@@ -823,7 +898,9 @@ with a valid peak (see Correlation peaks). Every later block of the frame is
 a PASS block with a zero record. SCENE_CUTS counts the cut and IRQ_STATUS sets SCENE_CUT. The next
 frame in input order is restarted when it is searched, however late in the
 cut frame the cut was declared, so it leaves unchanged, writes a zero vector
-field and stores its spectrum. Its windows may already have been correlated
+field and stores its spectrum. Like a frame restarted at its commit, it
+reads no reference, no previous vector field and no peaks (see Frame
+processing). Its windows may already have been correlated
 with the cut frame, but those peaks are never used, because the frame after
 it has a restarted predecessor and searches without peaks. STATUS shows RESTARTED for
 such a frame only when its commit also restarted it.
