@@ -613,6 +613,20 @@ width by height in pixels.
        are reported, with the matcher and search figures that their
        checkers print.
      - Throughput target with two searched frames
+   * - ``narrow``
+     - default 70 (640 x 256), 71 (128 x 256, ``+BELOW``), 79 (128 x 128,
+       ``+BELOW``)
+     - Eleven frames of a (6, 2) half-pixel pan with noise of sigma 32
+       codes at the 1080p480 line period scaled to the width and at least
+       *H* × 45 / 1080 blank lines (11 for 256 lines, 6 for 128), read
+       latency 128, output always ready
+     - The model searched the ten frames after the first. At 640 pixels
+       ``s_axis_tready`` is never low within a frame. At 128 pixels, below
+       the narrowest width that the specification gives for four pixels per
+       clock, the input may be held off, and ERROR reads zero at the end.
+       Clocks held off per frame are reported (``measure narrow``).
+     - Four pixels per clock on the narrowest sustained lines, input held
+       off below them without a lost pixel or an error flag
    * - ``write_stall``
      - default 60 (``+STALL_CYCLES=4480``), 61
        (``+STALL_CYCLES=4520 +OVER``)
@@ -664,6 +678,20 @@ width by height in pixels.
        frame 9 follow the pan (``measure scene cut``)
      - Scene cut in mid-sequence, early and late in the frame, restart when
        the next frame is searched
+   * - ``cut_errors``
+     - default 72
+     - 256 x 128, eight frames of a (6, 2) half-pixel pan with noise of
+       sigma 32 codes, another scene from frame 5 with CUT_FRAC 16, blanking
+       for the correlation, busy memory, every status register polled. At a
+       quiet point after frame 4, reads of the whole of VEC slot 1, which
+       only frame 6 would read, and of tiles (5, 6) and (6, 6) of reference
+       buffer 0, which frame 7 reads, are set to return SLVERR.
+     - SCENE_CUTS is 1. Frame 6 leaves as it came with a zero vector field,
+       reads no byte of VEC slot 1 and makes no peak request. At least one
+       record of frame 7 has ERROR set, and ERROR reads REF_READ without
+       AUX_READ (``measure cut errors``).
+     - A frame restarted by a scene cut reads nothing, SLVERR on a
+       reference read in the frame after it
    * - ``pan_restart``
      - default 45
      - 512 x 256, 21 frames of a (24, 8) half-pixel pan with noise of sigma
@@ -690,6 +718,21 @@ width by height in pixels.
        such read comes before a change of the entry (``measure snapshot``).
      - Histogram of a static noisy scene, HIST read mid-frame and in the
        clock of the publication
+   * - ``hist_sigma``
+     - default 73 to 75 (flat, σ 16, 32 and 48), 76 to 78 (textured,
+       σ 16, 32 and 48)
+     - 256 x 128, four frames of a still scene with noise of sigma σ codes,
+       either a flat luma of 2176 or the texture at a quarter of its
+       contrast about 2048 (``+CONTRAST=25``), which keeps every block flat
+       at σ 16. NOISE_LUT at σ codes, K_MIN and K_MAX 128, LAMBDA 255,
+       random timing, busy memory, the expected HIST entry and CONFIDENCE
+       polled.
+     - At least half of the blocks are counted in the published
+       histogram, which the register check compares with the model, and
+       the sigma taken from its spread lies within √π + σ/20 codes of σ
+       (see Histogram spread, ``measure histogram``)
+     - Histogram of temporal differences at the noise level the product
+       runs at, on flat and textured scenes
    * - ``peak_late``
      - default 47
      - 256 x 128, eight frames of a (6, 2) half-pixel pan, blanking for the
@@ -821,6 +864,27 @@ width by height in pixels.
        last publication is frame 5 (``measure histogram``). The final
        register check compares HIST with frame 5.
      - Statistics read of the noise LUT under the frame's own tag
+
+Histogram spread
+~~~~~~~~~~~~~~~~
+
+``hist_sigma`` takes the noise sigma from the published histogram alone.
+With K_MIN and K_MAX at 128 nothing is filtered, so the reference of a still
+scene is the previous input. The zero-vector SAD of a block is then the sum
+of 128 absolute differences of two independent noise samples, each with a
+mean of 2σ/√π, and a difference bin is 512 of SAD, or 4 codes of mean
+absolute difference, wide. With *b* the mean difference bin over every
+counted block, each block taken at the centre of its bin, the estimate is
+
+   σ' = (√π / 2) × 4 × (*b* + 1/2)
+
+The test passes when \|σ' − σ\| ≤ √π + σ/20 codes, which is 2.57, 3.37 and
+4.17 codes at σ 16, 32 and 48. The first term is half a bin, 2 codes of
+mean absolute difference, which is √π codes of σ. The second allows 5% for
+the testbench noise, whose samples are a sum of four uniform bytes scaled
+and truncated towards zero rather than Gaussian, for the per-block means
+(0.075σ for one block, under 0.005σ over 256) and for bin 15, which takes
+every larger difference and so lowers the estimate at σ 48.
 
 Cover points
 ------------

@@ -205,6 +205,7 @@ package tsh_tb_pkg;
     int unsigned noise_seed = 0;
     int flat_luma = 2048;
     int flat_chroma = 2048;
+    int contrast = 100;
     int object_x[$];
     int object_y[$];
     int object_width[$];
@@ -316,6 +317,7 @@ package tsh_tb_pkg;
         luma   = flat_luma;
         chroma = flat_chroma;
       end
+      if (contrast != 100) luma = 2048 + ((luma - 2048) * contrast) / 100;
       if (noise > 0) begin
         int unsigned h;
         int sum;

@@ -770,6 +770,209 @@ task automatic check_histogram();
   end
 endtask
 
+// A cut in frame 5 restarts frame 6. Frame 6 must read neither the previous vectors, which
+// return SLVERR, nor the peaks, and frame 7 reads a reference with two tiles that return SLVERR.
+localparam int CUT_ERROR_FRAMES = 8;
+longint cut_vec_lo;
+longint cut_ref_lo;
+
+task automatic test_cut_errors();
+  require_correlation();
+  configure(256, 128, 1'b1);
+  write(REG_SCENE, 32'd16);
+  peak_raster(256, 128);
+  busy_memory();
+  start_polling();
+  track_vectors(6, 2);
+  for (int k = 0; k < CUT_FRAME; k++) send(panned(k, 6, 2, 32));
+
+  // frame 4 reads VEC slot 1 and reference buffer 0, so the ranges start after it
+  drain();
+  wait_memory_quiet();
+  cut_vec_lo = vec_base + VEC_SLOT_BYTES;
+  cut_ref_lo = ref_base[0] + 6 * 8192 + 5 * TILE_BYTES;
+  tsh_tb_top.u_ddr.add_read_error(cut_vec_lo, cut_vec_lo + VEC_SLOT_BYTES, AXI_RESP_SLVERR);
+  tsh_tb_top.u_ddr.add_read_error(cut_ref_lo, cut_ref_lo + 2 * TILE_BYTES, AXI_RESP_SLVERR);
+  tsh_tb_top.u_ddr.add_region("cut vec", cut_vec_lo, cut_vec_lo + VEC_SLOT_BYTES);
+  for (int k = CUT_FRAME; k < CUT_ERROR_FRAMES; k++) begin
+    tsh_frame frame;
+    frame = panned(k, 6, 2, 32);
+    frame.scene = 1;
+    send(frame);
+  end
+endtask
+
+task automatic check_cut_errors();
+  logic [BEAT_BITS-1:0] frame_beats[$];
+  logic [31:0] seen;
+  tsh_frame sent;
+  int beats_per_line;
+  int degraded;
+  int requests;
+  read(REG_SCENE_CUTS, seen);
+  if (seen != 1) tb_fail($sformatf("SCENE_CUTS reads %0d after one cut", seen));
+  if (tsh_model_commit_searched(CUT_FRAME + 1) != 0)
+    tb_fail("the model searched the frame after the cut at its commit");
+
+  // the restarted frame leaves as it came, with a zero vector field
+  output_frame(CUT_FRAME + 1, frame_beats);
+  beats_per_line = frame_width / BEAT_PIXELS;
+  sent = panned(CUT_FRAME + 1, 6, 2, 32);
+  sent.scene = 1;
+  if (frame_beats.size() != beats_per_line * frame_height)
+    tb_fail("the frame after the cut is short");
+  foreach (frame_beats[k]) begin
+    if (frame_beats[k] !== sent.beat(k / beats_per_line, k % beats_per_line)) begin
+      tb_fail($sformatf("beat %0d of the frame after the cut differs from its input", k));
+    end
+  end
+  if (!frame_zero_field.exists(CUT_FRAME + 1) || !frame_zero_field[CUT_FRAME+1])
+    tb_fail("the frame after the cut wrote a record other than zero");
+
+  // it reads no previous vector and asks for no peak
+`ifdef TSH_TB_CORRELATION
+  requests = tsh_tb_top.u_peaks.requests_of(CUT_FRAME + 1);
+`else
+  requests = 0;
+`endif
+  degraded = 0;
+  for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+    for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+      if (vec_record(vec_slot(CUT_ERROR_FRAMES), bx, by) == 32'h0002_0000) degraded++;
+    end
+  end
+  read(REG_ERROR, seen);
+  $display(
+      "measure cut errors: %0d bytes read from the errored VEC slot, %0d peak requests of frame %0d, %0d blocks of frame %0d degraded, ERROR 0x%03h",
+      tsh_tb_top.u_ddr.region_bytes("cut vec", 1'b1), requests, CUT_FRAME + 1, degraded,
+      CUT_ERROR_FRAMES - 1, seen);
+  if (tsh_tb_top.u_ddr.region_bytes("cut vec", 1'b1) != 0)
+    tb_fail("the frame restarted by the cut read the previous vector field");
+  if (requests != 0)
+    tb_fail($sformatf("the frame restarted by the cut made %0d peak requests", requests));
+  if (degraded == 0)
+    tb_fail($sformatf("no block of frame %0d has a record with ERROR set", CUT_ERROR_FRAMES - 1));
+  if (!seen[4] || seen[5])
+    tb_fail($sformatf("ERROR reads 0x%03h, expected REF_READ without AUX_READ", seen));
+endtask
+
+// A still scene, flat or of low contrast, with noise of sigma 16 to 48 codes. Nothing is
+// filtered, so the reference is the previous input and the difference of two frames has a mean
+// absolute value of 2 sigma / sqrt(pi).
+int hist_contrast;
+
+localparam real SQRT_PI = 1.7724539;
+
+task automatic test_hist_sigma();
+  if (!$value$plusargs("SIGMA=%d", hist_sigma)) hist_sigma = 32;
+  if (!$value$plusargs("FRAMES=%d", hist_frames)) hist_frames = 4;
+  if (!$value$plusargs("CONTRAST=%d", hist_contrast)) hist_contrast = 0;
+  configure(256, 128, 1'b1);
+  write(REG_STRENGTH, 32'h0040_8080);
+  write(REG_MOTION, 32'h0020_FF40);
+  for (int k = 0; k < NOISE_LUT_ENTRIES; k++)
+    write(REG_NOISE_LUT + 12'(4 * k), 32'(16 * hist_sigma));
+  random_traffic();
+  busy_memory();
+  poll_list = '{REG_HIST + 12'(4 * hist_expected_entry()), REG_CONFIDENCE};
+  start_polling();
+  for (int k = 0; k < hist_frames; k++) begin
+    tsh_frame frame;
+    if (hist_contrast > 0) begin
+      frame = textured(k, 0, 0, hist_sigma);
+      frame.contrast = hist_contrast;
+    end else begin
+      frame = new(frame_width, frame_height);
+      frame.pattern = PATTERN_FLAT;
+      frame.flat_luma = HIST_LUMA;
+      frame.noise = hist_sigma;
+      frame.noise_seed = hash32(seed, k, 23);
+    end
+    send(frame);
+  end
+endtask
+
+// sigma from the mean difference bin of the published histogram, each bin taken at its centre
+task automatic check_hist_sigma();
+  logic [31:0] count;
+  real total;
+  real weighted;
+  real mean_bin;
+  real estimate;
+  real tolerance;
+  int blocks;
+  total = 0.0;
+  weighted = 0.0;
+  for (int entry = 0; entry < 256; entry++) begin
+    read(REG_HIST + 12'(4 * entry), count);
+    total += real'(count);
+    weighted += real'(count) * real'(entry % 16);
+  end
+  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
+  mean_bin = total > 0.0 ? weighted / total : 0.0;
+  estimate = SQRT_PI / 2.0 * 4.0 * (mean_bin + 0.5);
+  tolerance = SQRT_PI + 0.05 * real'(hist_sigma);
+  $display(
+      "measure histogram: sigma %0d, contrast %0d%%, %0.0f of %0d blocks counted, mean difference bin %0.2f, sigma %0.2f against %0d +- %0.2f",
+      hist_sigma, hist_contrast, total, blocks, mean_bin, estimate, hist_sigma, tolerance);
+  if (total < real'(blocks) / 2.0)
+    tb_fail($sformatf("%0.0f of %0d blocks counted as flat and still", total, blocks));
+  else if (estimate < real'(hist_sigma) - tolerance || estimate > real'(hist_sigma) + tolerance)
+    tb_fail($sformatf("the histogram gives sigma %0.2f for %0d", estimate, hist_sigma));
+endtask
+
+// Searched frames of a pan on narrow lines at the 1080p480 ratio of line period to active
+// beats and of blank to active lines. With +BELOW the frame is narrower than the
+// specification's limit, so the input may be held off but nothing may be lost.
+int narrow_frames;
+bit narrow_below;
+
+task automatic test_narrow();
+  int width;
+  int height;
+  if (!$value$plusargs("WIDTH=%d", width)) width = 640;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
+  if (!$value$plusargs("FRAMES=%d", narrow_frames)) narrow_frames = 11;
+  narrow_below = $test$plusargs("BELOW");
+  configure(width, height, 1'b1);
+  scaled_raster(width, (height * 45 + 1079) / 1080);
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  drain_cycles = 1_000_000;
+  for (int k = 0; k < narrow_frames; k++) send(panned(k, 6, 2, 32));
+endtask
+
+task automatic check_narrow();
+  logic [31:0] seen;
+  longint held;
+  int searched;
+  held = 0;
+  searched = 0;
+  for (int k = 0; k < narrow_frames; k++) begin
+    searched += int'(tsh_model_commit_searched(k) == 1);
+    held += tsh_tb_top.u_src.frame_ready_low[k];
+    $display(
+        "measure frame %0d: input %0d clocks, %0d clocks held off with a beat offered, tready low %0d clocks",
+        k, tsh_tb_top.u_src.frame_end_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k],
+        tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
+    if (!narrow_below &&
+        (tsh_tb_top.u_src.frame_stall[k] != 0 || tsh_tb_top.u_src.frame_ready_low[k] != 0)) begin
+      tb_fail($sformatf(
+              "s_axis_tready low for %0d clocks in frame %0d of %0d-pixel lines",
+              tsh_tb_top.u_src.frame_ready_low[k],
+              k,
+              frame_width
+              ));
+    end
+  end
+  read(REG_ERROR, seen);
+  $display("measure narrow: %0d x %0d, %0d searched frames, input held off %0d clocks, ERROR 0x%03h",
+           frame_width, frame_height, searched, held, seen);
+  if (searched != narrow_frames - 1)
+    tb_fail($sformatf("%0d of %0d frames searched", searched, narrow_frames));
+  if (seen != 0) tb_fail($sformatf("ERROR reads 0x%03h on narrow frames", seen));
+endtask
+
 // peaks in time for four frames, then frames back to back so that the correlation falls behind
 task automatic test_peak_late();
   require_correlation();
@@ -1568,6 +1771,9 @@ task automatic run_test(input string name);
     "traffic": test_traffic();
     "pan_restart": test_pan_restart();
     "histogram": test_histogram();
+    "cut_errors": test_cut_errors();
+    "hist_sigma": test_hist_sigma();
+    "narrow": test_narrow();
     "peak_late": test_peak_late();
     "aux_errors": test_aux_errors();
     "status_traffic": test_status_traffic();
@@ -1597,6 +1803,9 @@ task automatic check_test(input string name);
     "scene_cut": check_scene_cut();
     "pan_restart": check_pan_restart();
     "histogram": check_histogram();
+    "cut_errors": check_cut_errors();
+    "hist_sigma": check_hist_sigma();
+    "narrow": check_narrow();
     "peak_late": check_peak_late();
     "aux_errors": check_aux_errors();
     "write_stall": check_write_stall();
