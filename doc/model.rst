@@ -41,11 +41,10 @@ clear. The restart rule alone decides the RESTARTED bit.
      - ``decimate_line``
      - Box sums of 4 × 4 luma samples, written per decimated row of every
        whole window
-   * - Reference and previous vectors
+   * - Reference
      - ``tsh_motion_begin_frame``
      - At the commit of a searched frame, the reference tiles at the read
-       base and the previous vector records at the VEC read slot are read
-       from the memory image, and every tile plane and record is marked
+       base are read from the memory image, and every tile plane is marked
        when it touches a read error range
    * - Correlation
      - ``tsh_peaks_window_row``
@@ -62,9 +61,11 @@ clear. The restart rule alone decides the RESTARTED bit.
        late-window rule has been applied to the readiness of each answer
    * - Candidate matcher
      - ``match_block_row``
-     - Current luma and mean, candidate list with clamping and merge,
+     - The rows of previous vector records that the block row reads, when
+       the frame has temporal candidates, with AUX_READ for every errored
+       beat. Current luma and mean, candidate list with clamping and merge,
        predictor, search, confidence, mode, and the reads of every block
-       with their errors
+       with their errors.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
@@ -87,7 +88,13 @@ clear. The restart rule alone decides the RESTARTED bit.
 
 A restarted frame passes through and writes zero records. A frame is
 restarted by the commit rule or, when a scene cut was declared in the frame
-before it, when it is searched. A searched frame holds the lines of two
+before it, when it is searched. The model knows of the cut when it commits
+the next frame, so both kinds are restarted at the commit
+(``TSH_PROCESS_RESTART``), and ``cut_restart`` in the context marks the
+second kind, whose correlation still reads the previous spectra. A restarted
+frame reads no reference, no vector record and no peak. The context's
+``temporal`` field is set when the two frames before a searched frame were
+both searched, and only then are previous records read. A searched frame holds the lines of two
 block rows. Block row *m* is matched and filtered when
 line 8\ *m* + 8 is complete, or when the frame ends after line 8\ *m* + 7, and
 its eight output lines, its tiles and its records follow at once. The lines
@@ -185,7 +192,8 @@ The functions are declared in ``tsh_model.h``. Vectors are passed as
    * - ``tsh_model_bad_peak_answers``
      - Number of answers that the model could not apply: an answer for
        another window than the block asks for, a missing answer, an answer
-       for a frame already searched, an answer that no searched block asked
+       for a frame already searched, an answer for a frame that is not
+       searched, an answer that no searched block asked
        for, and a not-ready answer for a window whose first block found it
        complete
    * - ``tsh_model_publications``, ``tsh_model_published``,
@@ -353,9 +361,9 @@ choice shown, and each one is also noted beside the code.
        lines, because the block also counts lines that its prefetch fetches
        and no read touches.
    * - An errored read beat of the previous vector field
-     - Every searched block whose record lies in the beat sets AUX_READ and
-       has no temporal candidate. A beat that holds only records of blocks
-       that are not searched sets nothing.
+     - AUX_READ is set while the block row that reads the beat is matched,
+       and every block whose record lies in the beat has no temporal
+       candidate.
    * - The first peak of the horizontally or vertically nearest window
      - It is taken when it is valid, with no height test.
    * - A block whose previous record was never written
@@ -387,13 +395,10 @@ choice shown, and each one is also noted beside the code.
        used and the entry holds no valid peak.
    * - Decimated samples read with an error response
      - The data as the memory holds it, which the spectrum is computed from.
-   * - The previous record of a block after a scene cut, and the records
-       of a frame restarted because of a cut
-     - The block is not searched, so an error range on its record sets no
-       AUX_READ, as for a block passed after the error table filled. Its
-       peak requests are answered and taken, so a window can still become
-       late. The answers to a frame restarted because of a cut are not
-       used.
+   * - Blocks after a scene cut
+     - Their rows of previous records are still read, so an errored beat
+       sets AUX_READ, as after the error table filled. Their peak requests
+       are answered and taken, so a window can still become late.
    * - When a window is correlated
      - When the last decimated row of its window row is in the image, so a
        window row that a short frame did not complete is not correlated.
@@ -476,7 +481,7 @@ sample from the image bit by bit.
        above
    * - Temporal candidate
      - A valid, an invalid, a merged, a clamped and an errored previous
-       record, and AUX_READ
+       record, which sets no AUX_READ by itself
    * - Confidence and mode
      - Confidence at and around *E* and the low-confidence threshold, and
        every mode of the search
@@ -550,9 +555,10 @@ sample from the image bit by bit.
        of 65535 where the zero vector is not a candidate, also when an
        integer step evaluates it, and the SAD of a final zero vector
    * - Previous records per read beat
-     - An error range on one four-byte record makes all eight records of
-       its beat unusable and leaves the next beat and row usable, with
-       AUX_READ
+     - Frames 1 and 2 after a restart read no record, although an error
+       range lies in the slot that frame 2 would read. In frame 3 an error
+       range on one four-byte record makes all eight records of its beat
+       unusable and leaves the next beat and row usable, with AUX_READ.
    * - Statistics
      - Histogram entries of flat still blocks at two differences, the mean
        confidence at a noise sigma of 1/16, low-confidence blocks that
@@ -568,11 +574,22 @@ sample from the image bit by bit.
      - A cut at block 3 with CUT_FRAC 4, window 1 not ready for every
        request, its first block after the cut, PEAK_LATE 1 and every answer
        taken
+   * - Restarted frame after a cut
+     - Read error ranges on the whole reference buffer, the whole VEC slot
+       and one window of the SPEC slot that the frame after a cut would
+       read. Only AUX_READ is set, from the spectrum, no undefined byte is
+       read, and every answer reported for the restarted frame is counted
+       as bad.
+   * - Still block and low first peak
+     - ZERO_SAD at and one past SAD + 5σ, a final zero vector, a ZERO_SAD
+       of 65535, PASS and FALLBACK blocks, and the fallback of a window
+       with no valid peak, a first peak at 4,095 and 4,096, and a zero test
+       passed
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 43 cases. It was also run
+The self-test was run with gcc 12 and passed all 45 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

@@ -148,6 +148,8 @@ typedef struct {
   int bypass;
   int restart;
   tsh_process_t process;
+  int cut_restart;
+  int temporal;
   int width;
   int height;
   int tile_pitch_log2;
@@ -224,6 +226,7 @@ typedef struct {
   /* commits since reset, with the committed STATUS bits of the first ones */
   int committed_any;
   int commits;
+  int searched_run;
   uint8_t commit_status[TSH_COMMIT_HISTORY];
   uint8_t commit_searched[TSH_COMMIT_HISTORY];
 

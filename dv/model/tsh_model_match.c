@@ -370,7 +370,7 @@ static void unpack_plane(const uint8_t *slot, tsh_sample_t *plane, int width, in
   }
 }
 
-/* the reference and the previous vector field are read once, as the previous frame left them */
+/* the reference is read once, as the previous frame left it */
 void tsh_motion_begin_frame(const tsh_context_t *ctx)
 {
   tsh_motion_t *motion = &tsh_motion;
@@ -379,8 +379,6 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
   size_t tiles;
   int tx;
   int ty;
-  int bx;
-  int by;
 
   motion->width = ctx->width;
   motion->height = ctx->height;
@@ -422,24 +420,33 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
     }
   }
 
-  /* previous vector records */
-  for (by = 0; by < motion->tiles_y; by++) {
-    for (bx = 0; bx < motion->blocks_x; bx++) {
-      tsh_addr_t addr = (ctx->vec_rd_base + (tsh_addr_t)by * TSH_VEC_ROW_BYTES +
-                         (tsh_addr_t)bx * TSH_VEC_RECORD_BYTES) &
-                        TSH_ADDR_MASK;
-      size_t index = (size_t)by * (size_t)motion->blocks_x + (size_t)bx;
-      uint8_t bytes[TSH_VEC_RECORD_BYTES];
+  /* previous records are read row by row, and only by a frame with temporal candidates */
+  memset(motion->previous, 0, tiles * sizeof(tsh_vec_record_t));
+  memset(motion->previous_state, 0, tiles);
+}
 
-      motion->undefined += (unsigned long)tsh_mem_read(addr, bytes, sizeof(bytes));
-      motion->previous[index] = (tsh_vec_record_t)bytes[0] | (tsh_vec_record_t)bytes[1] << 8 |
-                                (tsh_vec_record_t)bytes[2] << 16 |
-                                (tsh_vec_record_t)bytes[3] << 24;
-      motion->previous_state[index] =
-          tsh_mem_read_response(addr & ~(tsh_addr_t)(TSH_BEAT_BYTES - 1), TSH_BEAT_BYTES) != 0
-              ? RECORD_READ_ERROR
-              : 0;
-    }
+/* one row of previous records, every errored beat setting AUX_READ */
+static void read_previous_row(const tsh_context_t *ctx, int by)
+{
+  tsh_motion_t *motion = &tsh_motion;
+  tsh_addr_t row = (ctx->vec_rd_base + (tsh_addr_t)by * TSH_VEC_ROW_BYTES) & TSH_ADDR_MASK;
+  int per_beat = TSH_BEAT_BYTES / TSH_VEC_RECORD_BYTES;
+  int bx;
+
+  for (bx = 0; bx < motion->blocks_x; bx++) {
+    tsh_addr_t addr = (row + (tsh_addr_t)bx * TSH_VEC_RECORD_BYTES) & TSH_ADDR_MASK;
+    size_t index = (size_t)by * (size_t)motion->blocks_x + (size_t)bx;
+    uint8_t bytes[TSH_VEC_RECORD_BYTES];
+    int errored = tsh_mem_read_response(addr & ~(tsh_addr_t)(TSH_BEAT_BYTES - 1),
+                                        TSH_BEAT_BYTES) != 0;
+
+    motion->undefined += (unsigned long)tsh_mem_read(addr, bytes, sizeof(bytes));
+    motion->previous[index] = (tsh_vec_record_t)bytes[0] | (tsh_vec_record_t)bytes[1] << 8 |
+                              (tsh_vec_record_t)bytes[2] << 16 |
+                              (tsh_vec_record_t)bytes[3] << 24;
+    motion->previous_state[index] = errored ? RECORD_READ_ERROR : 0;
+    if (errored && bx % per_beat == 0)
+      tsh_regs_error(TSH_ERROR_AUX_READ);
   }
 }
 
@@ -530,6 +537,13 @@ static int window_has_peak(const tsh_window_peaks_t *peaks)
   return 0;
 }
 
+/* a window without peaks, one that passes the zero test, or one whose best peak is low */
+int tsh_window_admits(const tsh_window_peaks_t *peaks)
+{
+  return !window_has_peak(peaks) || peaks->zero_pass ||
+         peaks->peak[0].height < TSH_LOW_PEAK_HEIGHT;
+}
+
 /* the nearer side, or the other one at the edge of the window grid */
 static int nearest_window(int index, int count, int position)
 {
@@ -574,14 +588,12 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   int n;
 
   ask_peaks(ctx, x0, y0, answer);
-  *admits_fallback = !window_has_peak(peaks) || peaks->zero_pass;
+  *admits_fallback = tsh_window_admits(peaks);
 
   list->count = 0;
   if (*admits_fallback)
     tsh_add_candidate(list, 0, 0);
-  if (previous_error)
-    tsh_regs_error(TSH_ERROR_AUX_READ);
-  else if (previous & RECORD_VALID)
+  if (!previous_error && (previous & RECORD_VALID))
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
   for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
     const tsh_peak_t *peak = &peaks->peak[n];
@@ -608,6 +620,14 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
   block.ref.height = ctx->height;
   block.ref.luma = motion->ref_luma;
   block.ref.chroma = motion->ref_chroma;
+
+  /* rows 0 and 1 at the first block of row 0, then the row below at the first block of each row */
+  if (ctx->temporal) {
+    if (by == 0)
+      read_previous_row(ctx, 0);
+    if (by + 1 < motion->tiles_y)
+      read_previous_row(ctx, by + 1);
+  }
 
   for (bx = 0; bx < motion->blocks_x; bx++) {
     tsh_block_result_t *result = &motion->current[bx];
@@ -705,7 +725,8 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     /* statistics, and a cut that makes the rest of the frame pass */
     tsh_stats_block(ctx, result->confidence,
-                    result->mode == TSH_MODE_FILTER && result->vx == 0 && result->vy == 0,
+                    tsh_block_still(result->mode, result->search.sad, result->search.zero_sad,
+                                    sigma),
                     tsh_block_activity(block.luma) <= TSH_FLAT_SIGMAS * sigma, mean,
                     result->search.zero_sad);
   }

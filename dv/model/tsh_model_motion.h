@@ -17,6 +17,7 @@ extern "C" {
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
 #define TSH_ZERO_SAD_UNKNOWN 65535u
+#define TSH_LOW_PEAK_HEIGHT 4096u
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20
@@ -51,6 +52,7 @@ typedef struct {
 
 /* the entry of window (wx, wy) in the table that the frame with context ctx searches with */
 void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *peaks);
+int tsh_window_admits(const tsh_window_peaks_t *peaks);
 
 /* one peak request of a block, and whether its answer can give candidates */
 typedef struct {
@@ -80,11 +82,13 @@ int tsh_peaks_late_count(void);
 #define TSH_HIST_ENTRIES 256
 #define TSH_HIST_DIFF_BINS 16
 #define TSH_FLAT_SIGMAS 24
+#define TSH_STILL_SIGMAS 5
 #define TSH_COUNT_MAX 65535u
 
 void tsh_stats_reset(void);
 void tsh_stats_begin_frame(const tsh_context_t *ctx);
 unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
+int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, unsigned sigma);
 int tsh_stats_block(const tsh_context_t *ctx, int confidence, int still, int flat, unsigned mean,
                     unsigned zero_sad);
 int tsh_stats_cut(void);

@@ -13,6 +13,7 @@
 /* the peaks of one frame pair, filled while the second frame is at the input */
 typedef struct {
   int correlated;
+  int reads_previous;
   int windows_x;
   int windows_y;
   tsh_window_peaks_t entry[TSH_WINDOWS_MAX];
@@ -99,6 +100,8 @@ static void drop_answers_before(int commit)
     const peak_answer_t *answer = &peaks.answers[peaks.answer_head];
     if (peaks.every_block && answer->commit == peaks.commit)
       bad_answer("no searched block asked for it", answer->commit, answer->wx, answer->wy);
+    else if (answer->commit < TSH_COMMIT_HISTORY && !tsh_model.commit_searched[answer->commit])
+      bad_answer("its frame is not searched", answer->commit, answer->wx, answer->wy);
     peaks.answer_head++;
     peaks.answer_count--;
   }
@@ -116,6 +119,9 @@ void tsh_peaks_begin_frame(const tsh_context_t *ctx)
   peaks.building = table;
   memset(table, 0, sizeof(*table));
   table->correlated = ctx->process == TSH_PROCESS_SEARCH;
+
+  /* a frame restarted by a cut starts its correlation before the cut is known */
+  table->reads_previous = table->correlated || ctx->cut_restart;
   table->windows_x = ctx->width / TSH_WINDOW_PIXELS;
   table->windows_y = ctx->height / TSH_WINDOW_PIXELS;
 
@@ -303,14 +309,14 @@ static void correlate_window(const tsh_context_t *ctx, int wx, int wy)
 
   /* the previous spectrum is read for every correlated window, and used when it is clean */
   usable = table->correlated && !dec_error;
-  if (table->correlated) {
+  if (table->reads_previous) {
     if (tsh_mem_read_response(spec_in, SPEC_WINDOW_BYTES) != 0) {
       tsh_regs_error(TSH_ERROR_AUX_READ);
       usable = 0;
     }
     if (previous_table->spectrum_bad[index])
       usable = 0;
-    previous_usable = !previous_table->spectrum_bad[index];
+    previous_usable = table->correlated && !previous_table->spectrum_bad[index];
   }
   if (previous_usable)
     read_words(spec_in, previous, TSH_FFT_PLANE);

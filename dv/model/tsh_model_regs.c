@@ -53,6 +53,7 @@ void tsh_regs_reset(void)
 
   tsh_model.committed_any = 0;
   tsh_model.commits = 0;
+  tsh_model.searched_run = 0;
   tsh_model.rotation = 0;
   tsh_model.parity = 0;
   memset(tsh_model.ref_written, 0, sizeof(tsh_model.ref_written));
@@ -271,6 +272,14 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
     next->process = TSH_PROCESS_RESTART;
   else
     next->process = TSH_PROCESS_SEARCH;
+  next->cut_restart = next->en && !next->restart && previous_scene_cut;
+
+  /* temporal candidates need the two frames before this one searched */
+  next->temporal = next->process == TSH_PROCESS_SEARCH && tsh_model.searched_run >= 2;
+  if (next->process != TSH_PROCESS_SEARCH)
+    tsh_model.searched_run = 0;
+  else if (tsh_model.searched_run < 2)
+    tsh_model.searched_run++;
 
   /* buffer rotation and slot parity */
   if (next->en) {

@@ -96,6 +96,14 @@ unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
   return activity < TSH_COUNT_MAX ? activity : TSH_COUNT_MAX;
 }
 
+/* a FILTER block whose zero vector costs at most 5 sigma more SAD than its final vector */
+int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, unsigned sigma)
+{
+  if (mode != TSH_MODE_FILTER || zero_sad == TSH_ZERO_SAD_UNKNOWN)
+    return 0;
+  return zero_sad <= sad + TSH_STILL_SIGMAS * sigma;
+}
+
 /* one block of a complete row, in block order, and whether it declares a scene cut */
 int tsh_stats_block(const tsh_context_t *ctx, int confidence, int still, int flat, unsigned mean,
                     unsigned zero_sad)

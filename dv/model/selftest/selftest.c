@@ -847,6 +847,8 @@ int main(void)
       {"statistics", case_statistics},
       {"scene cut", case_scene_cut},
       {"late window after a scene cut", case_late_after_cut},
+      {"restarted frame after a cut", case_cut_restart},
+      {"still block and low first peak", case_still_rule},
       {"byte strobes", case_strobes},
   };
   int passed = 0;

@@ -561,29 +561,39 @@ void case_zero_candidate(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
-/* a record error range of four bytes takes the whole beat of eight records */
+/*
+ * A record error range of four bytes takes the whole beat of eight records. Frames 1 and 2
+ * follow a restarted frame, so only frame 3 reads a previous vector field.
+ */
 void case_record_beats(void)
 {
   const buffers_t at = buffers_at(0x6700000000ull);
-  const uint64_t record = at.vec + VEC_SLOT + 2 * 1024 + 3 * 4;
+  const uint64_t unread = at.vec + VEC_SLOT + 2 * 1024 + 3 * 4;
+  const uint64_t record = at.vec + 2 * 1024 + 3 * 4;
   int bx;
 
+  tsh_model_read_error(unread, unread + 4, 2);
   tsh_model_read_error(record, record + 4, 2);
   start_frames(&at, 0);
   picture = picture_shift;
   next_frame(0);
   next_frame(1);
-  EXPECT("ERROR before the errored beat is read", reg_read(TSH_REG_ERROR), 0);
+  next_frame(2);
+  EXPECT("frame 1 without temporal candidates", tsh_model_commit_searched(1), 1);
+  EXPECT("ERROR before a frame with temporal candidates", reg_read(TSH_REG_ERROR), 0);
+  EXPECT("records of frame 2", tsh_motion.previous_state[2 * BLOCKS_X], 0);
 
-  /* frame 2 reads slot 1, which frame 1 wrote */
-  begin_frame(2);
+  /* frame 3 reads slot 0, which frame 2 wrote */
+  begin_frame(3);
+  EXPECT("ERROR before the rows are read", reg_read(TSH_REG_ERROR), 0);
+  rest_of_frame(3);
   for (bx = 0; bx < BLOCKS_X; bx++) {
     EXPECT("record of row 2 unusable", tsh_motion.previous_state[2 * BLOCKS_X + bx] != 0, bx < 8);
     EXPECT("record of row 1 usable", tsh_motion.previous_state[BLOCKS_X + bx], 0);
   }
-  rest_of_frame(2);
   EXPECT("ERROR", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
   EXPECT("IRQ_STATUS", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR | TSH_IRQ_FRAME_DONE);
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
 /* flat frames, the left half raised by step_level from frame 1 on */
@@ -687,6 +697,40 @@ void case_scene_cut(void)
   EXPECT("PEAK_LATE of frame 5", reg_read(TSH_REG_PEAK_LATE), 0);
   EXPECT("ERROR of frame 5", reg_read(TSH_REG_ERROR) & TSH_ERROR_PEAK_LATE, 0);
   EXPECT("answers of frame 5", tsh_model_bad_peak_answers(), 0);
+  tsh_model_peak_reporting(0);
+}
+
+/*
+ * The frame restarted by a cut reads no reference, no previous vector and no peak, and its
+ * correlation reads the cut frame's spectra as a searched frame would.
+ */
+void case_cut_restart(void)
+{
+  const buffers_t at = buffers_at(0x6900000000ull);
+
+  start_frames(&at, 0x40);
+  picture = picture_shift;
+  next_frame(0);
+  next_frame(1);
+  next_frame(2);
+  next_frame(103);
+  EXPECT("SCENE_CUTS", reg_read(TSH_REG_SCENE_CUTS), 1);
+  EXPECT("ERROR before the restarted frame", reg_read(TSH_REG_ERROR), 0);
+
+  /* frame 3 wrote reference buffer 0, VEC slot 1 and SPEC slot 1 */
+  tsh_model_read_error(at.ref, at.ref + 0x100000ull, 2);
+  tsh_model_read_error(at.vec + VEC_SLOT, at.vec + 2 * VEC_SLOT, 2);
+  tsh_model_read_error(at.spec + SPEC_SLOT, at.spec + SPEC_SLOT + 4096, 2);
+  tsh_model_peak_reporting(1);
+  answer_frame(4, -1, -1);
+  next_frame(104);
+  EXPECT("commit of frame 4 not searched", tsh_model_commit_searched(4), 0);
+  EXPECT("ERROR of the restarted frame", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+
+  /* the answers to frame 4 are found when frame 5 starts */
+  begin_frame(105);
+  EXPECT("answers of the restarted frame", tsh_model_bad_peak_answers(), 3 * BLOCKS);
   tsh_model_peak_reporting(0);
 }
 

@@ -474,10 +474,35 @@ void case_candidates(void)
   EXPECT("temporal clamped y", list.vy[1], 48);
   EXPECT("ERROR before a read error", reg_read(TSH_REG_ERROR), 0);
 
+  /* AUX_READ comes from the read of the row, not from the block */
   tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits);
   EXPECT("errored temporal", list.count, 1);
-  EXPECT("AUX_READ", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
-  EXPECT("MEMORY_ERROR", reg_read(TSH_REG_IRQ_STATUS), TSH_IRQ_MEMORY_ERROR);
+  EXPECT("ERROR after an errored record", reg_read(TSH_REG_ERROR), 0);
+}
+
+/* still blocks and the zero-vector fallback of a window */
+void case_still_rule(void)
+{
+  tsh_window_peaks_t peaks;
+
+  EXPECT("ZERO_SAD at the margin", tsh_block_still(TSH_MODE_FILTER, 1000, 1000 + 5 * 512, 512), 1);
+  EXPECT("ZERO_SAD past the margin", tsh_block_still(TSH_MODE_FILTER, 1000, 1001 + 5 * 512, 512),
+         0);
+  EXPECT("final zero", tsh_block_still(TSH_MODE_FILTER, 700, 700, 16), 1);
+  EXPECT("ZERO_SAD not evaluated", tsh_block_still(TSH_MODE_FILTER, 0, 65535, 4095), 0);
+  EXPECT("PASS block", tsh_block_still(TSH_MODE_PASS, 1000, 1000, 512), 0);
+  EXPECT("FALLBACK block", tsh_block_still(TSH_MODE_FALLBACK, 1000, 1000, 512), 0);
+
+  memset(&peaks, 0, sizeof(peaks));
+  EXPECT("no valid peak admits", tsh_window_admits(&peaks), 1);
+  peaks.peak[0].valid = 1;
+  peaks.peak[0].height = 4095;
+  EXPECT("first peak below 4096 admits", tsh_window_admits(&peaks), 1);
+  peaks.peak[0].height = 4096;
+  EXPECT("first peak at 4096", tsh_window_admits(&peaks), 0);
+  peaks.zero_pass = 1;
+  peaks.peak[0].height = 30000;
+  EXPECT("zero test admits", tsh_window_admits(&peaks), 1);
 }
 
 /* confidence and mode */

@@ -76,6 +76,8 @@ void case_record_beats(void);
 void case_statistics(void);
 void case_scene_cut(void);
 void case_late_after_cut(void);
+void case_cut_restart(void);
+void case_still_rule(void);
 void case_strobes(void);
 
 #endif
