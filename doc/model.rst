@@ -583,7 +583,7 @@ sample from the image bit by bit.
    * - Still block and low first peak
      - ZERO_SAD at and one past SAD + 5σ, a final zero vector, a ZERO_SAD
        of 65535, PASS and FALLBACK blocks, and the fallback of a window
-       with no valid peak, a first peak at 4,095 and 4,096, and a zero test
+       with no valid peak, a first peak at 8,191 and 8,192, and a zero test
        passed
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending

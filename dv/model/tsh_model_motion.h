@@ -17,7 +17,7 @@ extern "C" {
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
 #define TSH_ZERO_SAD_UNKNOWN 65535u
-#define TSH_LOW_PEAK_HEIGHT 4096u
+#define TSH_LOW_PEAK_HEIGHT 8192u
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20

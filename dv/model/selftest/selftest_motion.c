@@ -496,10 +496,10 @@ void case_still_rule(void)
   memset(&peaks, 0, sizeof(peaks));
   EXPECT("no valid peak admits", tsh_window_admits(&peaks), 1);
   peaks.peak[0].valid = 1;
-  peaks.peak[0].height = 4095;
-  EXPECT("first peak below 4096 admits", tsh_window_admits(&peaks), 1);
-  peaks.peak[0].height = 4096;
-  EXPECT("first peak at 4096", tsh_window_admits(&peaks), 0);
+  peaks.peak[0].height = 8191;
+  EXPECT("first peak below 8192 admits", tsh_window_admits(&peaks), 1);
+  peaks.peak[0].height = 8192;
+  EXPECT("first peak at 8192", tsh_window_admits(&peaks), 0);
   peaks.zero_pass = 1;
   peaks.peak[0].height = 30000;
   EXPECT("zero test admits", tsh_window_admits(&peaks), 1);
