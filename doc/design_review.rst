@@ -263,10 +263,13 @@ the design.
        often not even evaluated.
      - high
      - A block is still when ZERO_SAD was evaluated and is at most SAD
-       + 5σ, and a window whose first peak is below 4,096 admits the
-       zero-vector fallback.
-     - ``histogram`` at sigma 16, 32 and 48 on static textured and flat
-       scenes, HIST against the model and the sigma from its spread.
+       + 5σ, and a window whose first peak is below 8,192 admits the
+       zero-vector fallback. A limit of 4,096 left half the windows of pure
+       noise without the zero candidate, because their first peaks reach
+       5,900.
+     - ``hist_sigma`` seeds 73 to 78 at sigma 16, 32 and 48 on static flat
+       and textured scenes, HIST against the model and the sigma from its
+       spread.
    * - A scene cut in frame *N*. Frame *N* + 1 is restarted, but it still
        reads the previous vector rows, asks for its peaks and requests a
        cache rotation. A vector read error in it sets AUX_READ in the
@@ -276,8 +279,9 @@ the design.
        frame, after the reference of the frame before it is written and
        before any vector read or peak request, and a marked frame reads
        nothing and does not rotate the cache.
-     - A top-level test with a cut, a vector read error in the restarted
-       frame and SLVERR on a reference read in the frame after it.
+     - ``cut_errors`` seed 72, with a cut, a vector read error in the
+       restarted frame and SLVERR on a reference read in the frame after
+       it.
    * - Ten searched frames of 128-pixel lines. A block row has eight
        blocks, and the first block of a row waits for the final record of
        the second block above, so the row above's search latency is not
@@ -287,5 +291,6 @@ the design.
      - The specification states the narrowest width and the blanking at
        which the rate is sustained (640 pixels at the 1080p480 ratio) and
        that narrower frames hold the input off without loss or error.
-     - Ten searched frames at 640 pixels with the input never held off,
-       and a run below it with every pixel checked and no ERROR bit.
+     - ``narrow`` seeds 70, 71 and 79, ten searched frames at 640 pixels
+       with the input never held off, and runs below it with every pixel
+       checked and no ERROR bit.

@@ -441,14 +441,14 @@ zero-vector fallback when any of these holds for the frame:
 
 * it has no valid peak;
 * its phase plane passes the zero test (see Correlation peaks);
-* the height of its first peak is below 4,096, an eighth of a perfect
+* the height of its first peak is below 8,192, a quarter of a perfect
   match.
 
-The last case covers flat content and pure noise. Two frames of independent
-noise give a phase plane whose heights have a standard deviation of about
-720, so their highest peak lies near 2,300 and at a random position, while a
-real displacement of textured content reaches well above 4,096. Each block
-gets a mode:
+The last case covers flat content and pure noise. The windowed phase plane
+of two frames of independent noise has its highest peak at a random
+position, and its height lies between about 3,300 and 5,900 at any noise
+level, while a real displacement of textured content at sigma 32 typically
+reaches 14,000 or more. Each block gets a mode:
 
 .. list-table::
    :header-rows: 1
