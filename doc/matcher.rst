@@ -95,7 +95,8 @@ Ports
      - Jobs leaving the MC fetch, with the final mode and record
    * - ``ref_done``, ``ref_done_tag``
      - in
-     - From the writer, the reference of a frame with EN set is written
+     - From the writer, the reference of a frame with EN set is written. The
+       gather and prefetch stages each count the pulses
    * - ``restart_next``, ``restart_tag``
      - in
      - From the statistics unit, the frame with tag ``restart_tag`` follows
@@ -134,11 +135,11 @@ queue), and the decision stage takes it when it reaches the last block of the
 row. Only that one job can wait for it.
 
 The settings of a frame are read from ``ctx.ctx[tag]`` by each stage with the
-tag of its block. A frame is searched when EN is set and it is not restarted.
-A block is searched when its frame is searched and its row is complete. A
-frame that the statistics unit marks for restart after a scene cut is
-searched up to the prefetch stage and restarted from there on (see Frame
-sequencing and rotation).
+tag of its block. A frame is searched when EN is set, it is not restarted at
+its commit and the statistics unit has not marked it for restart after a
+scene cut. A block is searched when its frame is searched and its row is
+complete. The gather stage reads the mark (see Frame start), so every later
+stage sees a marked frame as one that is not searched.
 
 Candidates
 ----------
@@ -150,7 +151,7 @@ exist). The answers come back in request order with any latency. Credits
 limit the requests to the six answers the answer queue holds.
 
 Every searched block asks, also one that a later stage will turn into a
-PASS block because of a scene cut, a restart mark or a full error table. A
+PASS block because of a scene cut in its own frame or a full error table. A
 window whose peaks are not ready when its first block (column 8\ *wx*,
 row 16\ *wy*) asks for them is marked late. The mark is kept for the current
 and the previous window row, which covers every later use of it: the window's
@@ -161,29 +162,24 @@ its own first block gives no candidate to that block only.
 
 The first block of a late window carries the late mark to the prefetch
 stage, which pulses ``peak_late`` with the block's tag when it takes the
-block. A frame that is marked for restart there drops the mark, because a
-restarted frame has no late window.
+block.
 
-A frame whose predecessor was restarted searches without peaks. Its blocks
-ask as usual, but every answer counts as complete and without a valid peak,
-so no window is late and every window admits the fallback. The prefetch
-stage knows whether a frame is restarted once it has taken the frame's first
-block, and it then reports the tag and the outcome on ``started``. The first
-searched block of a frame waits in the gather stage until ``started`` names
-the frame before it. The first block of that frame has normally passed long
-before, so the wait costs nothing except with frames shorter than the few
-blocks between the two stages.
+A frame whose predecessor was not searched searches without peaks. Its
+blocks ask as usual, but every answer counts as complete and without a valid
+peak, so no window is late and every window admits the fallback.
 
 The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
 of the vertical neighbour. The zero vector is present only when the window
-admits the fallback. An own peak is present when the window is usable,
+admits the fallback. The temporal candidate is present only in a frame whose
+two predecessors were both searched. An own peak is present when the window is usable,
 the peak is valid and its height is at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8.
 Every entry is clamped to ±96 × ±48, and an entry is dropped when an earlier
 kept entry lies within 2 in both components. The search request carries the
 clamped list with ``req_keep``, and entries that are not kept are zero. The
 window admits the fallback when it is late or not ready, has no valid peak,
-or answers ``rsp_zero_admit``. A window that does not admit it answered with
+answers ``rsp_zero_admit`` or has a first peak below PEAK_WEAK_HEIGHT
+(8,192). A window that does not admit it answered with
 a valid first peak, which is always present, so every searched block keeps
 at least one candidate.
 
@@ -193,12 +189,34 @@ Own peaks are compacted to the front of the entry, so the first peak is
 valid whenever any is. The mark travels with the block to its job, where
 ``frame_has_peaks`` is formed (see Decision and jobs).
 
+Frame start
+-----------
+
+The first block of a frame with EN set and no restart at its commit waits in
+the gather stage until the reference of every earlier frame with EN set is
+written, counted as frames with EN set whose first block has passed the stage
+against ``ref_done`` pulses. Every job of the frame before has then passed
+the statistics stage, and a cut in it has set ``restart_next`` for this
+frame. The stage reads the mark once the wait ends (``restart_next`` set and
+``restart_tag`` equal to the frame's tag) and keeps it for the frame. A
+marked frame makes no vector read and no peak request, its blocks leave as
+blocks that are not searched, and the prefetch stage neither waits nor
+rotates for it.
+
+The stage also keeps whether each of the last two frames was searched. A
+frame whose predecessor was not searched has no peaks, and a frame whose two
+predecessors were both searched has temporal candidates and reads the
+previous vectors. The wait holds the vector reads and peak requests of the
+frame's first block, so their latency follows the previous frame's last tile
+write. In normal operation that write ends during the vertical blanking and
+the wait costs nothing.
+
 Previous vectors
 ----------------
 
 The records of the previous frame are read one block row ahead into a store
-of two row slots, selected by row parity. The first block of a searched frame
-loads rows 0 and 1, and the first block of every later row loads the next
+of two row slots, selected by row parity, only for a frame with temporal
+candidates. The first block of such a frame loads rows 0 and 1, and the first block of every later row loads the next
 row, up to the frame's last row. A row of *n* blocks is ceil(*n* / 8) beats
 at ``vec_rd_base`` + *by* × 1024, read as one burst of up to 16 beats and a
 second burst for the rest. The read tag names the slot and the burst, and the
@@ -208,7 +226,8 @@ waits until every beat of its slot has arrived.
 A slot is reloaded only after every earlier block has read its entry from
 it. A beat with SLVERR or DECERR marks its eight records unusable and pulses
 ``aux_read_error``. A record is used when it is VALID and was read without
-error. Frames that are not searched read nothing.
+error. Other frames read nothing, and their blocks skip the read of the
+store.
 
 The records are read without waiting for the previous frame's vector writes
 to be answered. They were written when that frame's block row was filtered,
@@ -298,19 +317,11 @@ raised. Older blocks continue through the later stages meanwhile, which the
 cache needs, because it rotates only when ``oldest`` has reached
 ``first_seq``. Frames that are not searched neither wait nor rotate.
 
-When the stage takes the first block of a frame, it reads the restart mark
-(``restart_next`` set and ``restart_tag`` equal to the frame's tag). For a
-searched frame this is after the wait above. The reference of the previous
-frame is then written, so every job of that frame has passed the statistics
-stage, and a cut in it has set the mark by then. A marked frame still
-rotates, but from that block on every block of the frame leaves the stage
-as a block that is not searched, with an empty candidate list, no
-neighbours and no valid peak. It makes no lookups and no search request and
-becomes a PASS job with a zero record. The gather stage has already read the
-previous vectors and asked for the peaks of the marked frame, and those
-answers are dropped. The stage also reports on ``started`` the tag of the
-frame and whether it is restarted, by its commit or by the mark, for the
-gather stage.
+The gather stage has waited for the same reference before it passed the
+frame's first block, so this wait ends at once. A frame marked for restart
+arrives as a frame that is not searched, with an empty candidate list, no
+neighbours and no valid peak. It makes no lookups, no rotation and no search
+request, and becomes a PASS job with a zero record.
 
 Current luma and the search request
 -----------------------------------
@@ -498,7 +509,11 @@ Checker
    * - Restart mark
      - A frame marked for restart when its first job is offered has no
        search request, and every job of it is a PASS job with a zero record
-       and no left or above usability
+       and no left or above usability. No peak request and no rotation
+       request carries the tag of a marked frame
+   * - Temporal reads
+     - A vector read is issued only while the last two frames to complete
+       at ``jobs`` were both searched
    * - Memory and lines
      - Vector bursts of at most 16 beats that do not cross 4 KiB, line
        requests that only read, inside the ring and the line

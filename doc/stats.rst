@@ -158,9 +158,11 @@ clear from the next clock on. A frame is marked for restart while
 ``restart_next`` is set and ``restart_tag`` equals its tag.
 
 The matcher treats a frame as restarted when it is marked at the time its
-prefetch stage takes the frame's first block. For a searched frame that is
-after the reference of the frame before it is written, so every job of the
-cut frame has passed the stage and the request is set by then. The tag
+gather stage passes the frame's first block. For a frame with EN set and no
+restart at its commit that is after the reference of the frame before it is
+written, so every job of the cut frame has passed the stage and the request
+is set by then. The marked frame then reads no previous vector, asks for no
+peak and does not rotate the cache. The tag
 cannot belong to an older frame still in the block for the same reason. The
 frame after a restarted frame then searches without peaks, as the section
 "Candidates" of the candidate matcher document describes.
@@ -232,11 +234,12 @@ Histogram
 
 In the clock in which the filter takes a job from the MC fetch, the unit
 presents the job's tag and ``mean_luma`` >> 6 to the LUT and registers the
-job. One clock later, with the frame's sigma:
+job with the difference ``zero_sad`` − ``sad`` as a 20-bit signed value. One
+clock later, with the frame's sigma:
 
 * the block is flat when ``activity`` ≤ 24 × sigma;
-* the block is still when its mode is ``MODE_FILTER``, its record vector is
-  zero and ``lines`` is 8;
+* the block is still when its mode is ``MODE_FILTER``, ``lines`` is 8,
+  ``zero_sad`` is not 65,535 and ``zero_sad`` − ``sad`` ≤ 5 × sigma;
 * its entry is 16 × (``mean_luma`` >> 8) + min(15, ``zero_sad`` >> 9).
 
 Each flat and still job, and each ``frame_end`` job, enters a 16-entry queue

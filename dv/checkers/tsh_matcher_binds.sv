@@ -6,6 +6,7 @@ bind tsh_matcher tsh_matcher_chk #(
     .ctx            (ctx),
     .lb             (lb),
     .vec_rd         (vec_rd),
+    .peaks          (peaks),
     .pin_luma       (pin_luma),
     .pin_chroma     (pin_chroma),
     .rotate         (rotate),

@@ -8,6 +8,7 @@ module tsh_matcher_chk
     tsh_ctx_if.unit ctx,
     tsh_lb_port_if.client lb,
     tsh_axi_rd_if.client vec_rd,
+    tsh_peak_if.matcher peaks,
     tsh_cache_pin_if.matcher pin_luma,
     tsh_cache_pin_if.matcher pin_chroma,
     tsh_rotate_if.requester rotate,
@@ -423,6 +424,45 @@ module tsh_matcher_chk
   assert property (job_take && job_marked |-> !job_searched && jobs.mode == MODE_PASS &&
                    !jobs.record.valid && !jobs.record.error && jobs.record.mv == '0 &&
                    !jobs.above_usable && !jobs.left_usable);
+
+  // A marked frame asks for no peaks and rotates nothing. Its predecessor has
+  // left the matcher when it starts, so the mark is already set.
+  a_marked_no_peaks :
+  assert property (peaks.req_valid |-> !(restart_next && restart_tag == peaks.req_tag));
+  a_marked_no_rotation :
+  assert property (rotate.request |-> !(restart_next && restart_tag == rotate.tag));
+
+  // Vector rows are read only for a frame whose two predecessors were both
+  // searched. A searched frame starts after every job of the frame before it
+  // has left, so the last two completed frames are those predecessors.
+  logic first_job;
+  logic first_searched;
+  logic open_searched;
+  logic done_searched;
+  logic done_before;
+
+  assign first_job = jobs.record.row == '0 && jobs.record.col == '0;
+  assign first_searched = ctx.ctx[jobs.record.tag].en && !ctx.ctx[jobs.record.tag].restart &&
+      !job_marked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_searched <= 1'b0;
+      done_searched <= 1'b0;
+      done_before   <= 1'b0;
+    end else if (job_take) begin
+      if (first_job) begin
+        open_searched <= first_searched;
+      end
+      if (jobs.frame_end) begin
+        done_searched <= first_job ? first_searched : open_searched;
+        done_before   <= done_searched;
+      end
+    end
+  end
+
+  a_vec_temporal :
+  assert property (vec_rd.ar_valid |-> done_searched && done_before);
 
   // ref_done reports frames in order, so its tag only needs to be legal
   /* verilator lint_off UNUSEDSIGNAL */

@@ -329,6 +329,7 @@ module tsh_stats_chk
   logic seen_still;
   int seen_index;
   int seen_activity;
+  int seen_excess;
   int pending[$];
   int unsigned working[ENTRIES];
   int unsigned shown[ENTRIES];
@@ -344,12 +345,15 @@ module tsh_stats_chk
     end else begin
       seen_valid <= final_fire;
       seen_end <= final_frame_end;
-      seen_still <= final_mode == MODE_FILTER && final_record.mv == '0 && final_lines == 4'd8;
+      seen_still <= final_mode == MODE_FILTER && final_record.zero_sad != 19'h0ffff &&
+          final_lines == 4'd8;
+      seen_excess <= int'(final_record.zero_sad) - int'(final_record.sad);
       seen_index <= 16 * int'(final_record.mean_luma >> 8) +
           ((int'(final_record.zero_sad >> 9) > 15) ? 15 : int'(final_record.zero_sad >> 9));
       seen_activity <= int'(final_record.activity);
 
-      if (seen_valid && seen_still && seen_activity <= 24 * int'(sigma)) begin
+      if (seen_valid && seen_still && seen_activity <= 24 * int'(sigma) &&
+          seen_excess <= 5 * int'(sigma)) begin
         pending.push_back(seen_index);
       end
       if (seen_valid && seen_end) begin

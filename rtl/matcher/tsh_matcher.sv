@@ -104,7 +104,6 @@ module tsh_matcher
   );
 
   // candidates
-  frame_start_t started;
   logic gather_valid;
   logic gather_ready;
   block_info_t gather_info;
@@ -118,7 +117,9 @@ module tsh_matcher
       .row           (row),
       .row_pop       (row_pop),
       .peaks         (peaks),
-      .started       (started),
+      .ref_done      (ref_done),
+      .restart_next  (restart_next),
+      .restart_tag   (restart_tag),
       .fetch_valid   (fetch_valid),
       .fetch_row     (fetch_row),
       .fetch_base    (fetch_base),
@@ -175,9 +176,6 @@ module tsh_matcher
       .pin_luma     (pin_luma),
       .rotate       (rotate),
       .ref_done     (ref_done),
-      .restart_next (restart_next),
-      .restart_tag  (restart_tag),
-      .started      (started),
       .peak_late    (peak_late),
       .peak_late_tag(peak_late_tag),
       .out_valid    (prefetch_valid),

@@ -12,7 +12,9 @@ module tsh_matcher_gather
     output logic      row_pop,
 
     tsh_peak_if.matcher peaks,
-    input frame_start_t started,
+    input logic ref_done,
+    input logic restart_next,
+    input ctx_tag_t restart_tag,
 
     output logic             fetch_valid,
     output block_row_t       fetch_row,
@@ -40,6 +42,8 @@ module tsh_matcher_gather
   localparam int unsigned FIRST_PEAK = 2;
   localparam int unsigned SIDE_PEAK = FIRST_PEAK + PEAKS_PER_WINDOW;
   localparam int unsigned NEAR_PEAK = SIDE_PEAK + 1;
+  localparam int unsigned FRAME_COUNT_BITS = 4;
+  localparam logic [PEAK_HEIGHT_BITS-1:0] WEAK_HEIGHT = PEAK_HEIGHT_BITS'(PEAK_WEAK_HEIGHT);
 
   typedef struct packed {
     window_col_t wx;
@@ -55,6 +59,7 @@ module tsh_matcher_gather
   typedef struct packed {
     block_info_t  info;
     window_info_t window;
+    logic         temporal;
   } gathered_t;
 
   typedef struct packed {
@@ -62,6 +67,8 @@ module tsh_matcher_gather
     logic zero_admit;
     peak_t [PEAKS_PER_WINDOW-1:0] peaks;
   } peak_answer_t;
+
+  typedef logic [FRAME_COUNT_BITS-1:0] frame_count_t;
 
   typedef enum logic [3:0] {
     GATHER_IDLE,
@@ -83,10 +90,11 @@ module tsh_matcher_gather
   block_col_t col;
   block_index_t index;
   frame_cfg_t frame;
+  logic frame_start;
   logic block_searched;
 
   assign frame = cfg[current.tag];
-  assign block_searched = frame.searched && current.complete;
+  assign frame_start = current.row == '0 && col == '0;
 
   // the assembly and later stages take their settings by the tag of their block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,18 +102,39 @@ module tsh_matcher_gather
   assign unused_settings = {frame.peak_frac, frame.lambda, frame.conf_gain};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A frame whose predecessor was restarted searches without peaks. The
-  // prefetch knows the restart of a frame once it has taken its first block,
-  // so the first searched block of the next frame waits for that.
-  logic frame_start;
+  // The first block of a frame with EN set and no restart at its commit
+  // waits until the reference of the frame before it is written. Every job of
+  // that frame has then passed the statistics stage, so a cut in it has
+  // marked this frame for restart, and nothing of a marked frame is read.
+  frame_count_t en_frames;
+  frame_count_t ref_frames;
+  frame_count_t ref_gap;
+  logic ref_written;
   logic start_wait;
-  logic frame_no_peaks;
-  logic block_no_peaks;
+  logic marked_now;
+  logic frame_marked;
+  logic block_marked;
 
-  assign frame_start = current.row == '0 && col == '0;
-  assign start_wait = block_searched && frame_start &&
-      !(started.valid && started.tag == ctx_tag_t'(current.tag - 1'b1));
-  assign block_no_peaks = frame_start ? started.restarted : frame_no_peaks;
+  assign ref_gap = en_frames - ref_frames;
+  assign ref_written = ref_gap == '0 || ref_gap[FRAME_COUNT_BITS-1];
+  assign start_wait = frame_start && frame.searched && !ref_written;
+  assign marked_now = restart_next && restart_tag == current.tag;
+  assign block_marked = frame_start ? marked_now : frame_marked;
+  assign block_searched = frame.searched && !block_marked && current.complete;
+
+  // A frame whose predecessor was not searched has no peaks, and only a frame
+  // whose two predecessors were both searched reads the previous vectors.
+  logic frame_active;
+  logic prev_searched;
+  logic prev_prev_searched;
+  logic frame_no_peaks;
+  logic frame_temporal;
+  logic block_no_peaks;
+  logic block_temporal;
+
+  assign frame_active   = frame.searched && !marked_now;
+  assign block_no_peaks = frame_start ? !prev_searched : frame_no_peaks;
+  assign block_temporal = frame_start ? prev_searched && prev_prev_searched : frame_temporal;
 
   // window of the block and its nearest neighbours
   window_info_t window;
@@ -161,12 +190,13 @@ module tsh_matcher_gather
 
   // the first row of a frame loads rows 0 and 1, every later row the next one
   assign fetch_second = current.row == '0 && current.row != frame.last_row;
-  assign fetches_done = !block_searched || col != '0 ||
+  assign fetches_done = !block_searched || !block_temporal || col != '0 ||
       (fetched == 2'd2) || (fetched == 2'd1 && !fetch_second) ||
       (current.row != '0 && (fetched == 2'd1 || current.row == frame.last_row));
   // Nothing may still wait to read the slot that the fetch reloads, so a
   // fetch waits until every earlier block has read its previous record.
-  assign fetch_valid = row_active && !fetches_done && block_queue_empty && state != GATHER_TEMPORAL;
+  assign fetch_valid = row_active && !start_wait && !fetches_done && block_queue_empty &&
+      state != GATHER_TEMPORAL;
   assign fetch_row = (current.row == '0) ? block_row_t'(fetched) : current.row + 1'b1;
   assign fetch_base = frame.vec_base;
   assign fetch_last_col = frame.last_col;
@@ -193,11 +223,20 @@ module tsh_matcher_gather
       requested <= '0;
       fetched <= '0;
       credits <= CREDIT_BITS'(PEAK_QUEUE_DEPTH);
+      en_frames <= '0;
+      ref_frames <= '0;
+      frame_marked <= 1'b0;
+      prev_searched <= 1'b0;
+      prev_prev_searched <= 1'b0;
       frame_no_peaks <= 1'b0;
+      frame_temporal <= 1'b0;
       peaks.req_valid <= 1'b0;
     end else begin
       peaks.req_valid <= request;
       credits <= credits - CREDIT_BITS'(request) + CREDIT_BITS'(answer_pop);
+      if (ref_done) begin
+        ref_frames <= ref_frames + 1'b1;
+      end
       if (fetch_valid && fetch_ready) begin
         fetched <= fetched + 1'b1;
       end
@@ -210,6 +249,13 @@ module tsh_matcher_gather
         requested <= '0;
         fetched <= '0;
         frame_no_peaks <= block_no_peaks;
+        frame_temporal <= block_temporal;
+        if (frame_start) begin
+          frame_marked <= marked_now;
+          prev_searched <= frame_active;
+          prev_prev_searched <= prev_searched;
+          en_frames <= en_frames + frame_count_t'(frame.en);
+        end
         if (col == frame.last_col) begin
           row_active <= 1'b0;
         end
@@ -246,12 +292,13 @@ module tsh_matcher_gather
     push_block.info.slot = current.slot;
     push_block.info.lines = current.lines;
     push_block.info.en = frame.en;
-    push_block.info.frame_searched = frame.searched;
+    push_block.info.frame_searched = frame.searched && !block_marked;
     push_block.info.searched = block_searched;
     push_block.info.frame_first = current.row == '0 && col == '0;
     push_block.info.row_end = col == frame.last_col;
     push_block.info.last_row = current.row >= frame.last_row;
     push_block.window = window;
+    push_block.temporal = block_searched && block_temporal;
   end
 
   tsh_fifo #(
@@ -369,7 +416,8 @@ module tsh_matcher_gather
       case (state)
         GATHER_IDLE: begin
           if (block_pop) begin
-            state <= block.info.searched ? GATHER_TEMPORAL : GATHER_LIST;
+            state <= !block.info.searched ? GATHER_LIST :
+                block.temporal ? GATHER_TEMPORAL : GATHER_OWN;
             if (block.info.frame_first) begin
               late_row <= '0;
               late_above <= '0;
@@ -431,7 +479,7 @@ module tsh_matcher_gather
     if (state == GATHER_OWN && answer_pop) begin
       own_usable <= !held.window.no_peaks && answer.ready && !late_row[held.window.wx];
       own_admit <= held.window.no_peaks || !answer.ready || late_row[held.window.wx] ||
-          answer.zero_admit ||
+          answer.zero_admit || answer.peaks[0].height < WEAK_HEIGHT ||
           !(answer.peaks[0].valid || answer.peaks[1].valid || answer.peaks[2].valid ||
             answer.peaks[3].valid);
       own_peaks <= answer.peaks;
@@ -455,7 +503,7 @@ module tsh_matcher_gather
       list <= '0;
       present[0] <= own_admit;
       if (held.info.searched) begin
-        present[1] <= temporal.usable;
+        present[1] <= held.temporal && temporal.usable;
         list[1] <= clamp_mv(temporal.mv);
         for (int n = 0; n < PEAKS_PER_WINDOW; n++) begin
           present[FIRST_PEAK+n] <= own_usable && own_peaks[n].valid &&

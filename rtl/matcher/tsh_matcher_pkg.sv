@@ -16,6 +16,7 @@ package tsh_matcher_pkg;
   localparam int unsigned CHROMA_REGIONS = 3;
   localparam int unsigned RECORD_LANES = AXI_DATA_BITS / $bits(vec_record_t);
   localparam int unsigned MERGE_REACH = 2;
+  localparam int unsigned PEAK_WEAK_HEIGHT = 8192;
 
   localparam logic signed [MV_BITS-1:0] MV_X_MAX = MV_BITS'(MV_X_LIMIT);
   localparam logic signed [MV_BITS-1:0] MV_X_MIN = MV_BITS'(-MV_X_LIMIT);
@@ -94,13 +95,6 @@ package tsh_matcher_pkg;
     logic usable;
     mv_t  mv;
   } temporal_t;
-
-  // the latest frame whose first block has passed the prefetch
-  typedef struct packed {
-    logic valid;
-    ctx_tag_t tag;
-    logic restarted;
-  } frame_start_t;
 
   typedef struct packed {
     coord_t x;

@@ -14,9 +14,6 @@ module tsh_matcher_prefetch
     tsh_cache_pin_if.matcher pin_luma,
     tsh_rotate_if.requester rotate,
     input logic ref_done,
-    input logic restart_next,
-    input ctx_tag_t restart_tag,
-    output frame_start_t started,
     output logic peak_late,
     output ctx_tag_t peak_late_tag,
 
@@ -100,34 +97,6 @@ module tsh_matcher_prefetch
   assign ref_gap = en_frames - ref_frames;
   assign ref_written = ref_gap == '0 || ref_gap[FRAME_COUNT_BITS-1];
 
-  // A frame marked for restart by a scene cut in its predecessor passes as a
-  // restarted frame. The mark is read when the first block is taken, which
-  // for a searched frame is after the predecessor's reference is written and
-  // so after its last job has passed the statistics stage.
-  logic marked_now;
-  logic frame_marked;
-  logic block_marked;
-  block_info_t info;
-  candidates_t candidates;
-  neighbours_t neighbours;
-
-  assign marked_now   = restart_next && restart_tag == in_info.tag;
-  assign block_marked = in_info.frame_first ? marked_now : frame_marked;
-
-  always_comb begin
-    info = in_info;
-    candidates = in_candidates;
-    neighbours = in_neighbours;
-    if (block_marked) begin
-      info.frame_searched = 1'b0;
-      info.searched = 1'b0;
-      info.gave_peak = 1'b0;
-      info.late_window = 1'b0;
-      candidates = '0;
-      neighbours = '0;
-    end
-  end
-
   // admission
   logic admit;
   logic rotate_first;
@@ -143,12 +112,10 @@ module tsh_matcher_prefetch
       en_frames <= '0;
       ref_frames <= '0;
       rotate.request <= 1'b0;
-      frame_marked <= 1'b0;
-      started <= '0;
       peak_late <= 1'b0;
       peak_late_tag <= '0;
     end else begin
-      peak_late <= admit && info.late_window;
+      peak_late <= admit && in_info.late_window;
       if (admit) begin
         peak_late_tag <= in_info.tag;
       end
@@ -158,15 +125,11 @@ module tsh_matcher_prefetch
       if (admit && in_info.frame_first && in_info.en) begin
         en_frames <= en_frames + 1'b1;
       end
-      if (admit && in_info.frame_first) begin
-        frame_marked <= marked_now;
-        started <= '{valid: 1'b1, tag: in_info.tag, restarted: !info.frame_searched};
-      end
 
       case (state)
         PREFETCH_IDLE: begin
           if (admit) begin
-            state <= info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
+            state <= in_info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
           end else if (in_valid && rotate_first && ahead < (AHEAD_BITS + 1)'(PREFETCH_BLOCKS)) begin
             state <= PREFETCH_REFERENCE;
           end
@@ -179,7 +142,7 @@ module tsh_matcher_prefetch
         end
         PREFETCH_ROTATE: begin
           if (rotate.done) begin
-            state <= info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
+            state <= in_info.searched ? PREFETCH_REGIONS : PREFETCH_IDLE;
             rotate.request <= 1'b0;
           end
         end
@@ -204,7 +167,7 @@ module tsh_matcher_prefetch
   // regions of the held block
   always_ff @(posedge clk) begin
     if (admit) begin
-      held <= '{info: info, candidates: candidates, neighbours: neighbours};
+      held <= '{info: in_info, candidates: in_candidates, neighbours: in_neighbours};
     end
     if (state == PREFETCH_REGIONS) begin
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
@@ -236,7 +199,7 @@ module tsh_matcher_prefetch
   end
 
   assign push = (state == PREFETCH_LOOKUP && remaining == '0 && pin_free) ||
-      (admit && !info.searched);
+      (admit && !in_info.searched);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -266,7 +229,7 @@ module tsh_matcher_prefetch
   prefetch_entry_t push_entry;
 
   assign push_entry = admit ?
-      '{info: info, candidates: candidates, neighbours: neighbours}
+      '{info: in_info, candidates: in_candidates, neighbours: in_neighbours}
       : held;
 
   tsh_fifo #(

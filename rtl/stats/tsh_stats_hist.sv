@@ -32,6 +32,9 @@ module tsh_stats_hist
   localparam logic [3:0] FULL_ROW = 4'(BLOCK_HEIGHT);
   localparam int unsigned LEVEL_WIDTH = SAD_BITS - DIFF_BIN_SHIFT;
   localparam logic [LEVEL_WIDTH-1:0] DIFF_LAST = LEVEL_WIDTH'(HIST_DIFF_BINS - 1);
+  localparam sad_t NO_ZERO_SAD = sad_t'(16'hffff);
+  localparam int unsigned EXCESS_BITS = SAD_BITS + 1;
+  localparam int unsigned MARGIN_BITS = NOISE_SIGMA_BITS + 3;
 
   typedef logic [INDEX_BITS-1:0] index_t;
   typedef logic [COUNT_BITS-1:0] count_t;
@@ -55,26 +58,33 @@ module tsh_stats_hist
   assign diff_bin = (diff_level > DIFF_LAST) ? DIFF_BITS'(HIST_DIFF_BINS - 1) :
       diff_level[DIFF_BITS-1:0];
 
+  logic [EXCESS_BITS-1:0] zero_excess;
   logic seen_valid;
   logic seen_end;
   logic seen_still;
+  logic signed [EXCESS_BITS-1:0] seen_excess;
   ctx_tag_t seen_tag;
   index_t seen_index;
   logic [15:0] seen_activity;
+
+  assign zero_excess = EXCESS_BITS'(final_jobs.record.zero_sad) -
+      EXCESS_BITS'(final_jobs.record.sad);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_valid    <= 1'b0;
       seen_end      <= 1'b0;
       seen_still    <= 1'b0;
+      seen_excess   <= '0;
       seen_tag      <= '0;
       seen_index    <= '0;
       seen_activity <= '0;
     end else begin
       seen_valid <= final_jobs.valid && final_jobs.ready;
       seen_end <= final_jobs.frame_end;
-      seen_still    <= final_jobs.mode == MODE_FILTER && final_jobs.record.mv == '0 &&
+      seen_still <= final_jobs.mode == MODE_FILTER && final_jobs.record.zero_sad != NO_ZERO_SAD &&
           final_jobs.lines == FULL_ROW;
+      seen_excess <= zero_excess;
       seen_tag <= final_jobs.record.tag;
       seen_index <= {final_jobs.record.mean_luma[SAMPLE_BITS-1:LUMA_BIN_SHIFT], diff_bin};
       seen_activity <= final_jobs.record.activity;
@@ -83,12 +93,17 @@ module tsh_stats_hist
 
   // flat and still blocks, and frame ends, queue for the counters
   logic [FLAT_BITS-1:0] flat_limit;
+  logic [MARGIN_BITS-1:0] still_margin;
+  logic signed [EXCESS_BITS-1:0] still_limit;
   logic hit;
   entry_t push_entry;
   logic push;
 
   assign flat_limit = {1'b0, lut.sigma, 4'b0000} + {2'b00, lut.sigma, 3'b000};
-  assign hit = seen_valid && seen_still && FLAT_BITS'(seen_activity) <= flat_limit;
+  assign still_margin = {1'b0, lut.sigma, 2'b00} + MARGIN_BITS'(lut.sigma);
+  assign still_limit = EXCESS_BITS'(still_margin);
+  assign hit = seen_valid && seen_still && FLAT_BITS'(seen_activity) <= flat_limit &&
+      seen_excess <= still_limit;
   assign push = hit || (seen_valid && seen_end);
   assign push_entry = '{
           hit: hit,
