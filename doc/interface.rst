@@ -279,10 +279,19 @@ second block of the row above, so a row of fewer blocks hides less of the
 search latency.
 
 A narrower frame, shorter blanking, a smaller cache or fewer outstanding
-reads can hold the input off with ``s_axis_tready`` low. No pixel is lost
-and no ERROR bit is set in that case, and the output is the same as at any
-other rate. Frames wider than 1920 pixels have the same budget per block
-but their rate has not been measured.
+reads can hold the input off with ``s_axis_tready`` low. No pixel is lost,
+the hold-off sets no ERROR bit, and the output is the same as at any other
+rate. Frames wider than 1920 pixels have the same budget per block but their
+rate has not been measured.
+
+The rule above does not cover the peaks. The last window row of a frame is
+correlated after the frame ends, and it is asked for again only by the
+blocks of that window row in the next frame. In a frame of one window row
+(HEIGHT below 256) these are the first blocks, so the peaks are in time only
+when the blanking and the next frame's first seven lines last longer than
+the correlation of the row, about 4,400 clocks per window (see Memory
+traffic). A frame that follows sooner finds its windows late and sets
+PEAK_LATE, as the rules of Correlation peaks give.
 
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
