@@ -39,9 +39,10 @@ still fails.
   lines by frame width, written and read at four pixels per clock, with backpressure from the output reaching the
   input and no pixel lost.
 - Motion search per 16x8 block over up to eight candidates (the zero
-  vector where the window admits the static fallback, the previous frame's
-  vector, the window's phase-correlation peaks and the best peaks of the
-  nearest windows), a four-point integer refinement and
+  vector where the window admits the static fallback or has only a weak
+  first peak, the previous frame's vector once two searched frames precede,
+  the window's phase-correlation peaks and the best peaks of the nearest
+  windows), a four-point integer refinement and
   two half-pel steps, with a smoothness penalty to the median of the
   vectors above. Two blocks are searched interleaved, 64 absolute
   differences per clock.
@@ -64,7 +65,8 @@ still fails.
   stored in DDR, the cross-power with the previous frame's spectra, four
   phase-plane peaks per window refined by a parabolic fit on a serial
   divider, and a double-buffered peak table.
-- A temporal-difference histogram of flat, still blocks and the frame's
+- A temporal-difference histogram of flat, still blocks, still meaning a
+  zero-vector SAD within five noise sigmas of the best SAD, and the frame's
   confidence statistics, published atomically per frame, and scene-cut
   detection that passes the rest of the cut frame through and restarts the
   next frame however late in the cut frame the cut is found.
@@ -122,9 +124,12 @@ named in its row.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.238, 1.188, 1.186 and 1.322 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.232, 1.197, 1.207 and 1.290 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans | `make test` (tests `traffic`, seeds 55 to 58) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.379 frame sizes | `make test` (test `traffic`, seed 54) |
+| Input held off on ten searched frames of the narrowest sustained width, 640 x 256 at the 1080p480 line period and blanking scaled to the frame | never | never, ERROR 0 | `make test` (test `narrow`, seed 70) |
+| Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 68,943 and 34,069 clocks over ten searched frames, every beat matched the model. ERROR 0 at 128 x 256, PEAK_LATE at 128 x 128 (see the known issues) | `make test` (test `narrow`, seeds 71 and 79) |
+| Noise sigma from the spread of the published histogram, static flat and textured scenes | the input sigma within the tolerance of the test | 15.81, 31.57 and 48.02 (flat) and 15.70, 31.82 and 47.77 (25% contrast) against 16, 32 and 48, every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
@@ -183,21 +188,36 @@ run in every `make test` and are reported as failures without failing it.
   target with the bilinear prediction the requirements fix, so the
   stimulus and its measurement need review. Without the per-texel term the
   same pan gains 5.41 dB, without it and the 4-pixel lattice 9.09 dB.
-- Reference read traffic on 24-line vertical and diagonal pans misses
-  1.35 frame sizes in the three-frame `traffic` runs (seeds 55 to 58, known
-  failures). The zero-vector region is now looked up only where the window
-  admits the fallback, but the first frame after the restart has no peaks,
-  finds vectors near zero, and the next frame reads the zero band again
-  through those temporal candidates. On a five-frame run of seed 55 the
-  frames after that settle at about 1.16 frame sizes, so the miss is the
-  start-up of a pan.
-- On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
-  the search engine, so a searched row of eight blocks takes about 490
-  clocks against 316 of input and the line buffer's lag grows by about 180
-  clocks a row. One 128-line frame fits in the 80-line layout
-  (`truncated_long` held at most 65 lines), but a run of searched narrow
-  frames would hold the input off. This is extrapolated from the measured
-  rate, and no test runs such a sequence.
+- Four pixels per clock is sustained from 640 pixels, as the specification
+  states, and narrower frames hold the input off (`narrow` seeds 71 and 79,
+  68,943 and 34,069 clocks over ten frames of 128-pixel lines). The first
+  block of a row waits for the final record of the second block above, so
+  a row of eight blocks cannot hide the search latency. The 640-pixel test
+  runs on the default build, where such a frame has the 40-line layout. On
+  the 640-pixel build (20 lines) the `fft_busy` run at 640 x 1080 with
+  `+PERF` held nothing off in its first searched frame with a worst line
+  buffer slack of 244 clocks, but that build is in no listed test at this
+  width. On the min build (CACHE_KB 16, 8 reads) the same run needed 117.7
+  clocks per block and held the input off for 487,506 clocks in a frame,
+  because the cache stalls the lookups, so the specification gives the rate
+  only for 64 KiB and 24 reads.
+- `narrow` seed 79 (128 x 128, ten searched frames) fails on ERROR, which
+  reads PEAK_LATE. With one window row the window's first block is the
+  frame's first block, about 13 lines of 39.5 clocks after the frame
+  before ends, and the correlation of the window needs about 4,400 clocks.
+  The specification leaves the peaks of such frames to their own timing,
+  and the hold-off itself sets no bit.
+- The first block of a searched frame now waits in the matcher's gather
+  stage for the reference of the frame before, and only then reads the
+  previous vectors and asks for its peaks, because a scene cut in that
+  frame must be known first. Their latency then follows the last tile
+  write, which in every listed raster ends within the vertical blanking.
+  With back-to-back frames of a few block rows the wait can hold the input
+  off for longer than before.
+- A window whose first peak is below 8,192 admits the zero vector. On a pan
+  across flat content (sky, a wall) those windows pin the zero-vector band
+  as well, and no traffic test has flat regions, so their cost is not
+  measured.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`), mostly the 80 entries of line meta and their
@@ -248,11 +268,6 @@ run in every `make test` and are reported as failures without failing it.
   the edge before that change. The decimated-luma burst queue keeps 68
   entries of 56 bits in flip-flops, and no test fills the sample queue to
   its limit.
-- A frame restarted by a scene cut still reads the previous vector rows,
-  asks for its peaks (the answers are dropped) and requests a cache
-  rotation without lookups. The model sets AUX_READ only for searched
-  blocks, so a vector read error in such a frame would differ, and no test
-  combines the two.
 - The RAM wrapper testbench runs the shapes 1024x36, 1024x32, 256x48,
   1920x10 and 4096x10, not every shape of the Memories table (the 128x256
   decimated-luma queue among them).
@@ -263,11 +278,15 @@ run in every `make test` and are reported as failures without failing it.
   process them can lose a late peak entry (Correlation and peak unit,
   Throughput). Late windows are reached at the top level only on frames of
   one window row (`peak_late`, `stats_pan` seed 62).
-- The histogram test needs a noise sigma of about 12 codes or less. Above
-  that a half-pixel vector averages away more SAD than LAMBDA 255 costs and
-  blocks stop being still. The snapshot check sees a publication only when
-  the confidence or PEAK_LATE outputs change, so whether a read falls in a
-  publication clock depends on the seed.
+- A block counts as still when its zero-vector SAD is within 5 sigma of its
+  best SAD, with sigma from NOISE_LUT, so the histogram depends on a noise
+  table that is close to the true noise. With a table far below it, still
+  blocks drop out. The difference bins are four codes wide and the last
+  collects everything from 60 codes, so at sigma 48 a few percent of the
+  blocks saturate into it (`hist_sigma` seed 75 still gives 48.02). The
+  snapshot check sees a publication only when the confidence or PEAK_LATE
+  outputs change, so whether a read falls in a publication clock depends on
+  the seed.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
