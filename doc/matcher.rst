@@ -172,16 +172,16 @@ The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
 of the vertical neighbour. The zero vector is present only when the window
 admits the fallback. The temporal candidate is present only in a frame whose
-two predecessors were both searched. An own peak is present when the window is usable,
-the peak is valid and its height is at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8.
-Every entry is clamped to ±96 × ±48, and an entry is dropped when an earlier
-kept entry lies within 2 in both components. The search request carries the
-clamped list with ``req_keep``, and entries that are not kept are zero. The
-window admits the fallback when it is late or not ready, has no valid peak,
-answers ``rsp_zero_admit`` or has a first peak below PEAK_WEAK_HEIGHT
-(8,192). A window that does not admit it answered with
-a valid first peak, which is always present, so every searched block keeps
-at least one candidate.
+two predecessors were both searched. An own peak is present when the window
+is usable, the peak is valid and its height is at least
+(PEAK_FRAC × *h*\ :sub:`1`) >> 8. Every entry is clamped to ±96 × ±48, and an entry is dropped
+when an earlier kept entry lies within 2 in both components. The search
+request carries the clamped list with ``req_keep``, and entries that are not
+kept are zero. The window admits the fallback when it is late or not ready,
+has no valid peak, answers ``rsp_zero_admit`` or has a first peak below
+PEAK_WEAK_HEIGHT (8,192). A window that does not admit it answered with a
+valid first peak, which is always present, so every searched block keeps at
+least one candidate.
 
 The block is marked as given a valid peak when its own window is usable
 with a valid first peak or the side or near neighbour gives its first peak.
@@ -216,12 +216,13 @@ Previous vectors
 
 The records of the previous frame are read one block row ahead into a store
 of two row slots, selected by row parity, only for a frame with temporal
-candidates. The first block of such a frame loads rows 0 and 1, and the first block of every later row loads the next
-row, up to the frame's last row. A row of *n* blocks is ceil(*n* / 8) beats
-at ``vec_rd_base`` + *by* × 1024, read as one burst of up to 16 beats and a
-second burst for the rest. The read tag names the slot and the burst, and the
-two bursts may return in any order and interleaved. The first block of a row
-waits until every beat of its slot has arrived.
+candidates. The first block of such a frame loads rows 0 and 1, and the first
+block of every later row loads the next row, up to the frame's last row. A
+row of *n* blocks is ceil(*n* / 8) beats at ``vec_rd_base`` + *by* × 1024,
+read as one burst of up to 16 beats and a second burst for the rest. The read
+tag names the slot and the burst, and the two bursts may return in any order
+and interleaved. The first block of a row waits until every beat of its slot
+has arrived.
 
 A slot is reloaded only after every earlier block has read its entry from
 it. A beat with SLVERR or DECERR marks its eight records unusable and pulses
