@@ -267,22 +267,30 @@ Sustained rate
 ~~~~~~~~~~~~~~
 
 With no output backpressure and 128 clocks of read latency, the input is
-never held off for frames from 640 to 1920 pixels wide in a build with
-``CACHE_KB`` 64 and 24 outstanding reads, provided that a
-line of *W* pixels takes at least 592.6 × *W* / 1920 clocks on average and
-that a frame of *H* lines is followed by at least *H* × 45 / 1080 lines of
-blanking. These are the line period and the vertical blanking of the
+never held off for frames from 640 to 1920 pixels wide in the default build
+(``MAX_LINE_WIDTH`` 1920, ``CACHE_KB`` 64 and 24 outstanding reads),
+provided that a line of *W* pixels takes at least 592.6 × *W* / 1920 clocks
+on average and that a frame of *H* lines is followed by at least
+*H* × 45 / 1080 lines of blanking. The rate has been measured at 640 and
+1920 pixels. These are the line period and the vertical blanking of the
 1080p480 raster (2200 × 1125 samples) scaled to the frame, and they give
 every block 39.5 clocks whatever the width. The narrowest frame is set by
 the matcher, whose first block of a row waits for the final record of the
 second block of the row above, so a row of fewer blocks hides less of the
 search latency.
 
+The first block row of a frame is the slowest, because the cache starts
+it empty after the rotation and its first block waits for the previous
+vectors. In the default build a 640-pixel frame has the 40-line layout of
+the line buffer, which absorbs this. In a build with ``MAX_LINE_WIDTH``
+below 1280 the same frame has the 20-line layout, and its first block row
+can hold the input off for a few hundred clocks.
+
 A narrower frame, shorter blanking, a smaller cache or fewer outstanding
-reads can hold the input off with ``s_axis_tready`` low. No pixel is lost,
-the hold-off sets no ERROR bit, and the output is the same as at any other
-rate. Frames wider than 1920 pixels have the same budget per block but their
-rate has not been measured.
+reads can also hold the input off with ``s_axis_tready`` low. No pixel is
+lost, the hold-off sets no ERROR bit, and the output is the same as at any
+other rate. Frames wider than 1920 pixels have the same budget per block but
+their rate has not been measured.
 
 The rule above does not cover the peaks. The last window row of a frame is
 correlated after the frame ends, and it is asked for again only by the
