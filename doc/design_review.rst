@@ -289,8 +289,10 @@ the design.
        39.5. The line buffer's lag grows by about 180 clocks a row.
      - medium
      - The specification states the narrowest width and the blanking at
-       which the rate is sustained (640 pixels at the 1080p480 ratio) and
-       that narrower frames hold the input off without loss or error.
+       which the rate is sustained (640 pixels at the 1080p480 ratio in the
+       default build) and that narrower frames hold the input off without
+       loss or error. A build of 640-pixel lines is held off for a few
+       hundred clocks at that width, which is listed as a known issue.
      - ``narrow`` seeds 70, 71 and 79, ten searched frames at 640 pixels
        with the input never held off, and runs below it with every pixel
        checked and no ERROR bit.

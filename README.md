@@ -193,14 +193,20 @@ run in every `make test` and are reported as failures without failing it.
   68,943 and 34,069 clocks over ten frames of 128-pixel lines). The first
   block of a row waits for the final record of the second block above, so
   a row of eight blocks cannot hide the search latency. The 640-pixel test
-  runs on the default build, where such a frame has the 40-line layout. On
-  the 640-pixel build (20 lines) the `fft_busy` run at 640 x 1080 with
-  `+PERF` held nothing off in its first searched frame with a worst line
-  buffer slack of 244 clocks, but that build is in no listed test at this
-  width. On the min build (CACHE_KB 16, 8 reads) the same run needed 117.7
+  runs on the default build, where such a frame has the 40-line layout. A
+  testbench built by hand at MAX_LINE_WIDTH 640, CACHE_KB 64 and 24 reads
+  (`make tb-build-w640 TB_BUILDS=w640 TB_PARAMS_w640="640 64 24"`, then
+  `narrow` seed 70 with `+PERF`) held the input off for 252 clocks in the
+  tenth searched frame. In the 20-line layout the first block row of every
+  frame, which starts with an empty cache after the rotation and waits for
+  the previous vectors, leaves 29 to 282 clocks of line buffer slack. The
+  specification therefore gives the 640-pixel rate for the default build
+  only, and the 640-pixel build falls short of it at its own width. Fetching
+  the first vector rows when the frame opens rather than at its line 7
+  would recover about 130 clocks, and is not done. On the min build
+  (CACHE_KB 16, 8 reads) `fft_busy` at 640 x 1080 with `+PERF` needed 117.7
   clocks per block and held the input off for 487,506 clocks in a frame,
-  because the cache stalls the lookups, so the specification gives the rate
-  only for 64 KiB and 24 reads.
+  because the cache stalls the lookups.
 - `narrow` seed 79 (128 x 128, ten searched frames) fails on ERROR, which
   reads PEAK_LATE. With one window row the window's first block is the
   frame's first block, about 13 lines of 39.5 clocks after the frame
