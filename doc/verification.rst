@@ -709,8 +709,7 @@ width by height in pixels.
        frame is filtered, LAMBDA 255 (and CONF_GAIN 255 with
        ``+SNAPSHOT``, so that the mean confidence marks each publication),
        random timing, the expected HIST entry read in every third clock.
-       Above a σ of about 12 codes a half-pixel vector averages away more
-       SAD than LAMBDA 255 costs, so the blocks are no longer still.
+       Higher noise levels are run by ``hist_sigma``.
      - The largest HIST entry is 16 × 8 + floor(2σ/√π / 4), which is 129
        for σ 6 and 130 for σ 9, and holds at least half of the blocks
        (``measure histogram``). A HIST read in the clock of a publication
@@ -1049,9 +1048,8 @@ The rows follow the tables of the Design review document.
    * - Side lobes pass the range check and pull in a second band
      - ``traffic`` 50 to 58, with the peaks and the height rule in the
        model, and the NumPy peak check of the height rule
-     - Covered on the pans of ``traffic`` 50 to 53 and the multi-object
-       sequence of 54. ``traffic`` 55 to 58 are known failures (see
-       Targets).
+     - Covered on the pans of ``traffic`` 50 to 53 and 55 to 58 and the
+       multi-object sequence of 54 (see Targets)
    * - Fallback and seam need data that no unit holds
      - ``fallback``, ``objects``, bit-exact against the model
      - Covered by ``fallback`` 41 and ``objects`` 15
@@ -1075,7 +1073,39 @@ The rows follow the tables of the Design review document.
    * - A vertical pan of 24 lines reads the zero-vector band and the pan
        band
      - ``traffic`` 55 to 58
-     - Not met. ``traffic`` 55 to 58 are known failures (see Targets).
+     - Met since a frame has temporal candidates only after two searched
+       frames (see the next rows and Targets)
+   * - Temporal candidates of the frame after a restart pin the zero-vector
+       band beside the pan band
+     - ``traffic`` 50 to 58, bit-exact against the model, which has the
+       temporal candidate rule and reads previous records row by row. The
+       model's rule is checked by its self-test (case Previous records per
+       read beat).
+     - Covered. ``traffic`` 55 to 58 read 1.232, 1.197, 1.207 and 1.290
+       frame sizes, and 50 to 54 stay within their targets.
+   * - A static flat scene at sigma 32 leaves the histogram empty
+     - ``hist_sigma`` 73 to 78, HIST bit-exact against the model and the
+       sigma from the spread of the histogram. The model's still rule and
+       the low first peak are checked by its self-test (case Still block
+       and low first peak).
+     - Covered. Every block of every run is counted, and the sigma from
+       the spread is 15.81, 31.57 and 48.02 on the flat scene and 15.70,
+       31.82 and 47.77 on the textured one.
+   * - A frame restarted by a scene cut reads previous vectors and peaks
+     - ``cut_errors`` 72, bit-exact against the model, with the reads of
+       the errored VEC slot and the peak requests counted. The model
+       counts a peak answer for a frame that is not searched as bad in
+       every test, and its self-test checks the restarted frame (case
+       Restarted frame after a cut).
+     - Covered by ``cut_errors`` 72, whose restarted frame reads no byte of
+       the errored slot and makes no peak request, with 11 blocks of the
+       next frame degraded by the reference errors
+   * - A run of narrow searched frames holds the input off
+     - ``narrow`` 70, 71 and 79
+     - Covered at 640 pixels, where ``narrow`` 70 never held the input off
+       in eleven frames, and at 128 x 256, where ``narrow`` 71 held it off
+       for up to 7,521 clocks a frame without a lost pixel or an ERROR
+       bit. ``narrow`` 79 (128 x 128) sets PEAK_LATE, a known failure.
 
 Specification errors and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1134,8 +1164,9 @@ Specification errors and special cases
      - ``read_error`` drives the VEC and DEC error ranges, ``aux_errors``
        the DEC and SPEC ranges. The model's rules are checked by its
        self-test (cases DEC and SPEC read errors, SPEC write error).
-     - Covered by ``read_error`` 12 and 42 and ``aux_errors`` 48. No test
-       gives a vector read error to a frame restarted by a scene cut.
+     - Covered by ``read_error`` 12 and 42 and ``aux_errors`` 48. A vector
+       read error in a frame restarted by a scene cut is covered by
+       ``cut_errors`` 72, which checks that the frame reads nothing.
    * - More than 16 errored reference lines (ERROR_TABLE_FULL)
      - Cache unit test ``error_table``. ``status_random``, in which frames 1
        and 4 lose more reference lines than the table holds, compared
@@ -1232,12 +1263,12 @@ except where the row names another target.
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
        58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
        sequence), ``make model`` (replacement trace)
-     - Met on the pans at the four vertical phases with 1.257, 1.229, 1.224
-       and 1.333 frame sizes (``traffic`` 50 to 53), and on the multi-object
-       sequence with 1.437 (``traffic`` 54). Missed on the vertical and
-       diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
-       (``traffic`` 55 to 58, known failures). The trace model's figures
-       are in the Reference tile cache document, section Replacement trace.
+     - Met on the pans at the four vertical phases with 1.238, 1.188, 1.186
+       and 1.322 frame sizes (``traffic`` 50 to 53), on the vertical and
+       diagonal pans of 24 lines with 1.232, 1.197, 1.207 and 1.290
+       (``traffic`` 55 to 58), and on the multi-object sequence with 1.379
+       (``traffic`` 54). The trace model's figures are in the Reference
+       tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
      - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
@@ -1265,10 +1296,10 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Five lines of the test list are known failures, each with its reason in
+* Two lines of the test list are known failures, each with its reason in
   the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
-  on a half-pel pan against 6 dB. ``traffic`` default 55 to 58 miss 1.35 frame
-  sizes on 24-line vertical and diagonal pans.
+  on a half-pel pan against 6 dB. ``narrow`` default 79 sets PEAK_LATE on
+  128 x 128 frames.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a
@@ -1282,8 +1313,6 @@ Not verified yet
   of each range. The widest frame of the cache unit testbench is 1920
   pixels, except the edge reads of ``edges_wide``.
 * No test issues an APB address with bits 1 and 0 set or wraps a counter.
-  No test combines a vector read error with a frame restarted by a scene
-  cut.
 * The write stall limit is measured at one phase only (line 515 of a
   restarted frame), and no test fills the decimated-luma sample queue to
   its limit.

@@ -122,9 +122,10 @@ named in its row.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
-| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Input held off on 640 x 256 frames, the specification's narrowest sustained width, at the 1080p480 line period and blanking ratio, 128-clock read latency, no output backpressure | never | never in eleven frames, ten of them searched | `make test` (test `narrow`, seed 70) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.238, 1.188, 1.186 and 1.322 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.232, 1.197, 1.207 and 1.290 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans | `make test` (tests `traffic`, seeds 55 to 58) |
+| Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.379 frame sizes | `make test` (test `traffic`, seed 54) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
@@ -183,21 +184,14 @@ run in every `make test` and are reported as failures without failing it.
   target with the bilinear prediction the requirements fix, so the
   stimulus and its measurement need review. Without the per-texel term the
   same pan gains 5.41 dB, without it and the 4-pixel lattice 9.09 dB.
-- Reference read traffic on 24-line vertical and diagonal pans misses
-  1.35 frame sizes in the three-frame `traffic` runs (seeds 55 to 58, known
-  failures). The zero-vector region is now looked up only where the window
-  admits the fallback, but the first frame after the restart has no peaks,
-  finds vectors near zero, and the next frame reads the zero band again
-  through those temporal candidates. On a five-frame run of seed 55 the
-  frames after that settle at about 1.16 frame sizes, so the miss is the
-  start-up of a pan.
-- On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
-  the search engine, so a searched row of eight blocks takes about 490
-  clocks against 316 of input and the line buffer's lag grows by about 180
-  clocks a row. One 128-line frame fits in the 80-line layout
-  (`truncated_long` held at most 65 lines), but a run of searched narrow
-  frames would hold the input off. This is extrapolated from the measured
-  rate, and no test runs such a sequence.
+- Frames narrower than 640 pixels hold the input off, as the specification
+  allows. On 128 x 256 frames at the 1080p480 line period and blanking ratio
+  the input is held off for up to 7,521 clocks of every searched frame, with
+  every pixel and the memory image as the model expects and ERROR clear
+  (`narrow`, seed 71). On 128 x 128 frames, which have one window row, the
+  peaks of the next frame's first block come too early and ERROR reads
+  PEAK_LATE, against the specification's statement that no ERROR bit is set
+  below the narrowest sustained width (`narrow`, seed 79, a known failure).
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`), mostly the 80 entries of line meta and their
@@ -248,11 +242,6 @@ run in every `make test` and are reported as failures without failing it.
   the edge before that change. The decimated-luma burst queue keeps 68
   entries of 56 bits in flip-flops, and no test fills the sample queue to
   its limit.
-- A frame restarted by a scene cut still reads the previous vector rows,
-  asks for its peaks (the answers are dropped) and requests a cache
-  rotation without lookups. The model sets AUX_READ only for searched
-  blocks, so a vector read error in such a frame would differ, and no test
-  combines the two.
 - The RAM wrapper testbench runs the shapes 1024x36, 1024x32, 256x48,
   1920x10 and 4096x10, not every shape of the Memories table (the 128x256
   decimated-luma queue among them).
@@ -263,11 +252,11 @@ run in every `make test` and are reported as failures without failing it.
   process them can lose a late peak entry (Correlation and peak unit,
   Throughput). Late windows are reached at the top level only on frames of
   one window row (`peak_late`, `stats_pan` seed 62).
-- The histogram test needs a noise sigma of about 12 codes or less. Above
-  that a half-pixel vector averages away more SAD than LAMBDA 255 costs and
-  blocks stop being still. The snapshot check sees a publication only when
-  the confidence or PEAK_LATE outputs change, so whether a read falls in a
-  publication clock depends on the seed.
+- The histogram's snapshot check sees a publication only when the
+  confidence or PEAK_LATE outputs change, so whether a read falls in a
+  publication clock depends on the seed. The histogram at sigma 16, 32 and
+  48 is checked on still scenes without filtering only (`hist_sigma`), where
+  the reference carries the full noise.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
