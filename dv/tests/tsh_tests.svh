@@ -770,8 +770,8 @@ task automatic check_histogram();
   end
 endtask
 
-// A cut in frame 5 restarts frame 6. Frame 6 must read neither the previous vectors, which
-// return SLVERR, nor the peaks, and frame 7 reads a reference with two tiles that return SLVERR.
+// a cut in frame 5 restarts frame 6, which must read neither its errored previous vectors nor
+// its peaks, and frame 7 reads a reference with two errored tiles
 localparam int CUT_ERROR_FRAMES = 8;
 longint cut_vec_lo;
 longint cut_ref_lo;
@@ -856,9 +856,7 @@ task automatic check_cut_errors();
     tb_fail($sformatf("ERROR reads 0x%03h, expected REF_READ without AUX_READ", seen));
 endtask
 
-// A still scene, flat or of low contrast, with noise of sigma 16 to 48 codes. Nothing is
-// filtered, so the reference is the previous input and the difference of two frames has a mean
-// absolute value of 2 sigma / sqrt(pi).
+// still scene, flat or of low contrast, unfiltered so that the reference is the previous input
 int hist_contrast;
 
 localparam real SQRT_PI = 1.7724539;
@@ -921,9 +919,8 @@ task automatic check_hist_sigma();
     tb_fail($sformatf("the histogram gives sigma %0.2f for %0d", estimate, hist_sigma));
 endtask
 
-// Searched frames of a pan on narrow lines at the 1080p480 ratio of line period to active
-// beats and of blank to active lines. With +BELOW the frame is narrower than the
-// specification's limit, so the input may be held off but nothing may be lost.
+// searched frames on narrow lines at the 1080p480 line period and blanking ratio, and with
+// +BELOW narrower than the specification's limit, where the input may be held off
 int narrow_frames;
 bit narrow_below;
 
