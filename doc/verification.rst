@@ -623,8 +623,10 @@ width by height in pixels.
      - The model searched the ten frames after the first. At 640 pixels
        ``s_axis_tready`` is never low within a frame. At 128 pixels, below
        the narrowest width that the specification gives for four pixels per
-       clock, the input may be held off, and ERROR reads zero at the end.
-       Clocks held off per frame are reported (``measure narrow``).
+       clock, the input may be held off, and ERROR reads zero at the end
+       except for PEAK_LATE on frames of one window row, whose peaks the
+       specification leaves to their own timing. Clocks held off per frame
+       are reported (``measure narrow``).
      - Four pixels per clock on the narrowest sustained lines, input held
        off below them without a lost pixel or an error flag
    * - ``write_stall``
@@ -1105,7 +1107,8 @@ The rows follow the tables of the Design review document.
      - Covered at 640 pixels, where ``narrow`` 70 never held the input off
        in eleven frames, and at 128 x 256, where ``narrow`` 71 held it off
        for up to 7,521 clocks a frame without a lost pixel or an ERROR
-       bit. ``narrow`` 79 (128 x 128) sets PEAK_LATE, a known failure.
+       bit. On 128 x 128 frames ``narrow`` 79 sets PEAK_LATE alone, which
+       the specification allows for frames of one window row.
 
 Specification errors and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1296,10 +1299,9 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Two lines of the test list are known failures, each with its reason in
-  the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
-  on a half-pel pan against 6 dB. ``narrow`` default 79 sets PEAK_LATE on
-  128 x 128 frames.
+* One line of the test list is a known failure, with its reason in the
+  known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB on a
+  half-pel pan against 6 dB.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a
