@@ -995,13 +995,13 @@ The rows follow the tables of the Design review document.
        1080p480 raster),
        ``tsh_linebuf_chk.no_slot_overrun``, cover ``ring_full``
      - Covered at the 1080p480 raster by ``throughput``, which held at most
-       18 of the 20 line slots and never held the input off. On 128-pixel
+       17 of the 20 line slots and never held the input off. On 128-pixel
        lines the buffer holds 80 lines, and ``truncated_long`` 7 held at most
        65 of them.
    * - The predictor chain exceeds the 34-clock budget
      - ``throughput`` reports the figures that the matcher and search
        checkers print
-     - Measured, not checked. ``throughput`` reports 33.4 and 31.7 clocks
+     - Measured, not checked. ``throughput`` reports 33.4 and 31.8 clocks
        per block in the matcher of its two searched frames.
    * - The shared band of lines was undercounted
      - ``traffic`` 50 to 54, ``make model`` (replacement trace on pans at
@@ -1018,7 +1018,7 @@ The rows follow the tables of the Design review document.
        same property. Reads in flight in ``throughput``, six-beat share in
        the cache unit test ``full_load``.
      - The ID limit is covered by the checker in every test and proved at 8
-       IDs. ``throughput`` reports 10.05 reads in flight on average and 24 at
+       IDs. ``throughput`` reports 8.88 reads in flight on average and 24 at
        most. On the cache unit test's multi-object stream only 13% of the
        fills are six-beat reads, so the pixel-class IDs limit the fill rate.
    * - A base rewritten mid-frame, and a start of frame between the halves
@@ -1260,7 +1260,7 @@ except where the row names another target.
        read latency and no output backpressure
      - ``throughput`` (``+PERF``)
      - Met. The input was never held off in three frames at the 1080p480
-       raster, with 10.05 reads in flight on average and 24 at most.
+       raster, with 8.88 reads in flight on average and 24 at most.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to

@@ -123,7 +123,7 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 17 of 20 slots, 5,196 to 10,054 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 8.88 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.238, 1.188, 1.186 and 1.322 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.232, 1.197, 1.207 and 1.290 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans | `make test` (tests `traffic`, seeds 55 to 58) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.379 frame sizes | `make test` (test `traffic`, seed 54) |
