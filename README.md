@@ -220,8 +220,9 @@ run in every `make test` and are reported as failures without failing it.
   measured.
 - `hist_sigma` takes the noise sigma from the histogram only on still
   scenes without filtering (K_MIN and K_MAX 128), where the reference
-  carries the full noise of the input. A filtered reference carries less, so
-  the histogram then gives a lower sigma, and no test measures by how much.
+  carries the full noise of the input. A filtered reference carries less
+  noise, so the histogram then gives a lower sigma, and no test measures by
+  how much.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`), mostly the 80 entries of line meta and their
