@@ -128,7 +128,7 @@ named in its row.
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.232, 1.197, 1.207 and 1.290 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans | `make test` (tests `traffic`, seeds 55 to 58) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.379 frame sizes | `make test` (test `traffic`, seed 54) |
 | Input held off on ten searched frames of the narrowest sustained width, 640 x 256 at the 1080p480 line period and blanking scaled to the frame | never | never, ERROR 0 | `make test` (test `narrow`, seed 70) |
-| Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 68,943 and 34,069 clocks over ten searched frames, every beat matched the model. ERROR 0 at 128 x 256, PEAK_LATE at 128 x 128 (see the known issues) | `make test` (test `narrow`, seeds 71 and 79) |
+| Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 68,943 and 34,069 clocks over ten searched frames, every beat matched the model. ERROR 0 at 128 x 256, and PEAK_LATE alone at 128 x 128, whose one window row leaves the peaks to their own timing | `make test` (test `narrow`, seeds 71 and 79) |
 | Noise sigma from the spread of the published histogram, static flat and textured scenes | the input sigma within the tolerance of the test | 15.81, 31.57 and 48.02 (flat) and 15.70, 31.82 and 47.77 (25% contrast) against 16, 32 and 48, every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
@@ -207,12 +207,12 @@ run in every `make test` and are reported as failures without failing it.
   (CACHE_KB 16, 8 reads) `fft_busy` at 640 x 1080 with `+PERF` needed 117.7
   clocks per block and held the input off for 487,506 clocks in a frame,
   because the cache stalls the lookups.
-- `narrow` seed 79 (128 x 128, ten searched frames) fails on ERROR, which
-  reads PEAK_LATE. With one window row the window's first block is the
-  frame's first block, about 13 lines of 39.5 clocks after the frame
-  before ends, and the correlation of the window needs about 4,400 clocks.
-  The specification leaves the peaks of such frames to their own timing,
-  and the hold-off itself sets no bit.
+- On 128 x 128 frames (`narrow` seed 79) ERROR reads PEAK_LATE. With one
+  window row the window's first block is the frame's first block, about 13
+  lines of 39.5 clocks after the frame before ends, and the correlation of
+  the window needs about 4,400 clocks. The specification leaves the peaks
+  of such frames to their own timing, so the test accepts PEAK_LATE there
+  and no other bit.
 - The first block of a searched frame now waits in the matcher's gather
   stage for the reference of the frame before, and only then reads the
   previous vectors and asks for its peaks, because a scene cut in that
@@ -224,6 +224,11 @@ run in every `make test` and are reported as failures without failing it.
   across flat content (sky, a wall) those windows pin the zero-vector band
   as well, and no traffic test has flat regions, so their cost is not
   measured.
+- `hist_sigma` takes the noise sigma from the histogram only on still
+  scenes without filtering (K_MIN and K_MAX 128), where the reference
+  carries the full noise of the input. A filtered reference carries less
+  noise, so the histogram then gives a lower sigma, and no test measures by
+  how much.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`), mostly the 80 entries of line meta and their
