@@ -320,7 +320,7 @@ Storage
      - about 420
      - yes
 
-Yosys (``synth -noabc``) counts 1,712 flip-flops in the unit.
+``make synth-unit-tsh_stats`` counts 1,733 flip-flops in the unit.
 
 Checker
 -------
