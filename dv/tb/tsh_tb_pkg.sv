@@ -81,7 +81,8 @@ package tsh_tb_pkg;
     PATTERN_TEXTURE,
     PATTERN_RANDOM,
     PATTERN_RAMP,
-    PATTERN_FLAT
+    PATTERN_FLAT,
+    PATTERN_BAND
   } pattern_e;
 
   // test state
@@ -186,6 +187,60 @@ package tsh_tb_pkg;
     texture_ready = 1'b1;
   endfunction
 
+  // band-limited texture, a sum of plane waves that any frame can sample at any offset
+  localparam int BAND_WAVES = 64;
+  localparam int BAND_PLANES = 3;
+  localparam real BAND_LUMA_LIMIT = 0.125;
+  localparam real BAND_CHROMA_LIMIT = 0.0625;
+  localparam real BAND_LOWEST = 0.015625;
+  localparam real BAND_LUMA_RMS = 400.0;
+  localparam real BAND_CHROMA_RMS = 200.0;
+  localparam real PI = 3.14159265358979323846;
+
+  real band_fx[BAND_PLANES][BAND_WAVES];
+  real band_fy[BAND_PLANES][BAND_WAVES];
+  real band_phase[BAND_PLANES][BAND_WAVES];
+  real band_amplitude[BAND_PLANES][BAND_WAVES];
+
+  function automatic real unit_random(input int unsigned seed, input int index, input int draw);
+    return (real'(longint'(hash32(seed, index, draw))) + 0.5) / 4294967296.0;
+  endfunction
+
+  // Radii are drawn uniformly over the disc and amplitudes fall as 1/f, so the power
+  // spectrum falls as 1/f^2 up to the limit, as in natural pictures.
+  function automatic void band_build(input int unsigned seed);
+    for (int plane = 0; plane < BAND_PLANES; plane++) begin
+      real limit;
+      real rms;
+      real power;
+      limit = (plane == 0) ? BAND_LUMA_LIMIT : BAND_CHROMA_LIMIT;
+      rms   = (plane == 0) ? BAND_LUMA_RMS : BAND_CHROMA_RMS;
+      power = 0.0;
+      for (int k = 0; k < BAND_WAVES; k++) begin
+        real radius;
+        real angle;
+        radius = BAND_LOWEST + (limit - BAND_LOWEST) * $sqrt(unit_random(seed + plane, k, 1));
+        angle = 2.0 * PI * unit_random(seed + plane, k, 2);
+        band_fx[plane][k] = radius * $cos(angle);
+        band_fy[plane][k] = radius * $sin(angle);
+        band_phase[plane][k] = 2.0 * PI * unit_random(seed + plane, k, 3);
+        band_amplitude[plane][k] = limit / radius;
+        power += band_amplitude[plane][k] * band_amplitude[plane][k] / 2.0;
+      end
+      for (int k = 0; k < BAND_WAVES; k++) band_amplitude[plane][k] *= rms / $sqrt(power);
+    end
+  endfunction
+
+  function automatic int band_sample(input int plane, input real x, input real y);
+    real sum;
+    sum = 2048.0;
+    for (int k = 0; k < BAND_WAVES; k++) begin
+      sum += band_amplitude[plane][k] *
+          $cos(2.0 * PI * (band_fx[plane][k] * x + band_fy[plane][k] * y) + band_phase[plane][k]);
+    end
+    return clamp_code(int'(sum));
+  endfunction
+
   // one input frame: its shape at the port and its picture
   class tsh_frame;
     int width;
@@ -201,6 +256,9 @@ package tsh_tb_pkg;
     int offset_y = 0;
     bit half_x = 1'b0;
     bit half_y = 1'b0;
+    real band_x = 0.0;
+    real band_y = 0.0;
+    int band_picture[];
     int noise = 0;
     int unsigned noise_seed = 0;
     int flat_luma = 2048;
@@ -298,19 +356,34 @@ package tsh_tb_pkg;
         end
       end
 
-      // a half-pixel offset averages the neighbouring texels, rounded
-      luma   = 0;
-      chroma = 0;
-      for (int dy = 0; dy <= span_y; dy++) begin
-        for (int dx = 0; dx <= span_x; dx++) begin
-          index = ((ty + dy) & TEXTURE_MASK) * TEXTURE_SIZE + ((tx + dx) & TEXTURE_MASK);
-          luma += int'(texture_luma[index]);
-          chroma += (x & 1) ? int'(texture_cr[index]) : int'(texture_cb[index]);
+      if (pattern == PATTERN_BAND) begin
+        // each frame is rendered once, the first time a pixel of it is asked for
+        if (band_picture.size() == 0) begin
+          band_picture = new[width * height];
+          for (int py = 0; py < height; py++) begin
+            for (int px = 0; px < width; px++) begin
+              band_picture[py*width+px] = band_sample(0, px + band_x, py + band_y) |
+                  band_sample(1 + (px & 1), px + band_x, py + band_y) << SAMPLE_BITS;
+            end
+          end
         end
+        luma   = band_picture[y*width+x] & CODE_MAX;
+        chroma = band_picture[y*width+x] >> SAMPLE_BITS;
+      end else begin
+        // a half-pixel offset averages the neighbouring texels, rounded
+        luma   = 0;
+        chroma = 0;
+        for (int dy = 0; dy <= span_y; dy++) begin
+          for (int dx = 0; dx <= span_x; dx++) begin
+            index = ((ty + dy) & TEXTURE_MASK) * TEXTURE_SIZE + ((tx + dx) & TEXTURE_MASK);
+            luma += int'(texture_luma[index]);
+            chroma += (x & 1) ? int'(texture_cr[index]) : int'(texture_cb[index]);
+          end
+        end
+        texels = (span_x + 1) * (span_y + 1);
+        luma   = (luma + texels / 2) / texels;
+        chroma = (chroma + texels / 2) / texels;
       end
-      texels = (span_x + 1) * (span_y + 1);
-      luma   = (luma + texels / 2) / texels;
-      chroma = (chroma + texels / 2) / texels;
       if (scene & 1) luma = CODE_MAX - luma;
       if (pattern == PATTERN_FLAT) begin
         luma   = flat_luma;

@@ -52,6 +52,29 @@ module tsh_tb_tests #(
 
   initial rst_n = 1'b0;
 
+  // reference reads at the AXI port by burst length
+  longint reference_reads = 0;
+  longint reference_tile_reads = 0;
+  longint reference_half_reads = 0;
+  longint reference_read_beats = 0;
+  longint reference_tile_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tsh_tb_top.m_axi_arvalid && tsh_tb_top.m_axi_arready &&
+        longint'(tsh_tb_top.m_axi_araddr) >= REF_AREA &&
+        longint'(tsh_tb_top.m_axi_araddr) < REF_AREA + REF_BUFFERS * REF_SPAN) begin
+      int beats;
+      beats = int'(tsh_tb_top.m_axi_arlen) + 1;
+      reference_reads++;
+      reference_read_beats += beats;
+      if (beats >= TILE_BEATS) begin
+        reference_tile_reads++;
+        reference_tile_beats += beats;
+      end
+      if (beats == HALF_TILE_BEATS) reference_half_reads++;
+    end
+  end
+
   // bench access
 
   task automatic tick(input int count = 1);
@@ -817,6 +840,7 @@ module tsh_tb_tests #(
     test_name = name;
     void'($urandom(seed));
     texture_build(32'(seed) * 7 + 1);
+    band_build(32'(seed) * 7 + 1);
     frame_count = 0;
     add_regions();
     reset_dut();

@@ -83,6 +83,50 @@ task automatic check_filter_pan();
   if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
 endtask
 
+// The band-limited texture moves by (vx2, vy2) half pixels a frame. Every frame, at an
+// integer offset or not, evaluates the same plane waves at its own offset.
+function automatic tsh_frame band_panned(input int index, input int vx2, input int vy2,
+                                         input int noise = 32);
+  tsh_frame frame;
+  frame = new(frame_width, frame_height);
+  frame.pattern = PATTERN_BAND;
+  frame.band_x = real'(index * vx2) / 2.0;
+  frame.band_y = real'(index * vy2) / 2.0;
+  frame.noise = noise;
+  frame.noise_seed = hash32(seed, index, 17);
+  return frame;
+endfunction
+
+// the first frame is restarted, so eight frames are filtered
+task automatic test_band_pan();
+  pan_arguments(6, 2, 9, 32);
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE, REG_STATUS, REG_FRAME_OUT};
+  start_polling();
+  for (int k = 0; k < pan_frames; k++) send(band_panned(k, pan_vx, pan_vy, pan_noise));
+endtask
+
+task automatic check_band_pan();
+  real input_db;
+  real output_db;
+  real share;
+  for (int k = 1; k < pan_frames; k++) begin
+    measure_psnr(band_panned(k, pan_vx, pan_vy, pan_noise), band_panned(k, pan_vx, pan_vy, 0),
+                 input_db, output_db, k);
+    $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
+             output_db, output_db - input_db);
+  end
+  share = vector_share(vec_slot(pan_frames), pan_vx, pan_vy);
+  $display(
+      "measure psnr: band-limited pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      pan_vx, pan_vy, pan_frames - 1, input_db, output_db, output_db - input_db);
+  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
+           share, pan_vx, pan_vy);
+  if (output_db - input_db < 6.0) tb_fail($sformatf("PSNR gain %0.2f dB", output_db - input_db));
+  if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
+endtask
+
 // textured pan, towards or away from the frame edges and up to the vector range
 task automatic test_pan();
   pan_arguments(6, 2, 6, 32);
@@ -392,15 +436,38 @@ endtask
 // reference reads on a 1080p pan or the multi-object sequence, the first frame restarted
 int traffic_frames;
 bit traffic_objects;
+bit traffic_limits;
 int traffic_x;
 int traffic_y;
+
+// objects moving by the vector range limits, in pixels per frame
+localparam int LIMIT_COLUMNS = 4;
+localparam int LIMIT_ROWS = 3;
+localparam int LIMIT_MOTION_X[8] = '{48, -48, -48, 48, 48, 0, -48, 0};
+localparam int LIMIT_MOTION_Y[8] = '{24, -24, 24, -24, 0, 24, 0, -24};
+
+task automatic add_limit_objects(input tsh_frame frame, input int index);
+  int object_width;
+  int object_height;
+  if (!$value$plusargs("LIMIT_W=%d", object_width)) object_width = 384;
+  if (!$value$plusargs("LIMIT_H=%d", object_height)) object_height = 224;
+  for (int row = 0; row < LIMIT_ROWS; row++) begin
+    for (int column = 0; column < LIMIT_COLUMNS; column++) begin
+      int motion;
+      motion = (row * LIMIT_COLUMNS + column) % 8;
+      add_moving(frame, index, 96 + column * 480, 100 + row * 340, object_width, object_height,
+                 LIMIT_MOTION_X[motion], LIMIT_MOTION_Y[motion]);
+    end
+  end
+endtask
 
 task automatic test_traffic();
   if (!$value$plusargs("FRAMES=%d", traffic_frames)) traffic_frames = 3;
   if (!$value$plusargs("PAN_X=%d", traffic_x)) traffic_x = 8;
   if (!$value$plusargs("PAN_Y=%d", traffic_y)) traffic_y = 4;
   traffic_objects = $test$plusargs("OBJECTS");
-  if (traffic_objects) begin
+  traffic_limits  = $test$plusargs("LIMITS");
+  if (traffic_objects || traffic_limits) begin
     traffic_x = 4;
     traffic_y = 2;
   end
@@ -422,25 +489,69 @@ task automatic test_traffic();
       add_moving(frame, k, 100, 640, 200, 300, 0, -20);
       add_moving(frame, k, 1500, 860, 240, 120, -8, -12);
     end
+    if (traffic_limits) add_limit_objects(frame, k);
     send(frame);
+  end
+endtask
+
+// the input check of the throughput test, for the traffic runs at the same raster
+task automatic check_input_never_held();
+  for (int k = 0; k < tsh_tb_top.u_src.frame_stall.size(); k++) begin
+    $display("measure frame %0d: %0d clocks held off, tready low %0d clocks", k,
+             tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
+    if (tsh_tb_top.u_src.frame_stall[k] != 0) begin
+      tb_fail($sformatf(
+              "s_axis_tready low for %0d clocks with a beat offered in frame %0d",
+              tsh_tb_top.u_src.frame_stall[k],
+              k
+              ));
+    end
+    if (tsh_tb_top.u_src.frame_ready_low[k] != 0) begin
+      tb_fail(
+          $sformatf(
+          "s_axis_tready low for %0d clocks in frame %0d", tsh_tb_top.u_src.frame_ready_low[k], k));
+    end
   end
 endtask
 
 task automatic check_traffic();
   real   traffic;
   real   target;
+  real   tile_share;
+  real   tile_byte_share;
   string name;
   traffic = reference_traffic(traffic_frames - 1);
-  target = traffic_objects ? 2.5 : 1.35;
-  name = traffic_objects ? "multi-object sequence" :
-      $sformatf("pan (%s%0d, %s%0d)", traffic_x < 0 ? "" : "+", traffic_x, traffic_y < 0 ? "" : "+",
-                traffic_y);
+  target = (traffic_objects || traffic_limits) ? 2.5 : 1.35;
+  if (traffic_limits) name = "range-limit objects";
+  else if (traffic_objects) name = "multi-object sequence";
+  else
+    name = $sformatf(
+        "pan (%s%0d, %s%0d)",
+        traffic_x < 0 ? "" : "+",
+        traffic_x,
+        traffic_y < 0 ? "" : "+",
+        traffic_y
+    );
+  tile_share = reference_reads == 0 ? 0.0 :
+      100.0 * real'(reference_tile_reads) / real'(reference_reads);
+  tile_byte_share = reference_read_beats == 0 ? 0.0 :
+      100.0 * real'(reference_tile_beats) / real'(reference_read_beats);
   $display(
       "measure traffic %s: %0.3f frame sizes per searched frame against %0.2f, %0d reads, at most %0d and on average %0.2f in flight",
       name, traffic, target, tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
       real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  $display(
+      "measure reference reads %s: %0d reads, %0.1f%% of them and %0.1f%% of their beats in reads of a whole tile or more, %0d half-tile reads",
+      name, reference_reads, tile_share, tile_byte_share, reference_half_reads);
+  check_input_never_held();
   if (traffic == 0.0) tb_fail("no reference read was measured");
   if (traffic > target) tb_fail($sformatf("reference traffic %0.3f above %0.2f", traffic, target));
+  if (traffic_limits && traffic < 2.0) begin
+    tb_fail($sformatf(
+            "reference traffic %0.3f, so the sequence does not reach the 2 frame sizes it is built for",
+            traffic
+            ));
+  end
 endtask
 
 // tiles (5, 6) and (6, 6) of reference buffer 0 are read by frames 1 and 4
@@ -1547,6 +1658,7 @@ task automatic run_test(input string name);
     "restart_layout": test_restart_layout();
     "bypass": test_bypass();
     "filter_pan": test_filter_pan();
+    "band_pan": test_band_pan();
     "short_lines": test_short_lines();
     "long_lines": test_long_lines();
     "truncated_long": test_truncated_long();
@@ -1590,6 +1702,7 @@ task automatic check_test(input string name);
     "registers": check_registers_after();
     "write_error": check_write_error();
     "filter_pan": check_filter_pan();
+    "band_pan": check_band_pan();
     "pan": check_pan();
     "fallback": check_fallback();
     "read_error": check_read_error();
