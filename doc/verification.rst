@@ -117,7 +117,9 @@ Bus models
        frame, moving rectangles, a scene change that moves and inverts the
        texture, and added noise whose sigma is given in codes, or random,
        ramp or flat pixels. A pan offset can hold a half pixel, for which the
-       neighbouring texels are averaged. Timing is back to back, random gaps,
+       neighbouring texels are averaged. The band-limited texture (see
+       Band-limited texture) can be sampled at any offset. Timing is back
+       to back, random gaps,
        or a raster with a programmed line period and blanking. The default
        raster is the 1080p480 one, with a line period of 16,000/27 clocks and
        45 blank lines. The source records per frame the start and end clock,
@@ -153,6 +155,44 @@ Bus models
        first *N* mismatching bytes, each with the clock of the last write
        to its beat and the number of frames started by then, and the scene
        cuts that the model counts.
+
+Band-limited texture
+~~~~~~~~~~~~~~~~~~~~
+
+The pans of ``band_pan`` show one continuous texture, so that a frame at a
+half-pixel offset shows the same scene as a frame at an integer offset. Each
+of the planes Y, Cb and Cr is a sum of 64 plane waves around code 2048::
+
+   T(x, y) = 2048 + sum over k of a_k * cos(2 pi (u_k x + v_k y) + phi_k)
+
+The radius of (*u*\ :sub:`k`, *v*\ :sub:`k`) is drawn uniformly over the disc
+from 1/64 cycle per pixel to the band limit, and the direction and the phase
+uniformly. The amplitude falls as the inverse of the radius, so the power
+spectrum falls as 1/f² as in natural pictures, and the plane is scaled to
+400 codes rms for luma and 200 codes rms for each chroma plane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Band limit
+     - Reason
+   * - Y
+     - 1/8 cycle per pixel, one eighth of the sampling rate
+     - The Nyquist frequency of the decimated luma, so the correlation path
+       sees the texture without aliasing
+   * - Cb, Cr
+     - 1/16 cycle per pixel
+     - One eighth of the chroma sampling rate, because each of Cb and Cr is
+       sampled every second pixel
+
+Frame *k* of a pan of (*vx*, *vy*) half pixels per frame samples the texture
+at (*x* + *k* · *vx*/2, *y* + *k* · *vy*/2). The interpolator is the
+texture's own series evaluated at that offset, which is ideal band-limited
+interpolation and the same for every offset, integer or not. Each sample is
+rounded to the nearest code and limited to 0 to 4095, and the noise is then
+added as for the other pictures. Every draw is a hash of the seed, so a seed
+always gives the same texture.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -533,6 +573,19 @@ width by height in pixels.
        (``measure psnr``, ``measure vectors``)
      - Noise and vector targets after eight filtered frames, CONFIDENCE and
        PEAK_LATE on a pan
+   * - ``band_pan``
+     - default 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
+       512 x 256)
+     - 256 x 128 unless given, nine frames of the band-limited texture
+       panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
+       sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
+       At 7.5 pixels per frame about 40% of a 256 x 128 frame enters the
+       view during its last eight frames, so seed 74 runs on 512 x 256,
+       where about 21% does.
+     - The checks of ``filter_pan``. The gain of every filtered frame is
+       reported (``measure psnr frame``).
+     - Noise and vector targets on integer and sub-pixel pans of one
+       consistent scene
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
@@ -628,16 +681,27 @@ width by height in pixels.
    * - ``traffic``
      - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
        58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
-       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``
+       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``, and 59
+       (``+LIMITS +FRAMES=5 +TIMEOUT_CYCLES=5000000``)
      - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
        (+8, +7) pixel pan, of a vertical or diagonal pan of 24 lines, or of
        the multi-object sequence of the Reference tile cache document
        (section Replacement trace) on a (+4, +2) pan, noise of sigma 32
-       codes, read latency 128, output always ready
+       codes, read latency 128, output always ready. With ``+LIMITS`` the
+       (+4, +2) pan carries twelve objects of 384 x 224 pixels in a grid of
+       four columns 480 pixels apart and three rows 340 lines apart, moving
+       by the range limits (±48, ±24), (±48, 0) and (0, ±24) pixels per
+       frame, for five frames.
      - Reference bytes read per searched frame, divided by the frame size
-       of three bytes per pixel, at most 1.35 on a pan and 2.5 on the
-       multi-object sequence (``measure traffic``)
-     - Reference read traffic target at the four vertical phases mod 4
+       of three bytes per pixel, at most 1.35 on a pan and 2.5 on either
+       object sequence (``measure traffic``). ``s_axis_tready`` is never low
+       within a frame, as in ``throughput``. Reads in flight (peak and mean)
+       and the share of reference reads, and of their beats, that cover a
+       whole tile plane or more (six beats or more) are reported
+       (``measure reference reads``). Seed 59 must read at least 2 frame
+       sizes, or it does not load the cache as it is built to.
+     - Reference read traffic target at the four vertical phases mod 4,
+       throughput under heavy reference traffic
    * - ``read_error``
      - default 12 (SLVERR), 42 (DECERR, ``+RESP=3``)
      - 256 x 128, five frames of a (3, 1) pixel pan, random timing, busy
