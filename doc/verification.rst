@@ -1049,9 +1049,9 @@ The rows follow the tables of the Design review document.
    * - Side lobes pass the range check and pull in a second band
      - ``traffic`` 50 to 58, with the peaks and the height rule in the
        model, and the NumPy peak check of the height rule
-     - Covered on the pans of ``traffic`` 50 to 53 and the multi-object
-       sequence of 54. ``traffic`` 55 to 58 are known failures (see
-       Targets).
+     - Covered for the traffic target on the pans of ``traffic`` 50 to 53
+       and the multi-object sequence of 54. ``traffic`` 53 to 58 are known
+       failures (see Targets).
    * - Fallback and seam need data that no unit holds
      - ``fallback``, ``objects``, bit-exact against the model
      - Covered by ``fallback`` 41 and ``objects`` 15
@@ -1224,32 +1224,43 @@ except where the row names another target.
      - State
    * - Throughput of a sustained four pixels per clock with 128 clocks of
        read latency and no output backpressure
-     - ``throughput`` (``+PERF``)
-     - Met. The input was never held off in three frames at the 1080p480
-       raster, with 10.05 reads in flight on average and 24 at most.
+     - ``throughput`` (``+PERF``), ``traffic`` 50 to 59
+     - Met on the (4, 2) pixel pan of ``throughput``, where the input was
+       never held off in three frames at the 1080p480 raster, with 10.05
+       reads in flight on average and 24 at most, and on the pans of
+       ``traffic`` 50 to 52. Missed on ``traffic`` 53 to 59, known
+       failures, where the input is held off for 250 clocks on the (+8, +7)
+       pan, 99,604 clocks on the multi-object sequence, 163,245 to 351,951
+       clocks on the 24-line pans and 418,164 to 496,574 clocks in every
+       frame with peaks of the range-limit objects. At most 15.2% of the
+       reference reads of any sequence cover a whole tile plane.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
-       58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
-       sequence), ``make model`` (replacement trace)
+       58 (vertical and diagonal pans of 24 lines), 54 (multi-object
+       sequence) and 59 (range-limit objects), ``make model`` (replacement
+       trace)
      - Met on the pans at the four vertical phases with 1.257, 1.229, 1.224
        and 1.333 frame sizes (``traffic`` 50 to 53), and on the multi-object
-       sequence with 1.437 (``traffic`` 54). Missed on the vertical and
+       sequence with 1.437 (``traffic`` 54) and on the range-limit objects
+       with 2.178 (``traffic`` 59). Missed on the vertical and
        diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
        (``traffic`` 55 to 58, known failures). The trace model's figures
        are in the Reference tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
-     - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
-       cut)
-     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB and
-       ``pan_restart`` 6.46 dB from reset and 6.47 dB after the cut. Missed
-       on the half-pel pan of ``filter_pan`` 43, a known failure at
-       1.55 dB.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
+       (from reset and after a cut)
+     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB,
+       ``band_pan`` 70 7.09 dB and ``pan_restart`` 6.46 dB from reset and
+       6.47 dB after the cut. Missed on every half-pel pan, known failures:
+       ``filter_pan`` 43 at 1.55 dB, and ``band_pan`` 71 to 74 at 2.57,
+       2.47, 3.14 and 2.41 dB.
    * - At least 95% of vectors within half a pixel of the true motion
-     - ``filter_pan`` 4 and 43, ``pan_restart``
-     - Met. ``filter_pan`` 4 and 43 reach 100%, and ``pan_restart`` 99.2%
-       from reset and 98.8% after the cut.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
+     - Met. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73 reach 100%,
+       ``band_pan`` 74 99.9%, and ``pan_restart`` 99.2% from reset and
+       98.8% after the cut.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth``, outside CI
@@ -1265,10 +1276,13 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Five lines of the test list are known failures, each with its reason in
+* Twelve lines of the test list are known failures, each with its reason in
   the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
-  on a half-pel pan against 6 dB. ``traffic`` default 55 to 58 miss 1.35 frame
-  sizes on 24-line vertical and diagonal pans.
+  on a half-pel pan against 6 dB, and ``band_pan`` default 71 to 74 gain 2.41
+  to 3.14 dB on half-pel pans of the band-limited texture. ``traffic``
+  default 55 to 58 miss 1.35 frame sizes on 24-line vertical and diagonal
+  pans, and ``traffic`` default 53 to 59 hold the input off at the
+  1080p480 raster.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a

@@ -121,14 +121,17 @@ named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames. Line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most | `make test` (test `throughput`, `+PERF`) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in three frames of the (4, 2) pixel pan of `throughput`, with the line buffer at most 18 of 20 slots, 5,196 to 10,268 clocks from a frame's first input beat to its first output beat, 33.4, 33.9 and 34.6 clocks per block in the matcher, MC fetch and filter of the first searched frame, 10.05 reads in flight on average and 24 at most. Never in three frames of the (+8, +4), (+8, +5) and (+8, +6) pixel pans (`traffic` 50 to 52). Missed on the (+8, +7) pan for 250 clocks (`traffic` 53), on the multi-object sequence for 99,604 clocks (`traffic` 54), on the 24-line vertical and diagonal pans for 163,245 to 351,951 clocks (`traffic` 55 to 58), each in its second searched frame, and on the range-limit objects for 418,164 to 496,574 clocks in each of frames 2 to 4 (`traffic` 59), see the known issues | `make test` (test `throughput` with `+PERF`, tests `traffic` seeds 50 to 59) |
+| Reference reads that cover a whole tile plane or more (six beats or more) | reported | 13.6%, 14.8%, 15.2% and 5.9% of the reads on the pans of `traffic` 50 to 53, 6.5% on the multi-object sequence (54), 3.0% to 3.6% on the 24-line pans (55 to 58) and 4.5% on the range-limit objects (59). Every other reference read is a three-beat half tile | `make test` (tests `traffic`, seeds 50 to 59) |
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.257, 1.229, 1.224 and 1.333 frame sizes on a (+8, +4) to (+8, +7) pixel pan of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.719, 1.541, 1.583 and 1.767 frame sizes on (0, +24), (0, -24), (+24, -24) and (-16, +24) pixel pans, missed (see the known issues) | `make test` (tests `traffic`, seeds 55 to 58) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.437 frame sizes | `make test` (test `traffic`, seed 54) |
+| Reference read traffic on twelve objects moving by the vector range limits, five frames | at most 2.5 frame sizes | 2.178 frame sizes, 17.17 reads in flight on average and 24 at most | `make test` (test `traffic`, seed 59) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
+| The same on a 256 x 128 band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame, and on 512 x 256 by (7.5, -3.5) | at least 6 dB | 7.09 dB on the integer pan. Missed on the half-pel pans with 2.57, 2.47, 3.14 and 2.41 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
 | The same, pan with peaks taken after a restart | at least 6 dB | 6.46 dB | `make test` (test `pan_restart`, seed 45) |
-| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans, 99.2% on `pan_restart` | `make test` (tests `filter_pan`, `pan_restart`) |
+| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,860 clocks to spare, 4,473 clocks per window | `make test` (test `fft_busy`, seed 61) |
@@ -183,6 +186,22 @@ run in every `make test` and are reported as failures without failing it.
   target with the bilinear prediction the requirements fix, so the
   stimulus and its measurement need review. Without the per-texel term the
   same pan gains 5.41 dB, without it and the 4-pixel lattice 9.09 dB.
+  The same motion on the band-limited texture of `band_pan`, whose frames
+  are all rendered the same way, misses as well (next item).
+- On half-pel pans of the band-limited texture the PSNR gain after eight
+  frames is 2.57, 2.47, 3.14 and 2.41 dB against 6 dB, although at least
+  99.9% of the vectors are right (`band_pan`, seeds 71 to 74, known
+  failures). The integer pan of seed 70 gains 7.09 dB. The bilinear
+  half-pel prediction attenuates the texture near its band limit by up to
+  15% a frame. That error is below one sigma, so the filter takes it for
+  noise and keeps k near K_MIN, and the blur then compounds through the
+  recursive reference. From a noise-free input the output of seed 71 is
+  26.6 codes rms off the picture. In an instrumented copy of the model, a
+  6-tap half-pel luma interpolator in the SAD and the MC prediction brings
+  seeds 71, 73 and 74 to 7.26, 7.36 and 6.50 dB and seed 72 to 5.55 dB,
+  while a tighter filter gate loses the integer pan. The requirements fix
+  bilinear interpolation, so meeting the target on such pans needs a
+  change of the specification.
 - Reference read traffic on 24-line vertical and diagonal pans misses
   1.35 frame sizes in the three-frame `traffic` runs (seeds 55 to 58, known
   failures). The zero-vector region is now looked up only where the window
@@ -191,6 +210,17 @@ run in every `make test` and are reported as failures without failing it.
   through those temporal candidates. On a five-frame run of seed 55 the
   frames after that settle at about 1.16 frame sizes, so the miss is the
   start-up of a pan.
+- The input is held off at the 1080p480 raster with 128 clocks of read
+  latency on every traffic sequence but the three lightest pans: for 250
+  clocks on the (+8, +7) pan (`traffic` 53), 99,604 clocks on the
+  multi-object sequence (54), 163,245 to 351,951 clocks on the 24-line pans
+  (55 to 58), all in the second searched frame, and 418,164 to 496,574
+  clocks in every frame with peaks of the range-limit objects (59), all
+  known failures. At most 15.2% of the reference reads cover a whole tile
+  plane, and the others are three-beat half tiles, so the 24 read IDs
+  carry too few beats per clock at that latency. Longer reference reads
+  are not built yet. The range-limit sequence reads 2.178 frame sizes,
+  within the 2.5 of the target.
 - On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
   the search engine, so a searched row of eight blocks takes about 490
   clocks against 316 of input and the line buffer's lag grows by about 180
