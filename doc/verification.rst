@@ -682,7 +682,7 @@ width by height in pixels.
      - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
        58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
        (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``, and 59
-       (``+LIMITS +FRAMES=5 +TIMEOUT_CYCLES=5000000``)
+       (``+LIMITS +FRAMES=5 +TIMEOUT_CYCLES=5000000 +WALL_SECONDS=1800``)
      - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
        (+8, +7) pixel pan, of a vertical or diagonal pan of 24 lines, or of
        the multi-object sequence of the Reference tile cache document
