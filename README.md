@@ -217,9 +217,10 @@ run in every `make test` and are reported as failures without failing it.
   (55 to 58), all in the second searched frame, and 418,164 to 496,574
   clocks in every frame with peaks of the range-limit objects (59), all
   known failures. At most 15.2% of the reference reads cover a whole tile
-  plane, and the others are three-beat half tiles, so the 24 read IDs
-  carry too few beats per clock at that latency. Longer reference reads
-  are not built yet. The range-limit sequence reads 2.178 frame sizes,
+  plane, and the others are three-beat half tiles, so 24 read IDs at 128
+  clocks of latency carry at most about 0.55 beats a clock. The mean reads
+  in flight rise from 9.7 to 10.1 on the passing pans to 11.4 to 17.2 on
+  the failing sequences. Longer reference reads are not built yet. The range-limit sequence reads 2.178 frame sizes,
   within the 2.5 of the target.
 - On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
   the search engine, so a searched row of eight blocks takes about 490
