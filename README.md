@@ -220,7 +220,11 @@ run in every `make test` and are reported as failures without failing it.
   plane, and the others are three-beat half tiles, so 24 read IDs at 128
   clocks of latency carry at most about 0.55 beats a clock. The mean reads
   in flight rise from 9.7 to 10.1 on the passing pans to 11.4 to 17.2 on
-  the failing sequences. Longer reference reads are not built yet. The range-limit sequence reads 2.178 frame sizes,
+  the failing sequences. With `+PERF`, the input stalls of seeds 53 and
+  54 come with a full line buffer, and on the rows of seed 54 that hold it
+  off the matcher takes 45 to 50 clocks per block, against 39.5 at the
+  raster, with 4,600 to 5,600 clocks of cache lookup stalls per block row.
+  Longer reference reads are not built yet. The range-limit sequence reads 2.178 frame sizes,
   within the 2.5 of the target.
 - On 128-pixel lines the matcher averages 56.3 clocks per block, held up by
   the search engine, so a searched row of eight blocks takes about 490
