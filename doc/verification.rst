@@ -117,7 +117,9 @@ Bus models
        frame, moving rectangles, a scene change that moves and inverts the
        texture, and added noise whose sigma is given in codes, or random,
        ramp or flat pixels. A pan offset can hold a half pixel, for which the
-       neighbouring texels are averaged. Timing is back to back, random gaps,
+       neighbouring texels are averaged. The band-limited texture (see
+       Band-limited texture) can be sampled at any offset. Timing is back
+       to back, random gaps,
        or a raster with a programmed line period and blanking. The default
        raster is the 1080p480 one, with a line period of 16,000/27 clocks and
        45 blank lines. The source records per frame the start and end clock,
@@ -153,6 +155,44 @@ Bus models
        first *N* mismatching bytes, each with the clock of the last write
        to its beat and the number of frames started by then, and the scene
        cuts that the model counts.
+
+Band-limited texture
+~~~~~~~~~~~~~~~~~~~~
+
+The pans of ``band_pan`` show one continuous texture, so that a frame at a
+half-pixel offset shows the same scene as a frame at an integer offset. Each
+of the planes Y, Cb and Cr is a sum of 64 plane waves around code 2048::
+
+   T(x, y) = 2048 + sum over k of a_k * cos(2 pi (u_k x + v_k y) + phi_k)
+
+The radius of (*u*\ :sub:`k`, *v*\ :sub:`k`) is drawn uniformly over the disc
+from 1/64 cycle per pixel to the band limit, and the direction and the phase
+uniformly. The amplitude falls as the inverse of the radius, so the power
+spectrum falls as 1/f² as in natural pictures, and the plane is scaled to
+400 codes rms for luma and 200 codes rms for each chroma plane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Band limit
+     - Reason
+   * - Y
+     - 1/8 cycle per pixel, one eighth of the sampling rate
+     - The Nyquist frequency of the decimated luma, so the correlation path
+       sees the texture without aliasing
+   * - Cb, Cr
+     - 1/16 cycle per pixel
+     - One eighth of the chroma sampling rate, because each of Cb and Cr is
+       sampled every second pixel
+
+Frame *k* of a pan of (*vx*, *vy*) half pixels per frame samples the texture
+at (*x* + *k* · *vx*/2, *y* + *k* · *vy*/2). The interpolator is the
+texture's own series evaluated at that offset, which is ideal band-limited
+interpolation and the same for every offset, integer or not. Each sample is
+rounded to the nearest code and limited to 0 to 4095, and the noise is then
+added as for the other pictures. Every draw is a hash of the seed, so a seed
+always gives the same texture.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -533,6 +573,19 @@ width by height in pixels.
        (``measure psnr``, ``measure vectors``)
      - Noise and vector targets after eight filtered frames, CONFIDENCE and
        PEAK_LATE on a pan
+   * - ``band_pan``
+     - default 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
+       512 x 256)
+     - 256 x 128 unless given, nine frames of the band-limited texture
+       panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
+       sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
+       At 7.5 pixels per frame about 40% of a 256 x 128 frame enters the
+       view during its last eight frames, so seed 74 runs on 512 x 256,
+       where about 21% does.
+     - The checks of ``filter_pan``. The gain of every filtered frame is
+       reported (``measure psnr frame``).
+     - Noise and vector targets on integer and sub-pixel pans of one
+       consistent scene
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
@@ -644,16 +697,27 @@ width by height in pixels.
    * - ``traffic``
      - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
        58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
-       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``
+       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``, and 59
+       (``+LIMITS +FRAMES=5 +TIMEOUT_CYCLES=5000000 +WALL_SECONDS=1800``)
      - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
        (+8, +7) pixel pan, of a vertical or diagonal pan of 24 lines, or of
        the multi-object sequence of the Reference tile cache document
        (section Replacement trace) on a (+4, +2) pan, noise of sigma 32
-       codes, read latency 128, output always ready
+       codes, read latency 128, output always ready. With ``+LIMITS`` the
+       (+4, +2) pan carries twelve objects of 384 x 224 pixels in a grid of
+       four columns 480 pixels apart and three rows 340 lines apart, moving
+       by the range limits (±48, ±24), (±48, 0) and (0, ±24) pixels per
+       frame, for five frames.
      - Reference bytes read per searched frame, divided by the frame size
-       of three bytes per pixel, at most 1.35 on a pan and 2.5 on the
-       multi-object sequence (``measure traffic``)
-     - Reference read traffic target at the four vertical phases mod 4
+       of three bytes per pixel, at most 1.35 on a pan and 2.5 on either
+       object sequence (``measure traffic``). ``s_axis_tready`` is never low
+       within a frame, as in ``throughput``. Reads in flight (peak and mean)
+       and the share of reference reads, and of their beats, that cover a
+       whole tile plane or more (six beats or more) are reported
+       (``measure reference reads``). Seed 59 must read at least 2 frame
+       sizes, or it does not load the cache as it is built to.
+     - Reference read traffic target at the four vertical phases mod 4,
+       throughput under heavy reference traffic
    * - ``read_error``
      - default 12 (SLVERR), 42 (DECERR, ``+RESP=3``)
      - 256 x 128, five frames of a (3, 1) pixel pan, random timing, busy
@@ -1050,6 +1114,9 @@ The rows follow the tables of the Design review document.
    * - Side lobes pass the range check and pull in a second band
      - ``traffic`` 50 to 58, with the peaks and the height rule in the
        model, and the NumPy peak check of the height rule
+     - Covered for the traffic target on the pans of ``traffic`` 50 to 53
+       and the multi-object sequence of 54. ``traffic`` 53 to 58 are known
+       failures (see Targets).
      - Covered on the pans of ``traffic`` 50 to 53 and 55 to 58 and the
        multi-object sequence of 54 (see Targets)
    * - Fallback and seam need data that no unit holds
@@ -1258,6 +1325,29 @@ except where the row names another target.
      - State
    * - Throughput of a sustained four pixels per clock with 128 clocks of
        read latency and no output backpressure
+     - ``throughput`` (``+PERF``), ``traffic`` 50 to 59
+     - Met on the (4, 2) pixel pan of ``throughput``, where the input was
+       never held off in three frames at the 1080p480 raster, with 10.05
+       reads in flight on average and 24 at most, and on the pans of
+       ``traffic`` 50 to 52. Missed on ``traffic`` 53 to 59, known
+       failures, where the input is held off for 250 clocks on the (+8, +7)
+       pan, 99,604 clocks on the multi-object sequence, 163,245 to 351,951
+       clocks on the 24-line pans and 418,164 to 496,574 clocks in every
+       frame with peaks of the range-limit objects. At most 15.2% of the
+       reference reads of any sequence cover a whole tile plane.
+   * - Reference read traffic of at most 1.35 times the frame size on
+       global pans and at most 2.5 times on a multi-object sequence
+     - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
+       58 (vertical and diagonal pans of 24 lines), 54 (multi-object
+       sequence) and 59 (range-limit objects), ``make model`` (replacement
+       trace)
+     - Met on the pans at the four vertical phases with 1.257, 1.229, 1.224
+       and 1.333 frame sizes (``traffic`` 50 to 53), and on the multi-object
+       sequence with 1.437 (``traffic`` 54) and on the range-limit objects
+       with 2.178 (``traffic`` 59). Missed on the vertical and
+       diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
+       (``traffic`` 55 to 58, known failures). The trace model's figures
+       are in the Reference tile cache document, section Replacement trace.
      - ``throughput`` (``+PERF``)
      - Met. The input was never held off in three frames at the 1080p480
        raster, with 8.88 reads in flight on average and 24 at most.
@@ -1274,16 +1364,18 @@ except where the row names another target.
        tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
-     - ``filter_pan`` 4 and 43, ``pan_restart`` (from reset and after a
-       cut)
-     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB and
-       ``pan_restart`` 6.46 dB from reset and 6.47 dB after the cut. Missed
-       on the half-pel pan of ``filter_pan`` 43, a known failure at
-       1.55 dB.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
+       (from reset and after a cut)
+     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB,
+       ``band_pan`` 70 7.09 dB and ``pan_restart`` 6.46 dB from reset and
+       6.47 dB after the cut. Missed on every half-pel pan, known failures:
+       ``filter_pan`` 43 at 1.55 dB, and ``band_pan`` 71 to 74 at 2.57,
+       2.47, 3.14 and 2.41 dB.
    * - At least 95% of vectors within half a pixel of the true motion
-     - ``filter_pan`` 4 and 43, ``pan_restart``
-     - Met. ``filter_pan`` 4 and 43 reach 100%, and ``pan_restart`` 99.2%
-       from reset and 98.8% after the cut.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
+     - Met. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73 reach 100%,
+       ``band_pan`` 74 99.9%, and ``pan_restart`` 99.2% from reset and
+       98.8% after the cut.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth``, outside CI
@@ -1299,6 +1391,13 @@ except where the row names another target.
 Not verified yet
 ----------------
 
+* Twelve lines of the test list are known failures, each with its reason in
+  the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
+  on a half-pel pan against 6 dB, and ``band_pan`` default 71 to 74 gain 2.41
+  to 3.14 dB on half-pel pans of the band-limited texture. ``traffic``
+  default 55 to 58 miss 1.35 frame sizes on 24-line vertical and diagonal
+  pans, and ``traffic`` default 53 to 59 hold the input off at the
+  1080p480 raster.
 * One line of the test list is a known failure, with its reason in the
   known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB on a
   half-pel pan against 6 dB.
