@@ -183,6 +183,29 @@ run in every `make test` and are reported as failures without failing it.
   target with the bilinear prediction the requirements fix, so the
   stimulus and its measurement need review. Without the per-texel term the
   same pan gains 5.41 dB, without it and the 4-pixel lattice 9.09 dB.
+- On band-limited half-pel pans the PSNR gain after eight frames misses
+  6 dB although every vector is right. `make test` (test `band_pan`)
+  measures 2.57, 2.47, 3.14 and 2.41 dB on seeds 71 to 74, and the integer
+  pan of seed 70 gains 7.09 dB. The bilinear half-pel prediction attenuates
+  the texture by less than one sigma a step (0.85 at 1/8 cycle in both
+  axes), so the gain stays near K_MIN, the blurred prediction becomes the
+  next reference and the loss builds up in the recursion. Two sets of
+  changes were tried in modified copies of the reference model outside the
+  repository, and neither is in the design. The first tightened the gate
+  for every pixel, which took the integer pan down to 1.65 dB, and replaced
+  the bilinear interpolator by a 6-tap one, which the requirements do not
+  allow and which still left seed 72 at 5.55 dB. The second changed the
+  filter alone in blocks whose vector has a half-pel component. A gain
+  floor, a gate offset or a finer noise scale there reached at most 3.79,
+  3.44, 4.42 and 3.60 dB on seeds 71 to 74. A gain computed from the true
+  blur error of each pixel, which no hardware can know, reached 5.29, 4.71,
+  5.96 and 4.90 dB, so no per-pixel gain on the present error terms meets
+  the target. The best rule found takes the correction from the 3x3
+  smoothed signed error, limited to lie between the prediction and cur, and
+  reached 6.28, 5.40, 7.03 and 5.84 dB with the integer pans at 7.13 dB
+  (`band_pan` seed 70), 7.05 dB (`filter_pan` seed 4) and 6.48 dB
+  (`pan_restart`). It still misses seeds 72 and 74, so the filter is
+  unchanged.
 - Reference read traffic on 24-line vertical and diagonal pans misses
   1.35 frame sizes in the three-frame `traffic` runs (seeds 55 to 58, known
   failures). The zero-vector region is now looked up only where the window
