@@ -202,7 +202,7 @@ run in every `make test` and are reported as failures without failing it.
   5.96 and 4.90 dB, so no per-pixel gain on the present error terms meets
   the target. The best rule found takes the correction from the 3x3
   smoothed signed error, limited to lie between the prediction and cur, and
-  reached 6.28, 5.40, 7.03 and 5.84 dB with the integer pans at 7.13 dB
+  reached 6.28, 5.40, 7.00 and 5.84 dB with the integer pans at 7.13 dB
   (`band_pan` seed 70), 7.05 dB (`filter_pan` seed 4) and 6.48 dB
   (`pan_restart`). It still misses seeds 72 and 74, so the filter is
   unchanged.
