@@ -191,16 +191,16 @@ run in every `make test` and are reported as failures without failing it.
   axes), so the gain stays near K_MIN, the blurred prediction becomes the
   next reference and the loss builds up in the recursion. Two sets of
   changes were tried in modified copies of the reference model outside the
-  repository, and neither is in the design. The first tightened the gate
-  for every pixel, which took the integer pan down to 1.65 dB, and replaced
-  the bilinear interpolator by a 6-tap one, which the requirements do not
-  allow and which still left seed 72 at 5.55 dB. The second changed the
+  repository, and neither is in the design. The first tried a tighter gate
+  for every pixel, which took the integer pan down to 1.65 dB, and, on its
+  own, a 6-tap half-pel interpolator, which the requirements do not allow
+  and which still left seed 72 at 5.55 dB. The second changed the
   filter alone in blocks whose vector has a half-pel component. A gain
   floor, a gate offset or a finer noise scale there reached at most 3.79,
   3.44, 4.42 and 3.60 dB on seeds 71 to 74. A gain computed from the true
   blur error of each pixel, which no hardware can know, reached 5.29, 4.71,
-  5.96 and 4.90 dB, so no per-pixel gain on the present error terms meets
-  the target. The best rule found takes the correction from the 3x3
+  5.96 and 4.90 dB, which suggests that no per-pixel gain on the present
+  error terms can meet the target. The best rule found takes the correction from the 3x3
   smoothed signed error, limited to lie between the prediction and cur, and
   reached 6.28, 5.40, 7.00 and 5.84 dB with the integer pans at 7.13 dB
   (`band_pan` seed 70), 7.05 dB (`filter_pan` seed 4) and 6.48 dB
