@@ -20,7 +20,7 @@ sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params
 
 .PHONY: all ci lint elab test formal mutants
 all: ci
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 

@@ -1,14 +1,16 @@
-COV_ROOT := $(CURDIR)/$(BUILD)/coverage
 COV_DIR := $(CURDIR)/dv/coverage
-COV_JOBS ?= 2
 COV_MINIMUM ?= 90
+COV_REPORT = $(COV_DIR)/run_coverage.sh $(TB_LOG_DIR) $(TB_TEST_LIST) "$(TB_COVERAGE_BUILDS)" \
+	$(COV_MINIMUM) $(CURDIR)/$(BUILD)/coverage
 
-.PHONY: coverage coverage-build
+# the top-level runs of make test give the coverage, so the list runs once
+TB_COVERAGE_BUILDS := default
 
-coverage-build:
-	$(MAKE) -f dv/tb/tb.mk TB_BUILD_ROOT=$(COV_ROOT)/tb TB_JOBS=$(COV_JOBS) TB_CFLAGS= \
-		TB_EXTRA_VFLAGS="--coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 $(COV_DIR)/tsh_coverage.vlt" \
-		tb-build-default
+.PHONY: coverage coverage-report
 
-coverage: coverage-build
-	$(COV_DIR)/run_coverage.sh $(COV_ROOT) $(COV_JOBS) $(COV_MINIMUM)
+coverage: test-top
+	$(COV_REPORT)
+
+# the figures of the last test-top run, without running it
+coverage-report:
+	$(COV_REPORT)

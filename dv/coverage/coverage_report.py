@@ -4,22 +4,37 @@ import argparse
 import collections
 import fnmatch
 import os
+import re
 import sys
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+# the macro simulation models stand in for the PDK's memories and are not design
+MACRO_MODELS = "rtl/common/macros/"
 
 
 def read_points(path):
     points = []
     with open(path, encoding="utf-8", errors="replace") as data:
-        for line in data:
-            if not line.startswith("C '"):
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("# SystemC::Coverage"):
                 continue
-            key, _, count = line.rstrip("\n").rpartition("' ")
+            match = POINT.match(line)
+            if not match:
+                sys.exit(f"coverage: FAIL {path}:{number}: line not understood: {line[:80]}")
             fields = {}
-            for item in key[3:].split("\x01"):
-                if "\x02" in item:
-                    name, _, value = item.partition("\x02")
-                    fields[name] = value
-            fields["count"] = int(count)
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                name, separator, value = item.partition("\x02")
+                if not separator:
+                    sys.exit(f"coverage: FAIL {path}:{number}: field not understood: {item[:80]}")
+                fields[name] = value
+            for name in ("f", "l", "t"):
+                if name not in fields:
+                    sys.exit(f"coverage: FAIL {path}:{number}: point without its {name} field")
+            fields["count"] = int(match.group(2))
             points.append(fields)
     return points
 
@@ -31,22 +46,40 @@ def read_exclusions(path):
             words = line.split()
             if not words or words[0].startswith("#"):
                 continue
-            if len(words) < 5:
-                sys.exit(f"{path}:{number}: an exclusion needs file, lines, type and a reason")
+            if len(words) < 5 or words[3] not in ("line", "branch", "any"):
+                sys.exit(f"coverage: FAIL {path}:{number}: an exclusion needs file, first and "
+                         "last line, type and a reason")
             exclusions.append((words[0], int(words[1]), int(words[2]), words[3]))
     return exclusions
 
 
-def excluded(point, exclusions):
+def read_cover_points(path):
+    listed = []
+    with open(path, encoding="utf-8") as listing:
+        for number, line in enumerate(listing, 1):
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) == 2:
+                listed.append((words[0], words[1], None))
+            elif len(words) >= 4 and words[2] == "missed":
+                listed.append((words[0], words[1], " ".join(words[3:])))
+            else:
+                sys.exit(f"coverage: FAIL {path}:{number}: a cover point is a module and a "
+                         "label, optionally followed by missed and its reason")
+    return listed
+
+
+def excluded(path, point, exclusions):
     for pattern, first, last, kind in exclusions:
-        if (fnmatch.fnmatch(point["f"], "*" + pattern) and first <= int(point["l"]) <= last
+        if (fnmatch.fnmatch(path, pattern) and first <= int(point["l"]) <= last
                 and kind in ("any", point["t"])):
             return True
     return False
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return 100.0 * hit / total if total else 100.0
 
 
 def main():
@@ -59,24 +92,24 @@ def main():
     parser.add_argument("--worst", type=int, default=12)
     args = parser.parse_args()
 
-    rtl = os.path.join(os.path.abspath(args.root), "rtl") + os.sep
+    root = os.path.abspath(args.root)
     points = read_points(args.data)
     exclusions = read_exclusions(args.exclusions)
+    listed = read_cover_points(args.cover_points)
 
     # a point is hit when any instance of its module hit it
     merged = {}
-    skipped = 0
+    excluded_count = 0
     for point in points:
-        if point.get("t") not in ("line", "branch"):
+        if point["t"] not in ("line", "branch"):
             continue
-        path = os.path.abspath(os.path.join(args.root, point["f"]))
-        if not path.startswith(rtl):
+        path = os.path.relpath(os.path.abspath(os.path.join(root, point["f"])), root)
+        if not path.startswith("rtl" + os.sep) or path.startswith(MACRO_MODELS):
             continue
-        if excluded(point, exclusions):
-            skipped += 1
+        if excluded(path, point, exclusions):
+            excluded_count += 1
             continue
-        key = (os.path.relpath(path, args.root), point["l"], point.get("n", ""), point["t"],
-               point.get("o", ""))
+        key = (path, point["l"], point.get("n", ""), point["t"], point.get("o", ""))
         merged[key] = merged.get(key, 0) + point["count"]
 
     files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
@@ -93,27 +126,34 @@ def main():
                 sums[kind][1] += files[path][kind][1]
         return sums
 
-    failed = []
     overall = total(files)
     if overall["line"][1] == 0 or overall["branch"][1] == 0:
-        sys.exit(f"coverage: no line or branch point of {rtl} in {args.data}")
+        sys.exit(f"coverage: FAIL no line or branch point of rtl/ in {args.data}")
 
-    print("coverage by directory (line, branch)")
-    directories = sorted({os.path.dirname(path) for path in files})
-    for directory in directories:
-        sums = total([path for path in files if os.path.dirname(path) == directory])
-        print(f"  {directory:16s} {percent(*sums['line']):6.1f}% of {sums['line'][1]:5d}"
-              f"  {percent(*sums['branch']):6.1f}% of {sums['branch'][1]:5d}")
-    print(f"  {'rtl':16s} {percent(*overall['line']):6.1f}% of {overall['line'][1]:5d}"
-          f"  {percent(*overall['branch']):6.1f}% of {overall['branch'][1]:5d}")
-    print(f"  {skipped} points excluded by {args.exclusions}")
+    def row(name, sums):
+        low = [kind for kind in ("line", "branch") if percent(*sums[kind]) < args.minimum]
+        mark = "  under " + " and ".join(low) if low else ""
+        return (f"  {name:20s} {percent(*sums['line']):6.1f}% of {sums['line'][1]:5d}"
+                f"  {percent(*sums['branch']):6.1f}% of {sums['branch'][1]:5d}{mark}")
 
-    print("worst files by line coverage")
+    print("coverage by unit (lines, branches)")
+    units = sorted({path.split(os.sep)[1] for path in files})
+    for unit in units:
+        print(row("rtl/" + unit, total([path for path in files if path.split(os.sep)[1] == unit])))
+    print(row("rtl", overall))
+    print(f"  macro simulation models left out, {excluded_count} points excluded by "
+          f"{os.path.basename(args.exclusions)}")
+
+    print("worst files by lines")
     ranked = sorted(files, key=lambda path: percent(*files[path]["line"]))
     for path in ranked[:args.worst]:
-        print(f"  {path:40s} {percent(*files[path]['line']):6.1f}% of {files[path]['line'][1]:5d}"
-              f"  {percent(*files[path]['branch']):6.1f}% of {files[path]['branch'][1]:5d}")
+        print(row(path, files[path]))
+    print("worst files by branches")
+    ranked = sorted(files, key=lambda path: percent(*files[path]["branch"]))
+    for path in ranked[:args.worst]:
+        print(row(path, files[path]))
 
+    failed = []
     for kind in ("line", "branch"):
         if percent(*overall[kind]) < args.minimum:
             failed.append(f"{kind} coverage of rtl/ {percent(*overall[kind]):.1f}% "
@@ -122,22 +162,27 @@ def main():
     # cover points from the list, every instance hit
     instances = collections.defaultdict(list)
     for point in points:
-        if point.get("t") == "user":
+        if point["t"] == "user":
             module = point.get("page", "").partition("/")[2]
             instances[(module, point.get("o", ""))].append(point)
     print("cover points")
-    with open(args.cover_points, encoding="utf-8") as listing:
-        for line in listing:
-            words = line.split()
-            if not words or words[0].startswith("#"):
-                continue
-            found = instances.get((words[0], words[1]), [])
-            hit = sum(1 for point in found if point["count"] > 0)
-            state = "hit" if found and hit == len(found) else "MISSED"
-            print(f"  {words[0]:18s} {words[1]:30s} {hit} of {len(found)} instances {state}")
-            if state != "hit":
-                failed.append(f"cover point {words[0]} {words[1]} hit in {hit} of "
-                              f"{len(found)} instances")
+    hit_count = 0
+    known_count = 0
+    for module, label, reason in listed:
+        found = instances.get((module, label), [])
+        hit = sum(1 for point in found if point["count"] > 0)
+        reached = bool(found) and hit == len(found)
+        if reached:
+            hit_count += 1
+            state = "hit" if reason is None else "hit, listed as missed"
+        elif reason is not None:
+            known_count += 1
+            state = "missed, listed: " + reason
+        else:
+            state = "MISSED"
+            failed.append(f"cover point {module} {label} hit in {hit} of {len(found)} instances")
+        print(f"  {module:20s} {label:34s} {hit} of {len(found)} instances {state}")
+    print(f"  {hit_count} of {len(listed)} hit, {known_count} missed and listed with a reason")
 
     for reason in failed:
         print(f"coverage: FAIL {reason}")

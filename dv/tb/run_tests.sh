@@ -14,7 +14,7 @@ label=${TB_RESULT_LABEL:+$TB_RESULT_LABEL: }
 error_limit=${TB_ERROR_LIMIT:-100}
 
 mkdir -p "$log_dir"
-rm -f "$log_dir"/*.log "$log_dir"/*.result
+rm -f "$log_dir"/*.log "$log_dir"/*.result "$log_dir"/*.dat
 
 run_one() {
   local index=$1 name=$2 build=$3 seed=$4
@@ -33,12 +33,10 @@ run_one() {
     echo "FAIL $name: no testbench build $build [$build seed $seed]" > "$log_dir/$index.result"
     return
   fi
-  local coverage=()
-  if [ -n "${TB_COVERAGE_DIR:-}" ]; then
-    coverage=(+verilator+coverage+file+"$TB_COVERAGE_DIR/$tag.dat")
-  fi
+  # an instrumented build writes its coverage data here, and any other ignores the name
   timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" "${coverage[@]}" "$@" > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" \
+    +verilator+coverage+file+"$log_dir/$tag.dat" "$@" > "$log" 2>&1
   rc=$?
   line=$(grep -m1 -E "^(PASS $name\$|FAIL $name:)" "$log")
   if [ "$rc" -eq 124 ]; then

@@ -10,6 +10,13 @@ TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 TB_CFLAGS ?= -CFLAGS -O2
 
+# Builds named here are instrumented, and every run of them writes its coverage data
+# next to its log. The slow code is compiled at -O0 and without TB_CFLAGS, because
+# the coverage tables take far longer to compile with optimization.
+TB_COVERAGE_BUILDS ?=
+TB_COVERAGE_VFLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 \
+	$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
+
 # the peak table monitor needs the correlation unit in the top, which its file list shows
 TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,0)
 TB_DEFINES := $(if $(filter 1,$(TB_CORRELATION)),+define+TSH_TB_CORRELATION)
@@ -44,7 +51,9 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
 	-I$(TSH_ROOT)/dv/tests \
-	$(TB_CFLAGS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
+
+tb_build_vflags = $(if $(filter $1,$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE_VFLAGS),$(TB_CFLAGS))
 
 # the model is C, so it is compiled as C and linked in
 vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))
@@ -53,19 +62,26 @@ $(TB_BUILD_ROOT)/model/%.o: %.c $(wildcard $(TSH_ROOT)/dv/model/*.h)
 	mkdir -p $(dir $@)
 	$(TB_CC) -O2 -std=c11 -I$(TSH_ROOT)/dv/model -I$(TB_VERILATOR_ROOT)/include/vltstd -c $< -o $@
 
-.PHONY: tb-build test-top test-long $(addprefix tb-build-,$(TB_BUILDS))
+.PHONY: tb-build test-top test-long tb-flags-force $(addprefix tb-build-,$(TB_BUILDS))
 
 tb-build: $(addprefix tb-build-,$(TB_BUILDS))
 
 $(addprefix tb-build-,$(TB_BUILDS)): tb-build-%: $(TB_BUILD_ROOT)/%/Vtsh_tb_top
 
+# a build whose flags changed is built again
+$(TB_BUILD_ROOT)/%/flags: tb-flags-force
+	@mkdir -p $(dir $@)
+	@echo '$(call tb_build_vflags,$*) $(TB_EXTRA_VFLAGS)' | cmp -s - $@ || \
+		echo '$(call tb_build_vflags,$*) $(TB_EXTRA_VFLAGS)' > $@
+
 # the file list must exist, so a missing one fails the build
 $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_tests.svh \
-		$(TB_CHECKERS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) $(TB_RTL_SRCS)
+		$(TB_CHECKERS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) $(TB_RTL_SRCS) $(TB_BUILD_ROOT)/%/flags \
+		$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
 	@test -n "$(TB_MODEL_SRCS)" || { echo "tb: no model sources in dv/model"; exit 1; }
 	@test -n "$(TB_PARAMS_$*)" || { echo "tb: no parameter set named $*"; exit 1; }
 	mkdir -p $(TB_BUILD_ROOT)/$*
-	cd $(TSH_ROOT) && $(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD_ROOT)/$*/obj \
+	cd $(TSH_ROOT) && $(VERILATOR) $(TB_VFLAGS) $(call tb_build_vflags,$*) -Mdir $(TB_BUILD_ROOT)/$*/obj \
 		+define+TSH_MAX_LINE_WIDTH=$(word 1,$(TB_PARAMS_$*)) \
 		+define+TSH_CACHE_KB=$(word 2,$(TB_PARAMS_$*)) \
 		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) $(TB_DEFINES) \
