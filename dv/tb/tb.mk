@@ -69,6 +69,7 @@ tb-build: $(addprefix tb-build-,$(TB_BUILDS))
 $(addprefix tb-build-,$(TB_BUILDS)): tb-build-%: $(TB_BUILD_ROOT)/%/Vtsh_tb_top
 
 # a build whose flags changed is built again
+.PRECIOUS: $(TB_BUILD_ROOT)/%/flags
 $(TB_BUILD_ROOT)/%/flags: tb-flags-force
 	@mkdir -p $(dir $@)
 	@echo '$(call tb_build_vflags,$*) $(TB_EXTRA_VFLAGS)' | cmp -s - $@ || \
