@@ -39,17 +39,39 @@ def read_points(path):
     return points
 
 
-def read_exclusions(path):
+def function_lines(root, path, name):
+    pattern = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    first = None
+    with open(os.path.join(root, path), encoding="utf-8") as source:
+        for number, line in enumerate(source, 1):
+            if first is None and pattern.search(line):
+                first = number
+            elif first is not None and re.match(r"^\s*endfunction\b", line):
+                return first, number
+    return None
+
+
+def read_exclusions(path, root):
     exclusions = []
     with open(path, encoding="utf-8") as listing:
         for number, line in enumerate(listing, 1):
             words = line.split()
             if not words or words[0].startswith("#"):
                 continue
-            if len(words) < 5 or words[3] not in ("line", "branch", "any"):
-                sys.exit(f"coverage: FAIL {path}:{number}: an exclusion needs file, first and "
-                         "last line, type and a reason")
-            exclusions.append((words[0], int(words[1]), int(words[2]), words[3]))
+            where = f"{path}:{number}"
+            if len(words) >= 4 and words[1] == "function":
+                if not os.path.isfile(os.path.join(root, words[0])):
+                    sys.exit(f"coverage: FAIL {where}: no file {words[0]}")
+                found = function_lines(root, words[0], words[2])
+                if found is None:
+                    sys.exit(f"coverage: FAIL {where}: no function {words[2]} in {words[0]}")
+                exclusions.append((words[0], found[0], found[1], "any"))
+            elif len(words) >= 5 and words[1].isdigit() and words[2].isdigit() and \
+                    words[3] in ("line", "branch", "any"):
+                exclusions.append((words[0], int(words[1]), int(words[2]), words[3]))
+            else:
+                sys.exit(f"coverage: FAIL {where}: an exclusion is a file with a function name or "
+                         "with first and last line and type, followed by its reason")
     return exclusions
 
 
@@ -94,7 +116,7 @@ def main():
 
     root = os.path.abspath(args.root)
     points = read_points(args.data)
-    exclusions = read_exclusions(args.exclusions)
+    exclusions = read_exclusions(args.exclusions, root)
     listed = read_cover_points(args.cover_points)
 
     # a point is hit when any instance of its module hit it
@@ -133,7 +155,7 @@ def main():
     def row(name, sums):
         low = [kind for kind in ("line", "branch") if percent(*sums[kind]) < args.minimum]
         mark = "  under " + " and ".join(low) if low else ""
-        return (f"  {name:20s} {percent(*sums['line']):6.1f}% of {sums['line'][1]:5d}"
+        return (f"  {name:40s} {percent(*sums['line']):6.1f}% of {sums['line'][1]:5d}"
                 f"  {percent(*sums['branch']):6.1f}% of {sums['branch'][1]:5d}{mark}")
 
     print("coverage by unit (lines, branches)")

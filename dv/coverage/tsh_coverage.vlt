@@ -1,6 +1,8 @@
 `verilator_config
 
-// the testbench and the macro simulation models are not measured, so they are not instrumented
+// Only rtl/ is measured. The checkers keep their cover properties, because
+// coverage_off leaves user points in place.
 coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/tests/*"
+coverage_off -file "*/dv/checkers/*"
 coverage_off -file "*/rtl/common/macros/*"
