@@ -58,7 +58,7 @@ bind tsh_fft tsh_fft_cover u_fft_cover (
     .column_shifted      (state == PROC_FORWARD_COLUMNS && column_shift != '0),
     .row_shifted         (state == PROC_INVERSE_ROWS && row_shift != '0),
     .forward_then_inverse(state == PROC_FORWARD_COLUMNS && write_count == PASS_POINTS),
-    .inverse_then_forward(take && state == PROC_INVERSE_ROWS)
+    .inverse_then_forward(sample_fire && state == PROC_INVERSE_ROWS)
 );
 
 bind tsh_corr tsh_corr_cover u_corr_cover (

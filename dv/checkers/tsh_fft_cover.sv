@@ -18,7 +18,8 @@ module tsh_fft_cover (
   shift_before_inverse_rows :
   cover property (@(posedge clk) disable iff (!rst_n) row_shifted);
 
-  // transform directions back to back
+  // Transform directions back to back. The next window is taken only from idle, one clock
+  // after the inverse row pass, so its samples loading during that pass mark the overlap.
   forward_then_inverse_transform :
   cover property (@(posedge clk) disable iff (!rst_n) forward_then_inverse);
 
