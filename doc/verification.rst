@@ -252,7 +252,8 @@ Cover properties are written in the line buffer checker (``ring_full``,
 ``c_incomplete_row``, ``c_write_error``, ``c_retire_waits_for_response``).
 The cache checker has nine more (``cover_luma_set_pinned`` to
 ``cover_luma_fill_full``), and the checker of the decimated-luma queue two
-(``queue_half_full``, ``queue_at_room_limit``). ``make coverage`` reports
+(``queue_half_full``, ``queue_at_room_limit``). Every unit also has a cover
+module of its own (see Unit cover properties). ``make coverage`` reports
 whether each point of its list is reached (see Coverage). The two queue
 points are not in that list.
 
@@ -366,112 +367,225 @@ Runs
      - no
      - Synthesis of the default build with cell and macro area per unit
    * - ``make coverage``
-     - no
-     - The default testbench build with line, branch and user coverage, the
-       runs of ``dv/coverage/tests.list``, and the figures of rtl/ against
-       90% (see Coverage)
+     - yes
+     - Line, branch and cover point figures merged from the ``test-top``
+       runs of the instrumented default build, against 90% of the lines and
+       branches of rtl/ (see Coverage)
 
 Coverage
 --------
 
-``make coverage`` builds the default testbench into ``build/coverage`` with
-``--coverage-line --coverage-user``, which gives line, branch and cover
-property points. The testbench and test files are left out of the
-instrumentation by ``dv/coverage/tsh_coverage.vlt``, and the model is C, so
-only the RTL and the checkers are measured. The slow (initialization) code of
-this build is compiled with ``-O0``, because its coverage tables take far
-longer to compile with optimization than the rest of the build.
+Coverage is taken from the top-level runs of ``make test``, so the test list
+runs once in ``make ci``. The default testbench build is compiled with
+``--coverage-line --coverage-user`` (the builds named by
+``TB_COVERAGE_BUILDS``, which ``dv/coverage/coverage.mk`` sets to default),
+which gives line, branch and cover property points. Every run of it writes
+its data file beside its log (``build/tb/logs``, one file per line of the
+test list). The min and max builds are not instrumented.
+``dv/coverage/tsh_coverage.vlt`` keeps the testbench, the tests, the
+checkers and the macro simulation models out of the line and branch
+instrumentation, while the cover properties of the checkers are still
+counted. The slow (initialization) code of the instrumented build is compiled
+with ``-O0`` and without ``TB_CFLAGS``, because its coverage tables take far
+longer to compile with optimization.
 
-The target runs every line of ``dv/coverage/tests.list``, a part of the
-top-level list chosen to finish within ten minutes at two jobs, through the
-test runner. Each run writes its own data file, and only the runs that pass
-are merged with ``verilator_coverage``. ``coverage_report.py`` reads the
-merged file and counts a point as hit when any instance of its module hit
-it. It reports line and branch coverage of rtl/ per directory and the worst
-files, and fails the target when either is below 90% (``COV_MINIMUM``), when
-a cover point of ``dv/coverage/cover_points.list`` is missed in any instance,
-when no point of rtl/ is found, or when a test of the list fails. Points can
-be excluded only by a line of ``dv/coverage/exclusions.list`` with its
-reason. The list holds no exclusion.
+``make coverage`` depends on ``test-top`` and then merges the data files of
+the passing runs of the default build with ``verilator_coverage``.
+``make coverage-report`` does the same for the last run without starting it.
+``coverage_report.py`` counts a point as hit when any instance of its module
+hit it, and reports lines and branches for every unit (directory of rtl/),
+for all of rtl/ and for the worst files. The target fails in any of these
+cases:
 
-The cover points are the cover properties of the line buffer, writer and
-cache checkers. Each is listed by checker module and label.
+* a line of the test list for the default build has no log, or its run
+  passed without leaving a data file,
+* no run of the default build passed,
+* a line of a data file, of the exclusion list or of the cover point list
+  cannot be parsed,
+* the lines or the branches of rtl/ are below 90% (``COV_MINIMUM``),
+* a cover point of ``dv/coverage/cover_points.list`` is missed in an
+  instance and is not marked there as missed with its reason.
+
+Runs that fail, the known failures among them, are left out of the merge
+and named in the report. The macro simulation models (rtl/common/macros) are
+left out of the figures, because they stand in for the PDK's memories. Every
+further exclusion is a line of ``dv/coverage/exclusions.list`` with its
+reason.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The instrumented build spends about three times the CPU time of the plain
+default build on the same line of the test list. The table gives the CPU
+seconds that Verilator reports at the end of each run. Both builds ran the
+lines with one job each, within a few minutes of each other, on the shared
+machine under a steady load, and the instrumented build is the one that
+``dv/coverage/tsh_coverage.vlt`` describes. Most of the counts come from
+loops over cache sets and ways that are evaluated in every clock. An
+earlier build that also instrumented the checkers took 3.9 times the plain
+CPU time on the first four lines.
 
 .. list-table::
    :header-rows: 1
 
-   * - Directory
+   * - Test
+     - Plain build (s)
+     - Instrumented build (s)
+     - Ratio
+   * - ``pan`` default 30
+     - 6.9
+     - 24.7
+     - 3.6
+   * - ``random`` default 101
+     - 9.7
+     - 26.2
+     - 2.7
+   * - ``read_error`` default 12
+     - 4.6
+     - 15.9
+     - 3.5
+   * - ``scene_cut`` default 13
+     - 12.5
+     - 45.5
+     - 3.6
+   * - ``first_frame_layout`` default 24
+     - 6.5
+     - 15.2
+     - 2.3
+   * - ``write_stall`` default 60
+     - 32.4
+     - 97.9
+     - 3.0
+   * - All six
+     - 72.6
+     - 225.4
+     - 3.1
+
+The default build runs 65 of the 77 lines of the test list, so ``test-top`` in ``make ci`` takes about three times its plain CPU
+time. Whether ``make ci`` then stays within 35 minutes on eight cores and
+100 minutes on two has not been measured here. Where it does not, the
+1080p480 raster tests (``throughput``, ``traffic``, ``write_stall`` and
+``fft_busy``) are the candidates for an uninstrumented build of the same
+parameters, because they take most of the time and reached no point that
+the other lines do not reach (see Results).
+
+Results
+~~~~~~~
+
+The figures below were taken by ``dv/coverage/run_coverage.sh``, the script
+of ``make coverage-report``, on the runs of 60 of the 65 lines of the test
+list for the default build. 59 of them passed and were merged, and the known
+failure ``filter_pan`` default 43 is left out. The other five lines did not
+run, ``traffic`` default 53 because it was still running and ``traffic``
+default 55 to 58 because they are known failures. The runs were made with
+``TB_TEST_TIMEOUT=5400`` on a build that also instrumented the checkers,
+which changes no point of rtl/. Verilator counts a line point for each block
+of statements and a branch point for each arm of an ``if``, ``case`` or
+``?:``.
+
+Every unit reaches 90% of its lines and of its branches, and all of rtl/
+reaches 98.7% of 965 line points and 97.5% of 1,900 branch points. The
+exclusion list leaves out 28 functions: 24 whose arms end in ``return``, which Verilator 5.052 never
+counts however often they run (shown on a small example), and the four
+constant functions with which the RAM wrappers choose their macro shape at
+elaboration. Without them rtl/ reaches 96.1% of the lines and 96.3% of the
+branches, and rtl/common, the lines of rtl/linebuf and
+rtl/mcfetch and the branches of rtl/corr are below 90%. The lowest units are
+the branches of rtl/corr (91.3%), whose pipeline stages are never held in
+these runs (the ``else`` arms of ``if (move)``), and of rtl/cache (94.4%). The worst files are ``tsh_cache_walk`` (80.0% of 5 lines)
+and, for branches, ``tsh_corr_norm`` (65.0% of 40), ``tsh_corr_product``
+(72.7% of 22) and ``tsh_cache_chroma_port`` (80.0% of 30).
+
+The eight 1080p480 runs among them (``throughput``, ``fft_busy`` default
+61, ``write_stall`` default 60 and 61, ``traffic`` default 50 to 52 and 54)
+added no line, branch or cover point to those of the other lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Lines
      - Branches
    * - rtl/axi/
      - 100.0% of 28
      - 100.0% of 32
    * - rtl/cache/
-     - 97.8% of 135
-     - 91.7% of 312
+     - 97.6% of 125
+     - 94.4% of 286
    * - rtl/common/
-     - 66.7% of 21
-     - 84.2% of 38
+     - 100.0% of 14
+     - 100.0% of 32
    * - rtl/corr/
-     - 97.0% of 100
-     - 89.9% of 238
+     - 97.9% of 96
+     - 91.3% of 230
    * - rtl/ctrl/
-     - 98.2% of 57
-     - 93.8% of 80
+     - 100.0% of 55
+     - 100.0% of 72
    * - rtl/fft/
      - 98.9% of 87
      - 98.5% of 134
    * - rtl/filter/
-     - 100.0% of 121
-     - 98.3% of 230
+     - 100.0% of 127
+     - 99.6% of 242
    * - rtl/ingress/
-     - 100.0% of 41
-     - 98.9% of 92
+     - 100.0% of 44
+     - 99.1% of 106
    * - rtl/linebuf/
-     - 100.0% of 22
-     - 100.0% of 34
+     - 100.0% of 27
+     - 100.0% of 38
    * - rtl/matcher/
-     - 97.4% of 195
-     - 98.4% of 366
+     - 97.5% of 198
+     - 99.0% of 382
    * - rtl/mcfetch/
-     - 83.1% of 65
+     - 100.0% of 51
      - 100.0% of 98
    * - rtl/stats/
-     - 95.7% of 23
-     - 96.3% of 82
+     - 100.0% of 23
+     - 97.6% of 82
    * - rtl/top/
-     - 100.0% of 4
-     - 100.0% of 4
+     - 100.0% of 2
+     - 100.0% of 2
    * - rtl/writer/
-     - 97.6% of 84
-     - 100.0% of 162
+     - 97.7% of 88
+     - 99.4% of 164
    * - All of rtl/
-     - 96.5% of 983
-     - 96.0% of 1,902
+     - 98.7% of 965
+     - 97.5% of 1,900
 
-Verilator counts a line point for each block of statements and a branch
-point for each arm of an ``if`` or ``case``. The table gives the figures of
-the ten runs of the coverage list, which all passed and took 11 minutes
-25 seconds at two jobs on a machine shared with other builds. They were taken
-with ``dv/coverage/run_coverage.sh``, the run half of the target, on an
-instrumented build whose slow code was compiled with ``-O0`` by hand. The
-build half of ``make coverage`` with its present compiler flags has not been
-run. Line and branch coverage are above 90% in every directory except
-rtl/common (the RAM wrappers), the lines of rtl/mcfetch and the branches of
-rtl/corr. The worst files are ``tsh_ram_1r1w`` (20% of lines), ``tsh_ram_sp``
-(25%), ``tsh_mcfetch`` (73.1%), ``tsh_cache_walk`` (83.3%) and
-``tsh_stats_stage`` (83.3%), and for branches ``tsh_corr_product`` (70.8%)
-and ``tsh_cache`` (81.2%).
+Of the 68 listed cover points, 63 are hit in these runs, and one more on a
+later build (see ``inverse_then_forward_transform`` below). The four
+other points below are missed and marked so in
+``dv/coverage/cover_points.list``, so the target passes with them.
 
-Of the 17 listed cover points, ``shared_ports_collide``,
-``c_retire_waits_for_response``, ``cover_luma_set_pinned``,
-``cover_chroma_set_pinned``, ``cover_error_table_full`` and
-``cover_rotation_with_fills`` were not reached, so the target fails.
-``cover_fallback`` is not listed, because an oversized footprint can occur
-only at ``CACHE_KB`` 16 (Reference tile cache document, section Oversized
-footprints) and the coverage build has 64. ``status_random``, which drives
-more errored reference lines than the error table holds, is not in the
-coverage list.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason, and the test that would reach it
+   * - ``tsh_writer_chk.c_retire_waits_for_response``
+     - The last write responses of a frame return before its last output
+       line leaves in every test. A test that holds ``awready`` and
+       ``wready`` across the end of a frame would reach it.
+   * - ``tsh_cache_chk.cover_luma_set_pinned``, ``cover_chroma_set_pinned``
+     - No top-level frame pins every way of a set of the 64 KiB cache. The
+       cache unit tests ``set_full`` and ``m2`` reach it.
+   * - ``tsh_matcher_cover.eight_candidates``
+     - No scene of the test list gives a block four admitted peaks, two
+       neighbour peaks, the zero vector and a temporal vector that are all
+       more than two half pixels apart. A scene with four objects moving
+       differently inside one window would reach it.
+   * - ``tsh_fft_cover.inverse_then_forward_transform``
+     - Missed in these runs, because its first form (the next window taken
+       during the inverse row pass) cannot occur. The engine takes a window
+       only from idle, one clock after that pass. The point now marks the
+       next window's samples loading during the inverse row pass, and
+       ``pan`` default 30 and 32 reach it on the rebuilt default build,
+       on which the whole list has not run.
+
+``cover_fallback`` of the cache checker is not listed, because an oversized
+footprint can occur only at ``CACHE_KB`` 16 (Reference tile cache document,
+section Oversized footprints) and the instrumented build has 64.
 
 The formal properties are also written as concurrent assertions in the
 arbiter checker, so they run in every top-level test. The protocol models,
@@ -830,6 +944,181 @@ full. A property that is checked whenever its case occurs, in a test that
 does not force the case, is listed as checked but not forced. Checker
 properties are named as checker module and label.
 
+Unit cover properties
+~~~~~~~~~~~~~~~~~~~~~
+
+Every unit has a cover module in ``dv/checkers`` (``tsh_<unit>_cover``),
+bound by ``tsh_cover_binds.sv``. The modules read unit internals but check
+nothing. The matcher's points are bound to the search engine
+``tsh_search``, which takes the decisions that they name. The statistics and
+top-level points are bound to ``tsh_top``, because they need the APB port
+or several units. The MC fetch and top-level points reach the cache only
+through its read ports and its AXI fill interface, so that they do not
+depend on the cache's tags or MSHRs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 52
+
+   * - Module
+     - Label
+     - Reached when
+   * - ``tsh_matcher_cover``
+     - ``best_zero``
+     - The zero vector is the best candidate when the candidate phase of a block ends
+   * - ``tsh_matcher_cover``
+     - ``best_temporal``
+     - The previous frame's co-located vector is the best candidate
+   * - ``tsh_matcher_cover``
+     - ``best_window_peak``
+     - One of the four peaks of the block's own window is the best candidate
+   * - ``tsh_matcher_cover``
+     - ``best_neighbour_peak``
+     - The best peak of a neighbouring window (side or near) is the best candidate
+   * - ``tsh_matcher_cover``
+     - ``eight_candidates``
+     - A block enters the search with all eight candidates kept (missed, see
+       Coverage, Results)
+   * - ``tsh_matcher_cover``
+     - ``half_step_horizontal``
+     - The horizontal half-pel step improves the cost
+   * - ``tsh_matcher_cover``
+     - ``half_step_vertical``
+     - The vertical half-pel step improves the cost
+   * - ``tsh_matcher_cover``
+     - ``penalty_changes_decision``
+     - The smoothness penalty reverses the SAD comparison of an evaluation against the best so far
+   * - ``tsh_matcher_cover``
+     - ``vector_at_range_limit``
+     - A final vector has a component at ±96 (x) or ±48 (y) half pixels
+   * - ``tsh_mcfetch_cover``
+     - ``clamp_left``
+     - A luma region starts left of column 0
+   * - ``tsh_mcfetch_cover``
+     - ``clamp_right``
+     - A luma region ends right of the frame width
+   * - ``tsh_mcfetch_cover``
+     - ``clamp_top``
+     - A luma region starts above line 0
+   * - ``tsh_mcfetch_cover``
+     - ``clamp_bottom``
+     - A luma region ends below the frame height
+   * - ``tsh_mcfetch_cover``
+     - ``seam_between_vectors``
+     - A filtered block whose upper neighbour has another vector is accepted, so a seam is blended
+   * - ``tsh_filter_cover``
+     - ``fallback_zero_prediction``
+     - A fallback block takes the zero-vector prediction in a lane
+   * - ``tsh_filter_cover``
+     - ``k_at_k_min``
+     - k(t) equals K_MIN with K_MAX above K_MIN
+   * - ``tsh_filter_cover``
+     - ``k_at_k_max``
+     - k(t) equals K_MAX with K_MAX above K_MIN
+   * - ``tsh_filter_cover``
+     - ``confidence_gates_k``
+     - Confidence gating raises k of a block that is not a fallback
+   * - ``tsh_fft_cover``
+     - ``shift_at_window_load``
+     - A window is transformed with a non-zero load shift
+   * - ``tsh_fft_cover``
+     - ``shift_before_forward_columns``
+     - The forward column pass runs with a non-zero block shift
+   * - ``tsh_fft_cover``
+     - ``shift_before_inverse_rows``
+     - The inverse row pass runs with a non-zero block shift
+   * - ``tsh_fft_cover``
+     - ``forward_then_inverse_transform``
+     - The forward column pass ends and the inverse column pass follows
+   * - ``tsh_fft_cover``
+     - ``inverse_then_forward_transform``
+     - The next window's samples load during the inverse row pass (see
+       Coverage, Results)
+   * - ``tsh_corr_cover``
+     - ``four_peaks_kept``
+     - A window's table entry holds four peaks
+   * - ``tsh_corr_cover``
+     - ``peak_out_of_range``
+     - The range gate discards a fitted peak
+   * - ``tsh_corr_cover``
+     - ``zero_test_admits``
+     - The zero-displacement test admits the zero vector against a kept peak
+   * - ``tsh_corr_cover``
+     - ``zero_test_refuses``
+     - The zero-displacement test refuses the zero vector
+   * - ``tsh_corr_cover``
+     - ``late_window``
+     - A peak request finds its frame in the table but its window not yet written
+   * - ``tsh_stats_cover``
+     - ``scene_cut_first_row``
+     - A scene cut is declared in block row 0
+   * - ``tsh_stats_cover``
+     - ``scene_cut_last_row``
+     - A scene cut is declared in the last block row
+   * - ``tsh_stats_cover``
+     - ``hist_read_at_publication``
+     - A HIST read is in its access phase in the clock of a histogram swap
+   * - ``tsh_ctrl_cover``
+     - ``write_mid_frame``
+     - A mapped register is written while a frame is in the input
+   * - ``tsh_ctrl_cover``
+     - ``restart_committed``
+     - A start of frame commits RESTART
+   * - ``tsh_ctrl_cover``
+     - ``bypass_committed``
+     - A start of frame commits BYPASS
+   * - ``tsh_ctrl_cover``
+     - ``base_pair_torn``
+     - A start of frame comes between the LO and HI writes of a base
+   * - ``tsh_axi_arb_cover``
+     - ``all_ids_busy``
+     - Every read ID is in use
+   * - ``tsh_axi_arb_cover``
+     - ``read_wait_expired_grant``
+     - A read of the other class is granted because the pixel class reached the wait limit
+   * - ``tsh_axi_arb_cover``
+     - ``write_wait_expired_grant``
+     - The same for a write
+   * - ``tsh_axi_arb_cover``
+     - ``read_slverr``
+     - A read beat returns SLVERR
+   * - ``tsh_axi_arb_cover``
+     - ``read_decerr``
+     - A read beat returns DECERR
+   * - ``tsh_axi_arb_cover``
+     - ``write_slverr``
+     - A write response is SLVERR
+   * - ``tsh_axi_arb_cover``
+     - ``write_decerr``
+     - A write response is DECERR
+   * - ``tsh_ingress_cover``
+     - ``short_line``
+     - The ingress reports a short line
+   * - ``tsh_ingress_cover``
+     - ``long_line``
+     - The ingress reports a long line
+   * - ``tsh_ingress_cover``
+     - ``short_frame``
+     - The ingress reports a short frame
+   * - ``tsh_ingress_cover``
+     - ``long_frame``
+     - The ingress reports a long frame
+   * - ``tsh_top_cover``
+     - ``scene_cut_mid_sequence``
+     - A scene cut is declared
+   * - ``tsh_top_cover``
+     - ``truncated_then_long``
+     - A long frame is reported in the frame after a short one
+   * - ``tsh_top_cover``
+     - ``vector_off_frame_edge``
+     - The MC fetch accepts a job whose displaced block lies partly outside the frame
+   * - ``tsh_top_cover``
+     - ``slverr_on_reference_read``
+     - A cache fill beat returns SLVERR
+   * - ``tsh_top_cover``
+     - ``write_mid_frame_held_with_misses``
+     - A register is written in mid-frame while the output is held and cache fills are in flight
+
 Invariants and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -866,8 +1155,8 @@ Invariants and corner cases
        "fill rows left over at rotation".
      - Covered by the cache checker in every top-level test and by the
        cache unit test ``rotation`` on three builds, with fills in flight at
-       every rotation. The cover point ``cover_rotation_with_fills`` was not
-       reached by the top-level runs of the coverage list.
+       every rotation, and by the cover point ``cover_rotation_with_fills``
+       in the top-level runs.
    * - No AXI response is lost or consumed twice
      - For writes ``tsh_axi_chk.b_matches``, ``tsh_axi_arb_chk.b_for_burst``,
        ``b_in_order``, ``b_only_from_port``, ``tsh_writer_chk.a_tile_b_count``,
@@ -886,9 +1175,10 @@ Invariants and corner cases
        pan) and ``pan_restart``, bit-exact against the model, with the
        restarted frame, the interrupt and the resumed search checked without
        it. The model's rule is checked by its self-test (case Scene cut).
+       Cover point ``tsh_top_cover.scene_cut_mid_sequence``.
      - Covered by ``scene_cut`` 13 and 44 and ``pan_restart`` 45
    * - A truncated frame followed by a long one
-     - ``truncated_long``
+     - ``truncated_long``, cover point ``tsh_top_cover.truncated_then_long``
      - Covered by ``truncated_long`` 7, which holds the input off only for
        the padding of the cut line, and by ``random``, which cuts and
        extends frames at random without the hold-off check.
@@ -897,19 +1187,22 @@ Invariants and corner cases
        moving by the range limit) and ``fast_pan``, compared bit-exact with
        the model, and ``tsh_matcher_chk.a_candidates_in_range`` and
        ``a_job_mv_in_range`` in every test. The model's clamping is checked
-       by its self-test (case Prediction at the frame edges).
+       by its self-test (case Prediction at the frame edges). Cover points
+       ``tsh_top_cover.vector_off_frame_edge`` and ``tsh_mcfetch_cover``
+       ``clamp_left`` to ``clamp_bottom``.
      - Covered by ``pan`` 33 to 38 and ``fast_pan`` 14
    * - SLVERR on a reference read degrades the affected blocks without a
        hang
      - ``read_error`` 12 (SLVERR) and 42 (DECERR), compared bit-exact with
        the model, with ERROR records in the vector field. The model's
        choice of blocks is checked by its self-test (case Read error
-       blocks).
+       blocks). Cover point ``tsh_top_cover.slverr_on_reference_read``.
      - Covered by ``read_error`` 12 and 42, and by ``status_random`` on the
        default and min builds
    * - A register write mid-frame, with output backpressure and misses in
        flight
-     - ``reg_midframe``, ``random``
+     - ``reg_midframe``, ``random``, cover point
+       ``tsh_top_cover.write_mid_frame_held_with_misses``
      - Covered by ``reg_midframe`` 8 and every ``random`` seed, which filter
        their frames through the cache with busy memory
 
@@ -966,8 +1259,8 @@ The rows follow the tables of the Design review document.
        test, cache unit tests ``set_full`` and ``m2``
      - Covered by the cache checker in every top-level test and by
        ``set_full`` and ``m2`` on three builds. The cover points
-       ``cover_luma_set_pinned`` and ``cover_chroma_set_pinned`` were not
-       reached by the top-level runs of the coverage list.
+       ``cover_luma_set_pinned`` and ``cover_chroma_set_pinned`` are not
+       reached by the top-level tests (see Coverage, Results).
    * - SLVERR on a footprint line reaches the neighbours and the next frame
      - ``read_error``, bit-exact against the model, which gives the blocks
        next to a degraded one saturated errors and no seam from it
@@ -1079,9 +1372,8 @@ Specification errors and special cases
        table. The model's rule is checked by its self-test (case Error
        table full).
      - Covered by ``error_table`` on three builds and by ``status_random``
-       on the default and min builds. The cover point
-       ``cover_error_table_full`` is not reached by the coverage list, which
-       leaves out ``status_random``.
+       on the default and min builds, which reaches the cover point
+       ``cover_error_table_full``.
    * - APB transfer to an unmapped address
      - ``registers``, ``random``, every test at its end,
        ``tsh_ctrl_chk.apb_error_decode``, ``apb_error_reads_zero``,
@@ -1223,9 +1515,10 @@ Not verified yet
 * The write stall limit is measured at one phase only (line 515 of a
   restarted frame), and no test fills the decimated-luma sample queue to
   its limit.
-* ``make coverage`` is not part of ``make ci``, and its target fails. Its
-  figures, its missed cover points and the untested state of its build
-  half are given in Coverage.
+* The cover points marked as missed in ``dv/coverage/cover_points.list``
+  are not reached by any top-level test (see Coverage, Results). The time
+  that the instrumented default build adds to ``make ci`` has not been
+  measured on the whole run.
 * Only the read half of the arbiter has a formal proof. The write half and
   every other unit have none.
 * Each mutant of the test mutants document runs against one test only, so

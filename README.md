@@ -97,7 +97,7 @@ The test command is
 make ci
 ```
 
-which runs `lint`, `elab`, `test`, `formal` and `mutants`. `.ci/run` installs
+which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs
 what it needs and calls it.
 
 | Target | What it runs |
@@ -108,7 +108,7 @@ what it needs and calls it.
 | `formal` | SymbiYosys proof of the AXI arbiter's read ID pool and routing at 8 IDs (k-induction, depth 4), and its cover run |
 | `mutants` | The 30 test mutants of `dv/mutants/mutants.tsv`, each against its own test in one switched copy of the tree, with the eqy proof of the proved survivor; fails on a survivor that is neither proved nor waived |
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
-| `coverage` | Line and branch coverage of `rtl/` over a subset of the top-level tests, and the cover points of `dv/coverage/cover_points.list`, outside CI (see the known issues) |
+| `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
@@ -271,15 +271,33 @@ run in every `make test` and are reported as failures without failing it.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
-- `make coverage` is not part of `make ci`. On ten top-level runs it
-  measured 96.5% of 983 line points and 96.0% of 1,902 branch points of
-  `rtl/`, with `rtl/common` (66.7% of lines), the MC fetch's lines (83.1%)
-  and the correlation unit's branches (89.9%) under 90%, and 6 of the 17
-  listed cover points not hit (`shared_ports_collide`,
-  `c_retire_waits_for_response`, `cover_luma_set_pinned`,
-  `cover_chroma_set_pinned`, `cover_error_table_full`,
-  `cover_rotation_with_fills`), so the target fails. Its build half has not
-  run end to end with the flags it now uses.
+- `make coverage` takes its data from the `test-top` runs of the default
+  build, which is instrumented for it, and each of those runs takes about
+  three times the CPU time of a plain build (3.1 times on six lines of the
+  list). The time of the whole `make ci` on eight and on two cores has not
+  been measured with it. Under the load of a shared machine the instrumented
+  `throughput` and `fft_busy` runs took about 1,300 s of wall-clock time
+  (390 s of CPU time), more than the 900 s limit of the test runner, so a
+  loaded CI machine can kill them.
+- Coverage of rtl/ was measured on the runs of 60 of the 65 lines of the
+  test list for the default build (`traffic` 53 was still running, and the
+  known failures `traffic` 55 to 58 were not run). They reach 98.7% of the
+  lines and 97.5% of the branches, with no unit under 90%. The figures
+  leave out the 24 functions whose arms end in `return`, which Verilator
+  5.052 does not count, and four constant functions of the RAM wrappers
+  (`dv/coverage/exclusions.list`). Without those exclusions rtl/common, the
+  lines of rtl/linebuf and rtl/mcfetch and the branches of rtl/corr are
+  under 90%.
+- Four of the 68 listed cover points are not hit, and each is marked
+  as missed with its reason in `dv/coverage/cover_points.list`:
+  `c_retire_waits_for_response` (no test holds the write channels across
+  the end of a frame), `cover_luma_set_pinned` and `cover_chroma_set_pinned`
+  (no top-level frame pins a whole set of the 64 KiB cache, which the cache
+  unit tests reach) and `eight_candidates` (no scene gives a block eight
+  candidates more than two half pixels apart). The FFT point
+  `inverse_then_forward_transform` was defined anew after the full run,
+  because its first form cannot occur, and only `pan` 30 and 32 were run on
+  the rebuilt build, where it is hit.
 - One of the 30 test mutants is waived: the reset value of the cache's
   `forced_valid`, because lookups before the first rotation after reset
   are not defined. The proof of the framer's reset-value mutant assumes
