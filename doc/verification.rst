@@ -473,11 +473,10 @@ Results
 ~~~~~~~
 
 The figures below were taken by ``dv/coverage/run_coverage.sh``, the script
-of ``make coverage-report``, on the runs of 60 of the 65 lines of the test
-list for the default build. 59 of them passed and were merged, and the known
-failure ``filter_pan`` default 43 is left out. The other five lines did not
-run, ``traffic`` default 53 because it was still running and ``traffic``
-default 55 to 58 because they are known failures. The runs were made with
+of ``make coverage-report``, on the runs of 61 of the 65 lines of the test
+list for the default build. 60 of them passed and were merged, and the known
+failure ``filter_pan`` default 43 is left out. The known failures
+``traffic`` default 55 to 58 were not run. The runs were made with
 ``TB_TEST_TIMEOUT=5400`` on a build that also instrumented the checkers,
 which changes no point of rtl/. Verilator counts a line point for each block
 of statements and a branch point for each arm of an ``if``, ``case`` or
@@ -496,9 +495,9 @@ these runs (the ``else`` arms of ``if (move)``), and of rtl/cache (94.4%). The w
 and, for branches, ``tsh_corr_norm`` (65.0% of 40), ``tsh_corr_product``
 (72.7% of 22) and ``tsh_cache_chroma_port`` (80.0% of 30).
 
-The eight 1080p480 runs among them (``throughput``, ``fft_busy`` default
-61, ``write_stall`` default 60 and 61, ``traffic`` default 50 to 52 and 54)
-added no line, branch or cover point to those of the other lines.
+The nine 1080p480 runs among them (``throughput``, ``fft_busy`` default 61,
+``write_stall`` default 60 and 61, ``traffic`` default 50 to 54) added no
+line, branch or cover point to those of the other lines.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +579,9 @@ other points below are missed and marked so in
        during the inverse row pass) cannot occur. The engine takes a window
        only from idle, one clock after that pass. The point now marks the
        next window's samples loading during the inverse row pass, and
-       ``pan`` default 30 and 32 reach it on the rebuilt default build,
-       on which the whole list has not run.
+       ``pan`` default 30 and 32 reach it on the rebuilt default build. Of
+       the list, only those two and 24 further lines ran on that build, and
+       all 26 passed.
 
 ``cover_fallback`` of the cache checker is not listed, because an oversized
 footprint can occur only at ``CACHE_KB`` 16 (Reference tile cache document,

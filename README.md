@@ -279,9 +279,9 @@ run in every `make test` and are reported as failures without failing it.
   `throughput` and `fft_busy` runs took about 1,300 s of wall-clock time
   (390 s of CPU time), more than the 900 s limit of the test runner, so a
   loaded CI machine can kill them.
-- Coverage of rtl/ was measured on the runs of 60 of the 65 lines of the
-  test list for the default build (`traffic` 53 was still running, and the
-  known failures `traffic` 55 to 58 were not run). They reach 98.7% of the
+- Coverage of rtl/ was measured on the runs of 61 of the 65 lines of the
+  test list for the default build (the known failures `traffic` 55 to 58
+  were not run). They reach 98.7% of the
   lines and 97.5% of the branches, with no unit under 90%. The figures
   leave out the 24 functions whose arms end in `return`, which Verilator
   5.052 does not count, and four constant functions of the RAM wrappers
@@ -296,8 +296,8 @@ run in every `make test` and are reported as failures without failing it.
   unit tests reach) and `eight_candidates` (no scene gives a block eight
   candidates more than two half pixels apart). The FFT point
   `inverse_then_forward_transform` was defined anew after the full run,
-  because its first form cannot occur, and only `pan` 30 and 32 were run on
-  the rebuilt build, where it is hit.
+  because its first form cannot occur. On the rebuilt build only 26 lines
+  of the list were run, and `pan` 30 and 32 among them hit it.
 - One of the 30 test mutants is waived: the reset value of the cache's
   `forced_valid`, because lookups before the first rotation after reset
   are not defined. The proof of the framer's reset-value mutant assumes
