@@ -461,9 +461,11 @@ CPU time on the first four lines.
      - 225.4
      - 3.1
 
-The default build runs 65 of the 77 lines of the test list, so ``test-top`` in ``make ci`` takes about three times its plain CPU
-time. Whether ``make ci`` then stays within 35 minutes on eight cores and
-100 minutes on two has not been measured here. Where it does not, the
+The default build runs 65 of the 77 lines of the test list, so
+``test-top`` in ``make ci`` takes about three times its plain CPU time. The
+61 instrumented runs of Results took 4,272 CPU seconds in all, 390 of them
+in ``throughput``, the longest. Whether ``make ci`` then stays within 35
+minutes on eight cores and 100 minutes on two has not been measured here. Where it does not, the
 1080p480 raster tests (``throughput``, ``traffic``, ``write_stall`` and
 ``fft_busy``) are the candidates for an uninstrumented build of the same
 parameters, because they take most of the time and reached no point that
