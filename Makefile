@@ -52,6 +52,7 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_prove tsh_stats.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_cover tsh_stats.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/lane_prove tsh_filter_lane.sby prove
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

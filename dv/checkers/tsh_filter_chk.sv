@@ -19,6 +19,10 @@ module tsh_filter_chk
     input pixel_t lane_cur[LANES],
     input pixel_t lane_own[LANES],
     input pixel_t lane_zero[LANES],
+    input logic [SAMPLE_BITS-1:0] lane_smooth[LANES],
+    input logic [SAMPLE_BITS-1:0] lane_smooth_zero[LANES],
+    input logic [7:0] issue_low,
+    input logic [7:0] issue_span,
     input logic out_valid,
     input pixel_t lane_out[LANES],
 
@@ -106,6 +110,23 @@ module tsh_filter_chk
     end
   end
 
+  // the prediction each lane must use, and the gains it may see
+  pixel_t mc_pipe[LANE_STAGES][LANES];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mc_pipe[0][lane] <= (issue_fallback && lane_smooth_zero[lane] < lane_smooth[lane]) ?
+          lane_zero[lane] : lane_own[lane];
+    end
+    for (int stage = 1; stage < LANE_STAGES; stage++) begin
+      mc_pipe[stage] <= mc_pipe[stage-1];
+    end
+  end
+
+  lane_gains_clamped :
+  assert property (issue |-> issue_low <= GAIN_ONE && issue_span <= GAIN_ONE - issue_low)
+  else $error("lane gains low %0d span %0d", issue_low, issue_span);
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     pixel_t cur;
     pixel_t own;
@@ -133,6 +154,20 @@ module tsh_filter_chk
           cur.c,
           own.y,
           own.c
+      );
+
+    output_between_cur_and_mc :
+    assert property (out_valid |-> convex(lane_out[lane], cur, mc_pipe[LANE_STAGES-1][lane]))
+    else
+      $error(
+          "lane %0d output y %0d c %0d outside cur (%0d, %0d) and mc (%0d, %0d)",
+          lane,
+          lane_out[lane].y,
+          lane_out[lane].c,
+          cur.y,
+          cur.c,
+          mc_pipe[LANE_STAGES-1][lane].y,
+          mc_pipe[LANE_STAGES-1][lane].c
       );
 
     luma_gain_range :
