@@ -333,6 +333,118 @@ module tsh_linebuf_chk
     else $error("port %0d read data differs from the word last written", port);
   end
 
+  // line and column that last wrote every RAM word, with slot s in part
+  // s / 20 of bank s mod 20
+  typedef struct packed {
+    logic      valid;
+    line_seq_t line;
+    lb_col_t   col;
+  } owner_t;
+
+  function automatic int unsigned word_of(input lb_slot_t slot, input lb_col_t col,
+                                          input lb_layout_e layout);
+    int unsigned parts;
+    parts = lines_per_bank(layout);
+    return (32'(slot) / LB_BANKS) % parts * (BANK_WORDS / parts) + 32'(col);
+  endfunction
+
+  function automatic line_seq_t line_in(input lb_slot_t slot);
+    return released + line_seq_t'((32'(slot) + LB_LINES - 32'(release_slot)) % LB_LINES);
+  endfunction
+
+  function automatic logic line_held(input line_seq_t line);
+    return line_seq_t'(line - released) < held;
+  endfunction
+
+  function automatic int unsigned words_in(input lb_slot_t slot);
+    return 32'(ctx.ctx[status.meta[slot].tag].width) / LB_WORD_PIXELS;
+  endfunction
+
+  owner_t owner          [LB_BANKS] [BANK_WORDS];
+  owner_t write_target;
+  owner_t port_target    [   PORTS];
+  int     write_ram_word;
+  int     port_ram_word  [   PORTS];
+
+  always_comb begin
+    write_ram_word = int'(word_of(write_slot, wr.col, frame_layout));
+    write_target   = owner[write_bank][write_ram_word%BANK_WORDS];
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_ram_word[port] = int'(word_of(port_slot[port], port_col[port], layout));
+      port_target[port]   = owner[port_bank[port]][port_ram_word[port]%BANK_WORDS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned bank = 0; bank < LB_BANKS; bank++) begin
+        for (int unsigned word = 0; word < BANK_WORDS; word++) begin
+          owner[bank][word].valid <= 1'b0;
+        end
+      end
+    end else begin
+      // a released line gives up its words
+      if (status.release_line) begin
+        for (int unsigned bank = 0; bank < LB_BANKS; bank++) begin
+          for (int unsigned word = 0; word < BANK_WORDS; word++) begin
+            if (owner[bank][word].line == released) owner[bank][word].valid <= 1'b0;
+          end
+        end
+      end
+
+      if (write_fire && column_in_range(wr.col, frame_layout)) begin
+        owner[write_bank][write_ram_word] <= '{valid: 1'b1, line: written, col: wr.col};
+      end
+      if (port_grant[FILTER] && port_write[FILTER] && in_range[FILTER]) begin
+        owner[port_bank[FILTER]][port_ram_word[FILTER]] <= '{
+            valid: !(status.release_line && line_in(port_slot[FILTER]) == released),
+            line: line_in(port_slot[FILTER]),
+            col: port_col[FILTER]
+        };
+      end
+    end
+  end
+
+  no_write_to_held_line :
+  assert property (write_fire |-> !(write_target.valid && line_held(write_target.line)))
+  else
+    $error(
+        "line %0d overwrites column %0d of held line %0d in bank %0d",
+        written,
+        write_target.col,
+        write_target.line,
+        write_bank
+    );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_owner
+    access_complete_line :
+    assert property (port_grant[port] |-> complete[port_slot[port]]
+        && 32'(port_col[port]) < words_in(
+        port_slot[port]
+    ))
+    else
+      $error(
+          "port %0d reaches slot %0d column %0d before it is written",
+          port,
+          port_slot[port],
+          port_col[port]
+      );
+
+    access_own_word :
+    assert property (port_grant[port] && in_range[port] |-> port_target[port] ==
+    '{valid: 1'b1, line: line_in(port_slot[port]), col: port_col[port]}
+    )
+    else
+      $error(
+          "port %0d at slot %0d column %0d reaches the word of line %0d column %0d",
+          port,
+          port_slot[port],
+          port_col[port],
+          port_target[port].line,
+          port_target[port].col
+      );
+  end
+
   // contention
   for (genvar port = TILE; port < PORTS; port++) begin : g_cover
     logic held_by_stream;

@@ -187,6 +187,61 @@ module tsh_writer_chk
   a_axis_line_written :
   assert property (axis_take |-> seq_below(out_lines, lb_status.processed));
 
+  // every output beat is the next beat of the next word read, and the words
+  // are read line after line from column 0
+  typedef struct packed {
+    lb_slot_t slot;
+    lb_col_t  col;
+    lb_word_t data;
+  } raster_word_t;
+
+  localparam int unsigned WORD_BEATS = LB_WORD_PIXELS / BEAT_PIXELS;
+
+  raster_word_t raster_words      [              $];
+  raster_word_t raster_head;
+  lb_slot_t     raster_slot_pipe  [LB_READ_LATENCY];
+  lb_col_t      raster_col_pipe   [LB_READ_LATENCY];
+  logic         raster_word_known;
+  int unsigned  out_word_beat;
+
+  assign raster_word_known = raster_words.size() != 0;
+  assign raster_head = raster_word_known ? raster_words[0] : '0;
+  assign out_word_beat = out_beat % WORD_BEATS;
+
+  always_ff @(posedge clk) begin
+    raster_slot_pipe[0] <= raster.req_slot;
+    raster_col_pipe[0]  <= raster.req_col;
+    for (int stage = 1; stage < LB_READ_LATENCY; stage++) begin
+      raster_slot_pipe[stage] <= raster_slot_pipe[stage-1];
+      raster_col_pipe[stage]  <= raster_col_pipe[stage-1];
+    end
+    if (!rst_n) begin
+      raster_words.delete();
+    end else begin
+      if (axis_take && out_word_beat == WORD_BEATS - 1 && raster_word_known) begin
+        void'(raster_words.pop_front());
+      end
+      if (raster.rsp_valid) begin
+        raster_words.push_back('{slot: raster_slot_pipe[LB_READ_LATENCY-1],
+                               col: raster_col_pipe[LB_READ_LATENCY-1], data: raster.rsp_data});
+      end
+    end
+  end
+
+  a_axis_raster_order :
+  assert property (axis_take |-> raster_word_known && raster_head.slot == out_slot
+      && 32'(raster_head.col) == out_beat / WORD_BEATS
+      && m_axis_tdata == raster_head.data[out_word_beat*BEAT_BITS+:BEAT_BITS])
+  else
+    $error(
+        "output beat %0d of line %0d is not beat %0d of word %0d read from slot %0d",
+        out_beat,
+        out_lines,
+        out_word_beat,
+        raster_head.col,
+        raster_head.slot
+    );
+
   // raster reads
   line_seq_t raster_seq;
   logic raster_take;
