@@ -53,6 +53,10 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_prove tsh_stats.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_cover tsh_stats.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/lane_prove tsh_filter_lane.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/wr_prove tsh_axi_wr_arb.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/wr_cover tsh_axi_wr_arb.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_prove tsh_raster_out.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_cover tsh_raster_out.sby cover
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

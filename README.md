@@ -105,7 +105,7 @@ what it needs and calls it.
 | `lint` | Verilator `-Wall` and slang on the default build and the builds at the edges of every parameter range; every waiver in `rtl/lint/waivers.vlt` has its reason |
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model on three builds (`test-top`, `dv/tests/tests.list`) |
-| `formal` | SymbiYosys proof of the AXI arbiter's read ID pool and routing at 8 IDs (k-induction, depth 4), and its cover run |
+| `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output and the statistics queue, with their cover runs (see the Verification plan, section Formal proofs) |
 | `mutants` | The 30 test mutants of `dv/mutants/mutants.tsv`, each against its own test in one switched copy of the tree, with the eqy proof of the proved survivor; fails on a survivor that is neither proved nor waived |
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` over a subset of the top-level tests, and the cover points of `dv/coverage/cover_points.list`, outside CI (see the known issues) |
