@@ -1,0 +1,27 @@
+[tasks]
+prove
+
+[options]
+prove: mode bmc
+prove: depth 20
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top tsh_linebuf_formal tsh_pkg.sv tsh_ctx_if.sv tsh_lb_wr_if.sv tsh_lb_status_if.sv tsh_lb_port_if.sv tsh_ram_sp.sv tsh_ram_sp_macro.sv tsh_linebuf.sv tsh_linebuf_formal.sv
+prep -top tsh_linebuf_formal
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../../rtl/pkg/tsh_pkg.sv
+../../rtl/if/tsh_ctx_if.sv
+../../rtl/if/tsh_lb_wr_if.sv
+../../rtl/if/tsh_lb_status_if.sv
+../../rtl/if/tsh_lb_port_if.sv
+../../rtl/common/tsh_ram_sp.sv
+../../rtl/common/tsh_ram_sp_macro.sv
+../../rtl/linebuf/tsh_linebuf.sv
+tsh_linebuf_formal.sv
