@@ -7,8 +7,9 @@ its three buses and compares everything the block produces with the
 reference model, which is called over DPI. Assertions in bound checker
 modules watch every port and every unit while the tests run. Smaller
 testbenches cover the memory wrappers, the FIFOs, the reference tile cache
-and the FFT engine, the C model has its own self-test, and the read half of
-the AXI arbiter has a SymbiYosys proof.
+and the FFT engine, the C model has its own self-test, and SymbiYosys
+proves properties of the AXI arbiter, the line buffer, the raster output,
+the filter lane and the statistics unit at small sizes.
 The cache protocol is model-checked in Murphi ahead of its RTL.
 
 The tests and the model are written from the Topshell-TNR interface
@@ -346,15 +347,12 @@ Runs
      - The three testbench builds and every line of the test list
    * - ``make formal``
      - yes
-     - The ``prove`` task of ``dv/formal/tsh_axi_arb.sby`` proves the read
-       half of the AXI arbiter by k-induction at depth 4 with
-       ``MAX_OUTSTANDING_READS`` = 8, including that every beat reaches the
-       client that took its ID with the tag of that request, and the
-       ``cover`` task looks for a full ID pool, a full pixel class and the
-       wait limit within 16 steps. The ``prove`` task of
-       ``dv/formal/tsh_stats.sby`` proves by k-induction at depth 24 that
-       the histogram queue of the statistics unit never overflows, and its
-       ``cover`` task fills the queue.
+     - The proofs of ``dv/formal`` (see Formal proofs). The ``cover`` task
+       of ``tsh_axi_arb.sby`` looks for a full ID pool, a full pixel class
+       and the wait limit within 16 steps, that of ``tsh_stats.sby`` fills
+       the histogram queue, that of ``tsh_axi_wr_arb.sby`` fills the order
+       queue and both skid buffers, and that of ``tsh_raster_out.sby``
+       reaches the first beat of a second frame.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -473,10 +471,260 @@ footprints) and the coverage build has 64. ``status_random``, which drives
 more errored reference lines than the error table holds, is not in the
 coverage list.
 
-The formal properties are also written as concurrent assertions in the
-arbiter checker, so they run in every top-level test. The protocol models,
-their sizes and what they leave out are described in the Reference tile
-cache document, section Protocol models.
+The protocol models, their sizes and what they leave out are described in
+the Reference tile cache document, section Protocol models.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys harnesses of ``dv/formal``. Each harness
+holds one unit at a small size, drives its inputs freely within the rules
+that the neighbouring units keep, and states every property as a
+one-expression immediate assertion, because Yosys with read_slang accepts no
+other form. Yosys, abc and the solvers run with ``TMPDIR=/tmp``. A proof by
+k-induction or PDR holds in every reachable state of the harness. A bounded
+proof holds only for the stated number of clocks after reset. Every property
+is also written as a concurrent assertion in the bound checker of the unit,
+so it runs in every top-level test, and every rule that a harness assumes of
+a neighbour is checked there as well. A proof that fails, errors or ends
+undecided fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 14 14 36
+
+   * - Harness
+     - Unit and size
+     - Method
+     - Engine
+     - Properties
+   * - ``tsh_axi_arb``
+     - ``tsh_axi_arb``, read half, ``MAX_OUTSTANDING_READS`` = 8, bursts of
+       any length
+     - k-induction, depth 4
+     - smtbmc yices
+     - IDs are taken from the pool and returned once, and every R beat reaches
+       the client that took its ID with the tag of that request. The proof
+       also passes with the longer cache read bursts merged, which leave the
+       arbiter unchanged.
+   * - ``tsh_axi_wr_arb``
+     - ``tsh_axi_wr_arb``, order queue of 4 bursts
+     - PDR
+     - abc pdr
+     - Every AW leaves in grant order, every W beat comes from the client
+       that owns the data channel and leaves in order, and every B response
+       reaches the client of the oldest burst without one
+   * - ``tsh_linebuf``
+     - ``tsh_linebuf``, ``MAX_LINE_WIDTH`` = 64 (four words a bank)
+     - bounded, 20 clocks
+     - abc bmc3
+     - The ingress never writes a RAM word that holds a word of a held line,
+       a port reaches a word of a held line only after that line wrote it,
+       and no port reaches the RAM word of another line
+   * - ``tsh_raster_out``
+     - ``tsh_raster_out``, ``MAX_LINE_WIDTH`` = 64, frames of two lines and
+       16 to 64 pixels
+     - bounded, 20 clocks
+     - abc bmc3
+     - Every beat carries the next four pixels in raster order, ``tuser``
+       marks pixel (0, 0), ``tlast`` the last beat of a line, no line leaves
+       before it is processed, and a held beat stays
+   * - ``tsh_filter_lane``
+     - ``tsh_filter_lane``, all ten stages
+     - k-induction, depth 11
+     - smtbmc bitwuzla
+     - Each output sample lies between the current sample and the
+       prediction that the lane uses
+   * - ``tsh_stats``
+     - ``tsh_stats``
+     - k-induction, depth 24
+     - smtbmc yices
+     - The histogram queue never overflows
+
+Harness rules
+~~~~~~~~~~~~~
+
+Each harness asserts reset in its first clock. The rules below are the
+assumptions of each harness. The concurrent assertion named after each rule
+checks it in the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Harness
+     - Assumption
+     - Checked in simulation by
+   * - ``tsh_axi_wr_arb``
+     - A client holds its AW request, address and length until it is
+       granted, and sends len + 1 beats with ``w_last`` on the last. The
+       memory answers only bursts whose AW and last W beat it has taken.
+       Addresses and data are 8 bits wide, zero-extended.
+     - ``tsh_axi_chk`` (handshakes held, burst length) and
+       ``tsh_axi_arb_chk.b_for_burst``
+   * - ``tsh_linebuf``
+     - Frame widths are fixed, a multiple of 16 from 16 to 64 pixels. The
+       ingress writes the words of a line in order from column 0 with one
+       line meta, and ``mark_eof`` never meets a last word. A line is
+       released only while one is held. A port reaches only a complete line
+       that is not released, within the words of its width.
+     - ``tsh_linebuf_chk.write_column_in_range``, ``mark_eof_not_with_last``,
+       ``released_behind_written`` and ``access_complete_line``
+   * - ``tsh_raster_out``
+     - Frame widths are fixed, a multiple of 16 from 16 to 64 pixels. A frame
+       has two lines and takes the next context, so the line meta of a slot
+       is fixed. ``processed`` moves by up to three lines a clock and stays
+       within 80 lines of the output. The line buffer may refuse any read and
+       answers a granted one two clocks later.
+     - ``tsh_writer_chk.a_raster_processed`` and ``a_raster_response``, and
+       ``tsh_linebuf_chk.response_after_latency``
+   * - ``tsh_filter_lane``
+     - The block gains meet the clamp of the output stage (k_min at most 128,
+       span at most 128 - k_min), and the parameters of each stage belong to
+       the pixel in that stage.
+     - ``tsh_filter_chk.lane_gains_clamped``
+
+The line buffer harness watches one word of the ring, a slot and column
+chosen freely and then held. It records the bank and RAM word where the
+ingress wrote it, taken from the RAM ports of the line buffer, and forgets it
+when the line is released. Every property is stated against that word, which
+covers every word because the choice is free. The harness also holds the
+invariants that tie its counts to the line buffer and place the watched word
+at the bank and word of its slot in the present layout. They hold within the
+bound, but k-induction with them at depth 1 did not finish in 10 minutes, so
+the proof is bounded. The raster harness answers every read with a word
+whose beats name their slot, their line within the frame and their first
+pixel, so the output check needs no copy of the data. At the full rate its
+bound covers every beat of a 16 x 2 frame and the first beat of the next
+one, which the ``cover`` task reaches at step 16.
+
+The concurrent assertions below state the same properties in the bound
+checkers. The line buffer checker places the words of a slot by the slot
+rule of the Pixel line buffer document (section Line ring) instead of
+reading the RAM ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harness
+     - Concurrent assertions
+   * - ``tsh_axi_arb``
+     - ``tsh_axi_arb_chk.r_to_issuer``, ``r_tag_of_issuer``,
+       ``r_only_from_port``, ``busy_count`` and ``pixel_within_limit``
+   * - ``tsh_axi_wr_arb``
+     - ``tsh_axi_arb_order_chk.one_grant``, ``aw_in_grant_order``,
+       ``w_to_data_owner``, ``w_in_order``, ``b_to_issuer`` and
+       ``b_only_after_response``
+   * - ``tsh_linebuf``
+     - ``tsh_linebuf_chk.no_write_to_held_line``, ``access_own_word`` and
+       ``access_complete_line``
+   * - ``tsh_raster_out``
+     - ``tsh_writer_chk.a_axis_raster_order``, ``a_axis_line_length``,
+       ``a_axis_tuser``, ``a_axis_line_written`` and ``a_axis_hold``
+   * - ``tsh_filter_lane``
+     - ``tsh_filter_chk.output_between_cur_and_mc`` and
+       ``lane_gains_clamped``
+
+Fault checks
+~~~~~~~~~~~~
+
+Each proof was run once against a copy of the RTL with a one-line fault, and
+failed. The copies were made under ``build/`` and never committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Harness
+     - Fault
+     - Failed assertion
+   * - ``tsh_axi_arb``
+     - The owner of a new read ID recorded as ``granted ^ 1``, so its beats
+       would go to the neighbouring client
+     - ``slice_out_held`` (an invariant) at step 2 of the base case
+   * - ``tsh_axi_wr_arb``
+     - ``w_push`` without ``w_active``, so the data channel takes beats with
+       no burst granted
+     - ``w_in_order``
+   * - ``tsh_linebuf``
+     - ``rotate_grant`` without ``!taken``, so every shared port that asks
+       for a bank is granted it
+     - ``matcher_reads_written`` at step 2
+   * - ``tsh_raster_out``
+     - ``word_pop`` at beat 2 of a word instead of beat 3, so the last beat
+       of every word is lost
+     - ``beat_in_raster_order`` at step 11
+   * - ``tsh_filter_lane``
+     - The gating product of stage 7 shifted by 7 instead of 8, so the luma
+       gain can pass 128
+     - ``output_convex``
+
+The statistics queue proof was not run against a fault here.
+
+Results
+~~~~~~~
+
+All proofs pass. The run times below are the wall-clock times of each task
+in one run of ``make formal`` on a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``tsh_axi_arb.sby prove``
+     - Proved, k-induction at depth 4
+     - 4 s
+   * - ``tsh_axi_arb.sby cover``
+     - All three points reached
+     - 1 s
+   * - ``tsh_stats.sby prove``
+     - Proved, k-induction at depth 24
+     - 2 s
+   * - ``tsh_stats.sby cover``
+     - Reached
+     - 4 s
+   * - ``tsh_filter_lane.sby prove``
+     - Proved, k-induction at depth 11
+     - 18 s
+   * - ``tsh_axi_wr_arb.sby prove``
+     - Proved by PDR
+     - 55 s
+   * - ``tsh_axi_wr_arb.sby cover``
+     - Both points reached, the order queue full at step 5
+     - 0 s
+   * - ``tsh_raster_out.sby prove``
+     - Passed, bounded at 20 clocks
+     - 33 s
+   * - ``tsh_raster_out.sby cover``
+     - Second frame reached at step 16
+     - 4 s
+   * - ``tsh_linebuf.sby prove``
+     - Passed, bounded at 20 clocks
+     - 128 s
+   * - All of ``make formal``
+     - Passed
+     - 4 min 17 s
+
+Not proved
+~~~~~~~~~~
+
+* The reference tile cache has no proof. Its properties (no line valid,
+  pending or pinned after a rotation, one line per MSHR and one MSHR per
+  line, fill beats written to the line of their MSHR) are checked only by
+  the cache checker in simulation, on the cache RTL before its lookup and
+  read-run changes.
+* The line buffer and raster proofs are bounded. Twenty clocks are far
+  fewer than the 80 lines of the ring. Two held lines, or a held line and
+  the line being written, share a bank only once 20 lines are held, so
+  within the bound the ingress never meets a reader on one bank and no slot
+  is reused after the ring wraps. These cases are left to the line buffer
+  checker in the top-level tests. A copy of the RTL that grants a shared
+  port in the clock of an ingress write to its bank passes the bounded
+  proof. The only frame that leaves whole within the raster bound is
+  16 x 2 pixels.
 
 Tests
 -----
@@ -846,9 +1094,10 @@ Invariants and corner cases
        set, and ``tsh_filter_chk.output_convex`` in every test. The model's
        own rule is checked by its self-test on random values (case Convex
        combination).
-     - Covered by ``tsh_filter_chk.output_convex`` and the model comparison
-       in ``filter_pan`` 4, ``pan`` 30 to 39, ``fallback`` and the other
-       passing tests that filter a frame
+     - Covered by ``tsh_filter_chk.output_convex`` and
+       ``output_between_cur_and_mc``, the model comparison in ``filter_pan``
+       4, ``pan`` 30 to 39, ``fallback`` and the other passing tests that
+       filter a frame, and proved for the lane (``make formal``)
    * - Each pixel leaves exactly once per frame, in raster order
      - Scoreboard raster and model comparison in every test.
        ``tsh_axis_chk.first_is_start``, ``start_on_line``, ``line_bound``,
@@ -856,7 +1105,9 @@ Invariants and corner cases
        ``a_axis_tuser``, ``a_axis_line_written``. Backpressure that reaches
        the input in ``reg_midframe``, ``short_frames`` and ``random``.
      - Covered by every passing test, with backpressure that reaches the
-       input in ``reg_midframe``, ``short_frames`` and every ``random`` seed
+       input in ``reg_midframe``, ``short_frames`` and every ``random`` seed,
+       with ``tsh_writer_chk.a_axis_raster_order`` in every test, and by the
+       bounded proof of the raster output (``make formal``)
    * - No cache line survives buffer rotation
      - ``tsh_cache_chk.no_line_survives_rotation`` and
        ``rotation_waits_for_fills`` in every test. Cache unit tests
@@ -878,9 +1129,9 @@ Invariants and corner cases
        ``tsh_cache_chk.r_for_outstanding``, ``r_last_exact`` and the formal
        proof.
      - Covered for writes and for the reads of the cache, the matcher and
-       the correlation unit by every passing test. The read half of the
-       arbiter is also proved at 8 IDs (``make formal``). The write half has
-       no proof.
+       the correlation unit by every passing test. Both halves of the
+       arbiter are also proved (``make formal``), the read half at 8 IDs and
+       the write half with an order queue of four bursts.
    * - A scene cut in mid-sequence
      - ``scene_cut`` 13 and 44 (a cut early and late in the frame during a
        pan) and ``pan_restart``, bit-exact against the model, with the
@@ -1226,8 +1477,8 @@ Not verified yet
 * ``make coverage`` is not part of ``make ci``, and its target fails. Its
   figures, its missed cover points and the untested state of its build
   half are given in Coverage.
-* Only the read half of the arbiter has a formal proof. The write half and
-  every other unit have none.
+* The reference tile cache has no formal proof, and the line buffer and
+  raster proofs are bounded (see Formal proofs, section Not proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does

@@ -289,8 +289,8 @@ module tsh_linebuf_formal
   end
 
   // Invariants of the counts and of the watched word, checked as properties
-  // in the bounded run. With them k-induction at depth 1 did not finish
-  // within the time budget of make formal.
+  // in the bounded run. With them k-induction at depth 1 did not finish in
+  // 10 minutes.
   function automatic lb_layout_e layout_of(input dim_t width);
     if (width <= dim_t'(MAX_LINE_WIDTH / 4)) return LB_LAYOUT_QUARTER;
     if (width <= dim_t'(MAX_LINE_WIDTH / 2)) return LB_LAYOUT_HALF;

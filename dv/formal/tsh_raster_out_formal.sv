@@ -84,7 +84,8 @@ module tsh_raster_out_formal
     end
   end
 
-  // line buffer port: any stall, fixed latency, each word names its pixels
+  // line buffer port with any stall and a fixed latency, each word naming its
+  // pixels
   tsh_lb_port_if raster ();
 
   logic     [LB_READ_LATENCY-1:0] read_pipe;
