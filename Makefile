@@ -58,6 +58,7 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_prove tsh_raster_out.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_cover tsh_raster_out.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_prove tsh_linebuf.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_cover tsh_linebuf.sby cover
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

@@ -352,7 +352,8 @@ Runs
        and the wait limit within 16 steps, that of ``tsh_stats.sby`` fills
        the histogram queue, that of ``tsh_axi_wr_arb.sby`` fills the order
        queue and both skid buffers, and that of ``tsh_raster_out.sby``
-       reaches the first beat of a second frame.
+       reaches the first beat of a second frame, and that of ``tsh_linebuf.sby``
+       an ingress write on the bank of a held line.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -516,7 +517,7 @@ undecided fails the target.
        reaches the client of the oldest burst without one
    * - ``tsh_linebuf``
      - ``tsh_linebuf``, ``MAX_LINE_WIDTH`` = 64 (four words a bank)
-     - bounded, 20 clocks
+     - bounded, 24 clocks
      - abc bmc3
      - The ingress never writes a RAM word that holds a word of a held line,
        a port reaches a word of a held line only after that line wrote it,
@@ -592,7 +593,9 @@ covers every word because the choice is free. The harness also holds the
 invariants that tie its counts to the line buffer and place the watched word
 at the bank and word of its slot in the present layout. They hold within the
 bound, but k-induction with them at depth 1 did not finish in 10 minutes, so
-the proof is bounded. The raster harness answers every read with a word
+the proof is bounded. Within 24 clocks 20 one-word lines can be held, so the
+ingress meets a held line on one bank, which the ``cover`` task reaches at
+step 21. The raster harness answers every read with a word
 whose beats name their slot, their line within the frame and their first
 pixel, so the output check needs no copy of the data. At the full rate its
 bound covers every beat of a 16 x 2 frame and the first beat of the next
@@ -651,6 +654,10 @@ failed. The copies were made under ``build/`` and never committed.
      - ``rotate_grant`` without ``!taken``, so every shared port that asks
        for a bank is granted it
      - ``matcher_reads_written`` at step 2
+   * - ``tsh_linebuf``
+     - ``shared_open`` without ``!ingress_hit``, so a shared port is granted
+       a bank in the clock of an ingress write to it
+     - ``filter_reaches_written`` at step 21
    * - ``tsh_raster_out``
      - ``word_pop`` at beat 2 of a word instead of beat 3, so the last beat
        of every word is lost
@@ -685,28 +692,31 @@ in one run of ``make formal`` on a machine shared with other builds.
      - 2 s
    * - ``tsh_stats.sby cover``
      - Reached
-     - 4 s
+     - 3 s
    * - ``tsh_filter_lane.sby prove``
      - Proved, k-induction at depth 11
-     - 18 s
+     - 15 s
    * - ``tsh_axi_wr_arb.sby prove``
      - Proved by PDR
-     - 55 s
+     - 25 s
    * - ``tsh_axi_wr_arb.sby cover``
      - Both points reached, the order queue full at step 5
      - 0 s
    * - ``tsh_raster_out.sby prove``
      - Passed, bounded at 20 clocks
-     - 33 s
+     - 28 s
    * - ``tsh_raster_out.sby cover``
      - Second frame reached at step 16
-     - 4 s
+     - 2 s
    * - ``tsh_linebuf.sby prove``
-     - Passed, bounded at 20 clocks
-     - 128 s
+     - Passed, bounded at 24 clocks
+     - 192 s
+   * - ``tsh_linebuf.sby cover``
+     - Ingress on the bank of a held line at step 21
+     - 12 s
    * - All of ``make formal``
      - Passed
-     - 4 min 17 s
+     - 4 min 51 s
 
 Not proved
 ~~~~~~~~~~
@@ -716,15 +726,12 @@ Not proved
   line, fill beats written to the line of their MSHR) are checked only by
   the cache checker in simulation, on the cache RTL before its lookup and
   read-run changes.
-* The line buffer and raster proofs are bounded. Twenty clocks are far
-  fewer than the 80 lines of the ring. Two held lines, or a held line and
-  the line being written, share a bank only once 20 lines are held, so
-  within the bound the ingress never meets a reader on one bank and no slot
-  is reused after the ring wraps. These cases are left to the line buffer
-  checker in the top-level tests. A copy of the RTL that grants a shared
-  port in the clock of an ingress write to its bank passes the bounded
-  proof. The only frame that leaves whole within the raster bound is
-  16 x 2 pixels.
+* The line buffer and raster proofs are bounded. The line buffer bound of
+  24 clocks is far fewer than the 80 lines of the ring, so no slot is
+  reused after the ring wraps within it, and two held lines meet on one bank
+  only in the one-word lines of the quarter layout. These cases are left to
+  the line buffer checker in the top-level tests. The only frame that leaves
+  whole within the raster bound is 16 x 2 pixels.
 
 Tests
 -----

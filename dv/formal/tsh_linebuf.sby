@@ -1,12 +1,16 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 24
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc bmc3
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --top tsh_linebuf_formal tsh_pkg.sv tsh_ctx_if.sv tsh_lb_wr_if.sv tsh_lb_status_if.sv tsh_lb_port_if.sv tsh_ram_sp.sv tsh_ram_sp_macro.sv tsh_linebuf.sv tsh_linebuf_formal.sv

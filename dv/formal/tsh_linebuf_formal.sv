@@ -288,6 +288,13 @@ module tsh_linebuf_formal
     end
   end
 
+  // the ingress and a held line on one bank
+  always_comb begin
+    if (rst_n) begin
+      ingress_meets_held_bank : cover (u_lb.write_fire && held >= held_t'(LB_BANKS));
+    end
+  end
+
   // Invariants of the counts and of the watched word, checked as properties
   // in the bounded run. With them k-induction at depth 1 did not finish in
   // 10 minutes.

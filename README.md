@@ -291,11 +291,11 @@ run in every `make test` and are reported as failures without failing it.
   module's outputs, not the bound checkers' view of its internal state.
   The arbiter proof runs at 8 IDs, so the branch that only a 32-ID pool
   builds is checked in simulation only. `make pnr` does not exist yet.
-- The line buffer and raster output proofs of `make formal` are bounded at
-  20 clocks from reset, because k-induction of the line buffer with its
-  invariants did not finish in 10 minutes and the raster order grows
-  exponentially harder with depth. The bound does not reach 20 held lines,
-  so the line buffer proof never sees the ingress and a reader on one bank
-  or a slot reused after the ring wraps, and the only raster frame
-  that leaves whole within it is 16 x 2 pixels. The reference tile cache
+- The line buffer and raster output proofs of `make formal` are bounded,
+  at 24 and 20 clocks from reset, because k-induction of the line buffer
+  with its invariants did not finish in 10 minutes and the raster order
+  grows exponentially harder with depth. The line buffer bound does not
+  reach the reuse of a slot after the 80-line ring wraps, and the only
+  raster frame that leaves whole within its bound is 16 x 2 pixels. The
+  line buffer proof takes 192 seconds. The reference tile cache
   has no proof of its rotation, MSHR ownership or fill placement.
