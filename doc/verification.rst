@@ -351,9 +351,9 @@ Runs
        of ``tsh_axi_arb.sby`` looks for a full ID pool, a full pixel class
        and the wait limit within 16 steps, that of ``tsh_stats.sby`` fills
        the histogram queue, that of ``tsh_axi_wr_arb.sby`` fills the order
-       queue and both skid buffers, and that of ``tsh_raster_out.sby``
-       reaches the first beat of a second frame, and that of ``tsh_linebuf.sby``
-       an ingress write on the bank of a held line.
+       queue and both skid buffers, that of ``tsh_raster_out.sby`` reaches
+       the first beat of a second frame, and that of ``tsh_linebuf.sby``
+       reaches an ingress write on the bank of a held line.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -726,10 +726,10 @@ Not proved
   line, fill beats written to the line of their MSHR) are checked only by
   the cache checker in simulation, on the cache RTL before its lookup and
   read-run changes.
-* The line buffer and raster proofs are bounded. The line buffer bound of
-  24 clocks is far fewer than the 80 lines of the ring, so no slot is
-  reused after the ring wraps within it, and two held lines meet on one bank
-  only in the one-word lines of the quarter layout. These cases are left to
+* The line buffer and raster proofs are bounded. The 80-line ring never
+  wraps within the line buffer bound of 24 clocks, so no slot is reused, and
+  the ingress meets a held line on one bank only with the one-word lines of
+  the quarter layout. These cases are left to
   the line buffer checker in the top-level tests. The only frame that leaves
   whole within the raster bound is 16 x 2 pixels.
 
