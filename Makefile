@@ -43,6 +43,7 @@ include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/protocol/model.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 test: test-model test-ram test-cache test-fft test-numpy test-top
 

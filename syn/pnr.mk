@@ -1,0 +1,41 @@
+PNR_BUILD ?= $(SYN_ROOT)/build/pnr
+PNR_CORES ?= 2
+PNR_TIMEOUT ?= 4h
+
+# units below 60,000 cells, routed to the end as their own tops, largest first
+PNR_UNITS ?= tsh_search tsh_fft tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
+
+# The whole design is about 1.1 million cells, which this flow cannot route in
+# the memory of one machine, so it stops after the global route.
+PNR_TOP_STAGE ?= grt
+
+# A unit as its own top has every interface signal as a pin, and the pins of
+# the arbiter and the writer need a wider die perimeter than their cells do.
+pnr_utilization.tsh_axi_arb := 14
+pnr_utilization.tsh_writer := 15
+pnr_utilization.tsh_stats := 35
+
+pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(PNR_BUILD)/$1 \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_BUILD)/$1 \
+  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
+
+.PHONY: pnr pnr-top pnr-summary
+
+# A stage that fails leaves the earlier stages' results, which the report
+# then reads, so one unit's failure never stops the others.
+pnr-run-%: synth-check-flow
+	@mkdir -p $(PNR_BUILD)/$*
+	@echo "pnr: $* started, log $(PNR_BUILD)/$*/pnr.log"
+	@$(call pnr_flow,$*) $(if $(filter tsh_top,$*),$(PNR_TOP_STAGE),finish) > $(PNR_BUILD)/$*/pnr.log 2>&1 || \
+	  echo "pnr: $* stopped before its last stage, see $(PNR_BUILD)/$*/pnr.log"
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run \
+	  > $(PNR_BUILD)/$*/pnr_report.log 2>&1 || echo "pnr: $* report failed, see $(PNR_BUILD)/$*/pnr_report.log"
+
+pnr: $(addprefix pnr-run-,$(PNR_UNITS))
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-top: pnr-run-tsh_top
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) tsh_top
+
+pnr-summary:
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS) $(wildcard $(PNR_BUILD)/tsh_top)

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import sys
+
+NUMBERS = ["setup_wns_wc", "setup_tns_wc", "hold_wns_wc", "hold_tns_wc", "setup_wns_bc",
+           "setup_tns_bc", "hold_wns_bc", "hold_tns_bc", "core_area", "utilization", "macros",
+           "drc"]
+TEXTS = ["design", "stage"]
+
+
+def read_report(path):
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key not in NUMBERS + TEXTS or not value:
+            raise ValueError(f"unexpected line '{line}'")
+        fields[key] = value if key in TEXTS else float(value)
+    missing = [key for key in NUMBERS + TEXTS if key not in fields]
+    if missing:
+        raise ValueError("missing " + ", ".join(missing))
+    return fields
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build")
+    parser.add_argument("designs", nargs="+")
+    args = parser.parse_args()
+
+    failed = False
+    print(f"{'unit':<14} {'stage':<9} {'WNS WC':>8} {'TNS WC':>10} {'WNS BC':>8} {'TNS BC':>10} "
+          f"{'hold WC':>8} {'hold BC':>8} {'core um2':>10} {'util':>6} {'macros':>6} {'DRC':>5}")
+    for design in args.designs:
+        design = pathlib.Path(design).name
+        path = pathlib.Path(args.build) / design / "reports/asap7" / design / "base/pnr_unit.txt"
+        try:
+            fields = read_report(path)
+        except (OSError, ValueError) as error:
+            print(f"{design:<14} no report: {error}")
+            failed = True
+            continue
+        drc = "-" if fields["drc"] < 0 else f"{fields['drc']:.0f}"
+        print(f"{design:<14} {fields['stage']:<9} {fields['setup_wns_wc']:>8.1f} "
+              f"{fields['setup_tns_wc']:>10.1f} {fields['setup_wns_bc']:>8.1f} "
+              f"{fields['setup_tns_bc']:>10.1f} {fields['hold_wns_wc']:>8.1f} "
+              f"{fields['hold_wns_bc']:>8.1f} {fields['core_area']:>10.1f} "
+              f"{fields['utilization']:>6.3f} {fields['macros']:>6.0f} {drc:>5}")
+        closed = fields["stage"] == "finish" and fields["drc"] == 0 and min(
+            fields["setup_wns_wc"], fields["setup_wns_bc"], fields["hold_wns_wc"],
+            fields["hold_wns_bc"]) >= 0
+        if design != "tsh_top" and not closed:
+            failed = True
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
