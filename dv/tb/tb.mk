@@ -22,8 +22,13 @@ TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,
 TB_DEFINES := $(if $(filter 1,$(TB_CORRELATION)),+define+TSH_TB_CORRELATION)
 
 # parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
-TB_BUILDS ?= default min max
+# The 1080p480 runs use the raster build, which has the default parameters
+# without the coverage instrumentation. Instrumented they run about three
+# times slower, and they reach no line, branch or cover point that the
+# shorter runs of the default build miss.
+TB_BUILDS ?= default raster min max
 TB_PARAMS_default := 1920 64 24
+TB_PARAMS_raster := 1920 64 24
 TB_PARAMS_min := 640 16 8
 TB_PARAMS_max := 4096 128 32
 
