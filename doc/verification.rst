@@ -1219,6 +1219,14 @@ width by height in pixels.
      - 256 x 128, five frames of a (2, 0) pan with two moving rectangles
      - none
      - Blocks with different vectors on a small frame
+   * - ``wide_objects``
+     - max 302
+     - 4096 x 128 unless given, four frames of a (2, 1) pan with noise of
+       sigma 16 codes, busy memory, and 16 rectangles of random size and
+       motion placed along the top block rows of the right half
+     - none
+     - Blocks with different vectors where a row of vector records takes a
+       second burst
    * - ``short_frames``
      - default 16
      - 128 x 128, output ready 30% with long stalls, nine frames of at most
@@ -1670,7 +1678,8 @@ The rows follow the tables of the Design review document.
      - Covered for the traffic target on the pans of ``traffic`` 50 to 53
        and the multi-object sequence of 54. ``traffic`` 53 to 58 are known
        failures (see Targets).
-     - Covered on the pans of ``traffic`` 50 to 53 and 55 to 58 and the
+
+       Covered on the pans of ``traffic`` 50 to 53 and 55 to 58 and the
        multi-object sequence of 54 (see Targets)
    * - Fallback and seam need data that no unit holds
      - ``fallback``, ``objects``, bit-exact against the model
@@ -1900,6 +1909,8 @@ except where the row names another target.
        diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
        (``traffic`` 55 to 58, known failures). The trace model's figures
        are in the Reference tile cache document, section Replacement trace.
+   * - Throughput of a sustained four pixels per clock with 128 clocks of
+       read latency and no output backpressure
      - ``throughput`` (``+PERF``)
      - Met. The input was never held off in three frames at the 1080p480
        raster, with 8.88 reads in flight on average and 24 at most.

@@ -104,6 +104,47 @@ One fault was written per line, from the line and the code around it, and
 all 30 were written before any test ran. The faults are inverted conditions,
 off-by-one values, wrong operands, dropped terms and stuck values.
 
+Redrawn lines
+-------------
+
+A row whose line is rewritten keeps its line when the same statement is
+still there. Where only the spacing of the line changed, the old and new
+text take the new spacing. Mutant 13 (``busy <= 1'b1`` in the lookup walk
+of the cache) is such a row, because the stepped lookup keeps the
+statement in a block of its own. On the stepped lookup the cache ``edges``
+test no longer fails with it, and the table names the first cache test
+that does, ``random`` with seed 1.
+
+Where the old text is gone, the mutant is replaced by a line drawn once
+from the unit's current candidates. The order is that of
+``draw_lines.sh`` with a new seed on the current RTL, cut down to the
+files of the unit. The lines are taken in that order and sorted into the
+two classes as before, and the first line of the class of the mutant
+being replaced is used. Lines that already carry a mutant and lines that
+carry no logic that runs are passed over. The fault is written before any
+test runs. The matcher order below was printed by::
+
+   dv/mutants/draw_lines.sh 61220 | grep '^rtl/matcher/'
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 22 50
+
+   * - Mutant
+     - Seed
+     - Class
+     - Candidates
+     - Draw
+   * - 9
+     - 61220
+     - Control
+     - 1,110 lines of ``rtl/matcher``, out of 6,075
+     - The replaced line set ``frame_searched`` in ``tsh_matcher_gather.sv``
+       and now also reads the restart mark. The first matcher line in the
+       order (``tsh_search_sad.sv`` 133, a vector magnitude) is datapath
+       and was passed over. The second (``tsh_matcher_vec.sv`` 158, the
+       reset of the beat counter of a row's second burst) was taken.
+
 Running
 -------
 
@@ -222,9 +263,20 @@ later test kills names that test.
      - 3
      - 1
 
-Three mutants passed every test that existed when they were drawn and are
-killed by checks written for them. Mutant 15 (the vertical range limit of
-the peak fit) is killed by ``pan`` 64, a vertical pan beyond the range,
+These are the counts of ``make mutants`` on the RTL with the stepped cache
+lookup and the cache read bursts. Every named test passed there without a
+mutant, and the three proofs closed.
+
+Four mutants passed every test that existed when they were drawn and are
+killed by checks written for them. Mutant 9 (the reset of the beat counter
+of a second vector record burst) is reached only where a row has more than
+128 blocks, so no default-build test can reach it. Of the max-build tests
+only ``first_frame_layout`` 23 and ``pan`` 40 have lines that wide. The
+first sends one frame, which reads no records, and the pan gives the
+blocks of a row the same vector. It is killed by ``wide_objects`` 302,
+whose moving rectangles give the right half of a 4096-pixel frame
+different vectors. Mutant 15 (the vertical range limit of the peak fit) is
+killed by ``pan`` 64, a vertical pan beyond the range,
 whose peaks the fit must drop. Mutant 5 (the noise LUT of context 0 for
 the statistics) is killed by ``hist_lut`` 65, which commits a new NOISE_LUT
 with every frame. Mutant 28 (the statistics queue hold without the jobs in

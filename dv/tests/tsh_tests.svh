@@ -1300,6 +1300,47 @@ task automatic test_objects();
   end
 endtask
 
+// moving objects in the top block rows of the right half, where a row of vector records at the
+// widest line takes a second burst
+localparam int WIDE_OBJECTS = 16;
+
+task automatic test_wide_objects();
+  int width;
+  int height;
+  int frames;
+  int object_x[WIDE_OBJECTS];
+  int object_y[WIDE_OBJECTS];
+  int object_width[WIDE_OBJECTS];
+  int object_height[WIDE_OBJECTS];
+  int object_vx[WIDE_OBJECTS];
+  int object_vy[WIDE_OBJECTS];
+  if (!$value$plusargs("WIDTH=%d", width)) width = 4096;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 128;
+  if (!$value$plusargs("FRAMES=%d", frames)) frames = 4;
+  configure(width, height, 1'b1);
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+
+  for (int n = 0; n < WIDE_OBJECTS; n++) begin
+    object_x[n] = width / 2 + n * (width / 2) / WIDE_OBJECTS + int'(urandom_between(0, 32));
+    object_y[n] = urandom_between(0, 8);
+    object_width[n] = urandom_between(32, 96);
+    object_height[n] = urandom_between(12, 28);
+    object_vx[n] = int'(urandom_between(0, 24)) - 12;
+    object_vy[n] = int'(urandom_between(0, 8)) - 4;
+  end
+
+  for (int k = 0; k < frames; k++) begin
+    tsh_frame frame;
+    frame = textured(k, 2, 1, 16);
+    for (int n = 0; n < WIDE_OBJECTS; n++) begin
+      frame.add_object(object_x[n] + k * object_vx[n], object_y[n] + k * object_vy[n],
+                       object_width[n], object_height[n], -k * object_vx[n], -k * object_vy[n]);
+    end
+    send(frame);
+  end
+endtask
+
 // single-line frames fill the frame contexts while the output is held off
 task automatic test_short_frames();
   tsh_frame frame;
@@ -1877,6 +1918,7 @@ task automatic run_test(input string name);
     "scene_cut": test_scene_cut();
     "fast_pan": test_fast_pan();
     "objects": test_objects();
+    "wide_objects": test_wide_objects();
     "short_frames": test_short_frames();
     "registers": test_registers();
     "random": test_random();
