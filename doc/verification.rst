@@ -385,7 +385,11 @@ Runs
        checks)
    * - ``make test-top``
      - yes
-     - The three testbench builds and every line of the test list
+     - The four testbench builds and every line of the test list. The
+       default build is instrumented for coverage. The 1080p480 runs use
+       the raster build, which has the same parameters without the
+       instrumentation, because instrumented they take about three times as
+       long. The min and max builds are plain.
    * - ``make formal``
      - yes
      - The proofs of ``dv/formal`` (see Formal proofs). The ``cover`` task
@@ -402,14 +406,33 @@ Runs
      - no
      - The Murphi message and pipeline models of the cache protocol
        (rumur, five-minute limit each) and the cache replacement trace
-   * - ``make synth``
+   * - ``make synth``, ``make synth-top``
      - no
-     - Synthesis of the default build with cell and macro area per unit
+     - Synthesis of every unit as its own top, and of the whole design with
+       the unit hierarchy kept, with cell and macro area per unit
+   * - ``make pnr``, ``make pnr-top``
+     - no
+     - The ASAP7 layout flow on the units below 60,000 cells as their own
+       tops, and on the whole design as far as ``PNR_TOP_STAGE``, with the
+       stage reached, setup and hold slack at both corners, core area,
+       utilization, macros and router violations per design
    * - ``make coverage``
      - yes
      - Line, branch and cover point figures merged from the ``test-top``
        runs of the instrumented default build, against 90% of the lines and
        branches of rtl/ (see Coverage)
+
+CI time
+-------
+
+``.ci/run`` was timed twice. On a clean clone of the tree before the
+stepped cache lookup, the run reads, coverage in CI and the tests added with
+them, pinned to two cores (``taskset -c 0,1``) with an empty HOME, it passed
+in 6,276 s (104.6 minutes). The machine ran other builds and simulations on
+its eight cores at the same time, at a load average of about 30, so that
+figure is an upper bound of a 2-core run and not a measurement of an idle
+one. The run on the released tree, on eight cores, is given below.
+
 
 Coverage
 --------
@@ -513,32 +536,31 @@ the other lines do not reach (see Results).
 Results
 ~~~~~~~
 
-The figures below were taken by ``dv/coverage/run_coverage.sh``, the script
-of ``make coverage-report``, on the runs of 61 of the 65 lines of the test
-list for the default build. 60 of them passed and were merged, and the known
-failure ``filter_pan`` default 43 is left out. The known failures
-``traffic`` default 55 to 58 were not run. The runs were made with
-``TB_TEST_TIMEOUT=5400`` on a build that also instrumented the checkers,
-which changes no point of rtl/. Verilator counts a line point for each block
-of statements and a branch point for each arm of an ``if``, ``case`` or
-``?:``.
+The figures below were taken by ``make coverage-report`` on the runs of
+``make test`` of the released tree, in which the 1080p480 lines run on the
+raster build and so add nothing. 62 runs of the instrumented default build
+passed and were merged, and the known failures ``filter_pan`` 43 and
+``band_pan`` 71 to 74 are left out. Verilator counts a line point for each
+block of statements and a branch point for each arm of an ``if``, ``case``
+or ``?:``.
 
 Every unit reaches 90% of its lines and of its branches, and all of rtl/
-reaches 98.7% of 965 line points and 97.5% of 1,900 branch points. The
-exclusion list leaves out 28 functions: 24 whose arms end in ``return``, which Verilator 5.052 never
-counts however often they run (shown on a small example), and the four
-constant functions with which the RAM wrappers choose their macro shape at
-elaboration. Without them rtl/ reaches 96.1% of the lines and 96.3% of the
-branches, and rtl/common, the lines of rtl/linebuf and
-rtl/mcfetch and the branches of rtl/corr are below 90%. The lowest units are
-the branches of rtl/corr (91.3%), whose pipeline stages are never held in
-these runs (the ``else`` arms of ``if (move)``), and of rtl/cache (94.4%). The worst files are ``tsh_cache_walk`` (80.0% of 5 lines)
-and, for branches, ``tsh_corr_norm`` (65.0% of 40), ``tsh_corr_product``
-(72.7% of 22) and ``tsh_cache_chroma_port`` (80.0% of 30).
+reaches 98.7% of 1,001 line points and 97.2% of 1,970 branch points. The
+exclusion list leaves out 27 functions: 23 whose arms end in ``return``,
+which Verilator 5.052 never counts however often they run (shown on a small
+example), and the four constant functions with which the RAM wrappers
+choose their macro shape at elaboration. The lowest units are the branches
+of rtl/corr (91.3%), whose pipeline stages are never held in these runs
+(the ``else`` arms of ``if (move)``), and of rtl/cache (93.8%). The worst
+files are ``tsh_cache_walk`` and ``tsh_cache`` (92.9% of 14 and 93.3% of 15
+lines) and, for branches, ``tsh_corr_norm`` (65.0% of 40),
+``tsh_corr_product`` (72.7% of 22), ``tsh_cache`` (81.2% of 16) and
+``tsh_cache_chroma_port`` (85.3% of 34).
 
-The nine 1080p480 runs among them (``throughput``, ``fft_busy`` default 61,
-``write_stall`` default 60 and 61, ``traffic`` default 50 to 54) added no
-line, branch or cover point to those of the other lines.
+Before the 1080p480 lines moved to the raster build, the nine of them
+(``throughput``, ``fft_busy`` 61, ``write_stall`` 60 and 61, ``traffic`` 50
+to 54) added no line, branch or cover point to those of the other lines, on
+the RTL before the stepped cache lookup and the run reads.
 
 .. list-table::
    :header-rows: 1
@@ -550,8 +572,8 @@ line, branch or cover point to those of the other lines.
      - 100.0% of 28
      - 100.0% of 32
    * - rtl/cache/
-     - 97.6% of 125
-     - 94.4% of 286
+     - 98.1% of 162
+     - 93.8% of 352
    * - rtl/common/
      - 100.0% of 14
      - 100.0% of 32
@@ -574,8 +596,8 @@ line, branch or cover point to those of the other lines.
      - 100.0% of 27
      - 100.0% of 38
    * - rtl/matcher/
-     - 97.5% of 198
-     - 99.0% of 382
+     - 97.5% of 197
+     - 98.4% of 386
    * - rtl/mcfetch/
      - 100.0% of 51
      - 100.0% of 98
@@ -589,13 +611,12 @@ line, branch or cover point to those of the other lines.
      - 97.7% of 88
      - 99.4% of 164
    * - All of rtl/
-     - 98.7% of 965
-     - 97.5% of 1,900
+     - 98.7% of 1,001
+     - 97.2% of 1,970
 
-Of the 68 listed cover points, 63 are hit in these runs, and one more on a
-later build (see ``inverse_then_forward_transform`` below). The four
-other points below are missed and marked so in
-``dv/coverage/cover_points.list``, so the target passes with them.
+Of the 68 listed cover points, 63 are hit in these runs. The five below are
+missed and marked so in ``dv/coverage/cover_points.list``, so the target
+passes with them.
 
 .. list-table::
    :header-rows: 1
@@ -607,22 +628,22 @@ other points below are missed and marked so in
      - The last write responses of a frame return before its last output
        line leaves in every test. A test that holds ``awready`` and
        ``wready`` across the end of a frame would reach it.
-   * - ``tsh_cache_chk.cover_luma_set_pinned``, ``cover_chroma_set_pinned``
-     - No top-level frame pins every way of a set of the 64 KiB cache. The
-       cache unit tests ``set_full`` and ``m2`` reach it.
+   * - ``tsh_cache_chk.cover_luma_set_pinned``
+     - No top-level frame pins every way of a luma set of the 64 KiB cache.
+       The cache unit tests ``set_full`` and ``m2`` reach it.
+   * - ``tsh_cache_chk.cover_all_mshrs_busy``
+     - The property names every fill line (64 at 24 reads), and with reads
+       of about 1.5 lines no top-level run holds them all. The multi-object
+       sequence run by hand on the instrumented build confirmed it.
+   * - ``tsh_cache_chk.cover_rotation_with_fills``
+     - The first block of a searched frame waits for the reference of the
+       frame before, so no top-level run requests a rotation while a fill is
+       outstanding. The cache unit test ``rotation`` requests one.
    * - ``tsh_matcher_cover.eight_candidates``
      - No scene of the test list gives a block four admitted peaks, two
        neighbour peaks, the zero vector and a temporal vector that are all
        more than two half pixels apart. A scene with four objects moving
        differently inside one window would reach it.
-   * - ``tsh_fft_cover.inverse_then_forward_transform``
-     - Missed in these runs, because its first form (the next window taken
-       during the inverse row pass) cannot occur. The engine takes a window
-       only from idle, one clock after that pass. The point now marks the
-       next window's samples loading during the inverse row pass, and
-       ``pan`` default 30 and 32 reach it on the rebuilt default build. Of
-       the list, only those two and 24 further lines ran on that build, and
-       all 26 passed.
 
 ``cover_fallback`` of the cache checker is not listed, because an oversized
 footprint can occur only at ``CACHE_KB`` 16 (Reference tile cache document,
@@ -1552,8 +1573,10 @@ Invariants and corner cases
        "fill rows left over at rotation".
      - Covered by the cache checker in every top-level test and by the
        cache unit test ``rotation`` on three builds, with fills in flight at
-       every rotation, and by the cover point ``cover_rotation_with_fills``
-       in the top-level runs.
+       every rotation. The cover point ``cover_rotation_with_fills`` is not
+       reached by the top-level runs since the first block of a searched
+       frame waits for the reference of the frame before (see Cover
+       points).
    * - No AXI response is lost or consumed twice
      - For writes ``tsh_axi_chk.b_matches``, ``tsh_axi_arb_chk.b_for_burst``,
        ``b_in_order``, ``b_only_from_port``, ``tsh_writer_chk.a_tile_b_count``,
@@ -1887,43 +1910,25 @@ except where the row names another target.
    * - Throughput of a sustained four pixels per clock with 128 clocks of
        read latency and no output backpressure
      - ``throughput`` (``+PERF``), ``traffic`` 50 to 59
-     - Met on the (4, 2) pixel pan of ``throughput``, where the input was
-       never held off in three frames at the 1080p480 raster, with 10.05
-       reads in flight on average and 24 at most, and on the pans of
-       ``traffic`` 50 to 52. Missed on ``traffic`` 53 to 59, known
-       failures, where the input is held off for 250 clocks on the (+8, +7)
-       pan, 99,604 clocks on the multi-object sequence, 163,245 to 351,951
-       clocks on the 24-line pans and 418,164 to 496,574 clocks in every
-       frame with peaks of the range-limit objects. At most 15.2% of the
-       reference reads of any sequence cover a whole tile plane.
+     - Met on the (+4, +2) pan of ``throughput`` and on every sequence of
+       ``traffic`` 50 to 58, where the input was never held off in three
+       frames at the 1080p480 raster. On ``throughput`` 8.43 reads were in
+       flight on average and 24 at most. Missed on the range-limit objects
+       of ``traffic`` 59, a known failure, held off for 300,306, 287,346
+       and 253,674 clocks in frames 2 to 4. Between 11.6% and 37.0% of the
+       reference reads of a sequence cover a whole tile plane or more.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
        58 (vertical and diagonal pans of 24 lines), 54 (multi-object
        sequence) and 59 (range-limit objects), ``make model`` (replacement
        trace)
-     - Met on the pans at the four vertical phases with 1.257, 1.229, 1.224
-       and 1.333 frame sizes (``traffic`` 50 to 53), and on the multi-object
-       sequence with 1.437 (``traffic`` 54) and on the range-limit objects
-       with 2.178 (``traffic`` 59). Missed on the vertical and
-       diagonal pans of 24 lines with 1.719, 1.541, 1.583 and 1.767
-       (``traffic`` 55 to 58, known failures). The trace model's figures
-       are in the Reference tile cache document, section Replacement trace.
-   * - Throughput of a sustained four pixels per clock with 128 clocks of
-       read latency and no output backpressure
-     - ``throughput`` (``+PERF``)
-     - Met. The input was never held off in three frames at the 1080p480
-       raster, with 8.88 reads in flight on average and 24 at most.
-   * - Reference read traffic of at most 1.35 times the frame size on
-       global pans and at most 2.5 times on a multi-object sequence
-     - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
-       58 (vertical and diagonal pans of 24 lines) and 54 (multi-object
-       sequence), ``make model`` (replacement trace)
-     - Met on the pans at the four vertical phases with 1.238, 1.188, 1.186
-       and 1.322 frame sizes (``traffic`` 50 to 53), on the vertical and
-       diagonal pans of 24 lines with 1.232, 1.197, 1.207 and 1.290
-       (``traffic`` 55 to 58), and on the multi-object sequence with 1.379
-       (``traffic`` 54). The trace model's figures are in the Reference
+     - Met on the pans at the four vertical phases with 1.240, 1.188, 1.187
+       and 1.328 frame sizes (``traffic`` 50 to 53), on the vertical and
+       diagonal pans of 24 lines with 1.232, 1.197, 1.208 and 1.283
+       (``traffic`` 55 to 58), on the multi-object sequence with 1.383
+       (``traffic`` 54) and on the range-limit objects with 2.290
+       (``traffic`` 59). The trace model's figures are in the Reference
        tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
@@ -1941,11 +1946,10 @@ except where the row names another target.
        98.8% after the cut.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
-     - ``make synth``, outside CI
-     - Met on the last synthesis, 1,769,856 macro bits over all units, which
-       was run before the decimated-luma queue moved into SRAM. With that
-       queue the Memories document gives 1,802,624 bits, not yet
-       synthesized. Standard-cell area is reported per unit.
+     - ``make synth-top``, outside CI
+     - Met, 1,802,624 macro bits in the whole design, on the RTL before the
+       stepped cache lookup and the run reads, which changed no memory.
+       Standard-cell area is reported per unit from the same run.
    * - FFT at least 60 dB SQNR against double precision, checked with NumPy
      - ``make test-numpy`` (``check_fft``)
      - Met. The lowest window of any class reaches 69.4 dB forward and
