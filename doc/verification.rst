@@ -431,7 +431,13 @@ them, pinned to two cores (``taskset -c 0,1``) with an empty HOME, it passed
 in 6,276 s (104.6 minutes). The machine ran other builds and simulations on
 its eight cores at the same time, at a load average of about 30, so that
 figure is an upper bound of a 2-core run and not a measurement of an idle
-one. The run on the released tree, on eight cores, is given below.
+one.
+
+On a clean clone of the released tree, with an empty HOME and all eight
+cores, ``.ci/run`` passed in 865 s (14.4 minutes), against 35 minutes. The
+machine was routing one unit on two threads at the same time. The run took
+6,282 s of processor time, so on two cores it cannot take less than about
+52 minutes. A 2-core run of the released tree was not timed.
 
 
 Coverage

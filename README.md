@@ -154,7 +154,7 @@ default parameters without coverage instrumentation.
 | SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +742.3 ps over 65 logic levels, from the cache's luma tag decision to the matcher's chroma lookup request, on the RTL before the stepped lookup and the run reads (see the known issues) | `make synth-top` |
 | Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
-| `make ci` on this machine, 8 cores | at most 35 minutes | see the Verification plan, section CI time | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top` (the whole design with the unit hierarchy kept,
@@ -255,15 +255,23 @@ run in every `make test` and are reported as failures without failing it.
   so the whole-design area and timing above are of that RTL. The worst
   paths of that run cross from the cache's luma tag decision through
   `pin_chroma.ready` into the matcher (+742 to +769 ps), a path the
-  stepped lookup rebuilt. Nothing of the whole design has been placed.
-  `make pnr-top` runs the floorplan of the whole design, which did not
-  finish in the time available, so no layout figure of the whole design
-  exists.
+  stepped lookup rebuilt. A second run on the current RTL was started and
+  stopped unfinished to leave the machine to the final test run.
+- The whole design stops at macro placement in `make pnr-top`. After the
+  initial floorplan (765 x 765 um die, 40% core utilization, 1,205,338
+  cells and 285 macros), the macro placer found no valid placement for the
+  cluster of the line buffer's 120 macros (MPL-0040), so no stage of the
+  whole design past its initial floorplan exists and no timing after
+  placement was taken. One attempt was made. A lower core utilization or a
+  macro placement by hand are the next steps.
 - Only the AXI arbiter has been taken through layout to the end. The
-  ingress reached global routing, and the statistics unit was started;
-  the writer, control, FFT engine and search engine were not run. The
-  arbiter's die is set by its pins, not its cells. The synthesized netlist
-  has not been simulated, neither from X in Icarus nor by a top-level test.
+  ingress was in detailed routing when the work stopped, with 4,465 router
+  violations left after 80% of the first iteration, and the statistics
+  unit was started and stopped. The writer, control, FFT engine and search
+  engine were not run. A run of about 30,000 cells took over two hours on
+  the loaded machine. The arbiter's die is set by its pins, not its cells.
+  The synthesized netlist has not been simulated, neither from X in Icarus
+  nor by a top-level test.
 - The reference tile cache has no formal proof of its rotation, MSHR
   ownership or fill placement. The line buffer and raster output proofs
   of `make formal` are bounded, at 24 and 20 clocks from reset, because
@@ -297,8 +305,11 @@ run in every `make test` and are reported as failures without failing it.
   a run about three times slower, which is why the 1080p480 runs use the
   raster build.
 - A 2-core run of `.ci/run` has been timed only on the tree before this
-  work, on a machine loaded far beyond its cores (see the Verification
-  plan, section CI time).
+  work, at 104.6 minutes on a machine loaded far beyond its cores, which
+  is an upper bound and not a measurement of an idle machine. The released
+  tree takes 6,282 s of processor time, so a 2-core run of it needs at
+  least about 52 minutes, and it was not timed (see the Verification plan,
+  section CI time).
 
 ### Weaknesses found and left
 
