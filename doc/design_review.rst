@@ -229,6 +229,23 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        widths that use these layouts a line takes at most half of the
        full-width line time, so the output has the clocks to spare.
      - Not measured. The bubbles are not counted by any test.
+
+Cache lookup and run reads
+--------------------------
+
+The stepped cache lookup and the reads of runs of lines, with the page
+layout of the reference tiles that they need, were reviewed before their
+RTL by a reader who had no part in them and worked from the requirements
+and the changed plan alone. Its findings follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
    * - A luma read waits in the bank stage on pending line A, and the next
        read, held in the tag stage, was probed while its line B was
        pending. B completes first, so the held read enters the bank stage
