@@ -3,23 +3,12 @@ import argparse
 import pathlib
 import sys
 
+from summary import read_report
+
 NUMBERS = ["setup_wns_wc", "setup_tns_wc", "hold_wns_wc", "hold_tns_wc", "setup_wns_bc",
            "setup_tns_bc", "hold_wns_bc", "hold_tns_bc", "core_area", "utilization", "macros",
            "drc"]
 TEXTS = ["design", "stage"]
-
-
-def read_report(path):
-    fields = {}
-    for line in path.read_text().splitlines():
-        key, _, value = line.partition(" ")
-        if key not in NUMBERS + TEXTS or not value:
-            raise ValueError(f"unexpected line '{line}'")
-        fields[key] = value if key in TEXTS else float(value)
-    missing = [key for key in NUMBERS + TEXTS if key not in fields]
-    if missing:
-        raise ValueError("missing " + ", ".join(missing))
-    return fields
 
 
 def main():
@@ -35,7 +24,7 @@ def main():
         design = pathlib.Path(design).name
         path = pathlib.Path(args.build) / design / "reports/asap7" / design / "base/pnr_unit.txt"
         try:
-            fields = read_report(path)
+            fields = read_report(path, NUMBERS, TEXTS)
         except (OSError, ValueError) as error:
             print(f"{design:<14} no report: {error}")
             failed = True

@@ -30,14 +30,14 @@ def top_units():
     return set(re.findall(r"^\s*(tsh_\w+)\s*(?:#\s*\(|u_\w+\s*\()", text, re.M))
 
 
-def read_report(path):
+def read_report(path, numbers=NUMBERS, texts=TEXTS):
     fields = {}
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
-        if key not in NUMBERS + TEXTS or not value:
+        if key not in numbers + texts or not value:
             raise ValueError(f"unexpected line '{line}'")
-        fields[key] = value if key in TEXTS else float(value)
-    missing = [key for key in NUMBERS + TEXTS if key not in fields]
+        fields[key] = value if key in texts else float(value)
+    missing = [key for key in numbers + texts if key not in fields]
     if missing:
         raise ValueError("no " + ", ".join(missing))
     return fields
