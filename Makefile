@@ -60,6 +60,10 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_cover tsh_raster_out.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_prove tsh_linebuf.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_cover tsh_linebuf.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_chroma_prove tsh_cache_tags.sby prove_chroma
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_luma_prove tsh_cache_tags.sby prove_luma
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cover tsh_cache_tags.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_prove tsh_cache_tags.sby prove_cache
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

@@ -83,3 +83,36 @@ bind tsh_cache tsh_cache_chk #(
     .luma_bank_read     (luma_bank_read),
     .luma_bank_write    (luma_bank_write)
 );
+
+bind tsh_cache_tags tsh_cache_tags_chk #(
+    .CHROMA(CHROMA),
+    .SETS  (SETS),
+    .WAYS  (WAYS),
+    .SLOTS (SLOTS)
+) u_tags_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .invalidate       (invalidate),
+    .step_valid       (step_valid),
+    .step             (step),
+    .alloc            (alloc),
+    .alloc_pair       (alloc_pair),
+    .alloc_set        (alloc_set),
+    .alloc_way        (alloc_way),
+    .alloc_partner_set(alloc_partner_set),
+    .alloc_partner_way(alloc_partner_way),
+    .complete         (complete),
+    .complete_set     (complete_set),
+    .complete_way     (complete_way),
+    .state            (state),
+    .pinned           (pinned),
+    .decide_valid     (decide_valid),
+    .decide_base      (decide_base),
+    .decide_hit       (decide_hit),
+    .decide_way       (decide_way),
+    .decide_set       (set_of_slot),
+    .write_valid      (write_valid),
+    .write_base       (write_base),
+    .write_set        (write_set),
+    .write_way        (write_way)
+);
