@@ -64,6 +64,7 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_luma_prove tsh_cache_tags.sby prove_luma
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cover tsh_cache_tags.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_prove tsh_cache_tags.sby prove_cache
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_cover tsh_cache_tags.sby cover_cache
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

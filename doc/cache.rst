@@ -923,6 +923,22 @@ three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
 
+``make formal`` proves that no line survives rotation, by k-induction at
+``CACHE_KB`` 16. On ``tsh_cache_tags`` alone, at the chroma group (2 sets x
+16 ways) and the luma group (8 sets x 16 ways), no line is valid, pending or
+pinned from the clock after ``invalidate`` until a step is presented or a
+fill completes, and in every state each valid, pending or pinned line has
+been allocated since the last invalidation. That proof assumes aligned steps
+and completions only of lines with a fill in flight, and
+``tsh_cache_tags_chk``, bound to both groups, checks both rules and the
+proved properties in every test. On the whole cache with 8 reads, the proof
+shows that no line of either group is valid, pending or pinned when ``done``
+is raised and that invalidation waits for the MSHRs and the old frame's
+blocks. The
+completion rule itself, other sizes and the tag bits are not proved. The
+harnesses, their rules and the faults they were run against are given in the
+Verification plan, section Formal proofs.
+
 The top-level list (``make test-top``) was run on its three builds with this
 cache. Every test passes except the five entries of the known-failures list,
 which fail as before (the half-pel ``filter_pan`` and the four 24-line pans

@@ -724,6 +724,23 @@ undecided fails the target.
      - k-induction, depth 24
      - smtbmc yices
      - The histogram queue never overflows
+   * - ``tsh_cache_tags`` (``prove_chroma``, ``prove_luma``)
+     - ``tsh_cache_tags``, both groups of ``CACHE_KB`` = 16 (chroma 2 sets
+       x 16 ways, luma 8 sets x 16 ways)
+     - k-induction, depth 5 (chroma) and 2 (luma)
+     - smtbmc yices
+     - In the clock after ``invalidate``, and until a step is presented or
+       a fill completes, no line is valid, pending or pinned. In every state
+       a line that is valid, pending or pinned has been allocated since the
+       last invalidation.
+   * - ``tsh_cache_tags`` (``prove_cache``)
+     - ``tsh_cache``, ``CACHE_KB`` = 16, ``MAX_OUTSTANDING_READS`` = 8
+     - k-induction, depth 2
+     - smtbmc yices
+     - No line of either group is valid, pending or pinned in the clock of
+       ``rotate.done``, the cache invalidates only with every MSHR free and
+       every block of the old frame retired, and every lookup step of both
+       groups is aligned as the tag store harness assumes
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -767,6 +784,32 @@ checks it in the top-level tests.
        span at most 128 - k_min), and the parameters of each stage belong to
        the pixel in that stage.
      - ``tsh_filter_chk.lane_gains_clamped``
+   * - ``tsh_cache_tags`` (tag store)
+     - A lookup step starts on an even tile column, and on an even half-tile
+       row where a step of the group has two rows. A fill completes only a
+       set and way that an allocation of the group has named since the last
+       invalidation and that has not completed since. Every other input,
+       ``invalidate`` among them, is free in every clock.
+     - ``tsh_cache_tags_chk.step_aligned`` and ``completion_owed``
+   * - ``tsh_cache_tags`` (cache)
+     - A rotation request keeps its tag and first block number until
+       ``done``. Every other input of the cache is free.
+     - ``tsh_cache_chk.request_held``
+
+The tag store harness models rotation by its ``invalidate`` input alone.
+The conditions under which the cache raises it (no lookup in either
+pipeline, every MSHR free, both read ports idle) are not assumed, so the
+proof also covers a step or a completion in the clock of the invalidation.
+The harness records every set and way named by ``alloc`` and
+``alloc_pair`` since the last invalidation, and the fills still owed to
+them, from the ports of the tags. The lemmas tie the decide and tag write
+stages to these records. The cache harness discharges the step rule of the
+tag store harness, and the completion rule is checked only in simulation.
+The tag store ``cover`` task reaches an invalidation with a valid, a
+pending and a pinned line at step 5. ``cover_cache`` reaches an
+invalidation of the cache with a valid, pinned line in each group at step
+12, after a whole fill. A pending line never meets an invalidation of the
+whole cache, because rotation waits for every MSHR.
 
 The line buffer harness watches one word of the ring, a slot and column
 chosen freely and then held. It records the bank and RAM word where the
@@ -811,6 +854,15 @@ reading the RAM ports.
    * - ``tsh_filter_lane``
      - ``tsh_filter_chk.output_between_cur_and_mc`` and
        ``lane_gains_clamped``
+   * - ``tsh_cache_tags`` (tag store)
+     - ``tsh_cache_tags_chk.rotation_clears_lines``,
+       ``nothing_after_rotation``, ``live_line_allocated`` and
+       ``pinned_line_allocated``, and the lemmas ``settled_pipeline_empty``,
+       ``owed_allocated``, ``decide_aligned``, ``write_aligned``,
+       ``write_to_allocated`` and ``hit_on_allocated``
+   * - ``tsh_cache_tags`` (cache)
+     - ``tsh_cache_chk.no_line_survives_rotation`` and
+       ``rotation_waits_for_fills``, and ``tsh_cache_tags_chk.step_aligned``
 
 Fault checks
 ~~~~~~~~~~~~
@@ -849,6 +901,28 @@ failed. The copies were made under ``build/`` and never committed.
      - The gating product of stage 7 shifted by 7 instead of 8, so the luma
        gain can pass 128
      - ``output_convex``
+   * - ``tsh_cache_tags`` (tag store)
+     - The invalidation of ``state`` and ``pinned`` skips way 0, which is
+       the first victim of an empty set
+     - ``rotation_clears_lines``, ``nothing_after_rotation``,
+       ``live_line_allocated`` and ``pinned_line_allocated``, at step 4 of
+       the chroma base case and in the luma induction step. A bounded run of
+       the luma group fails them at step 4.
+   * - ``tsh_cache_tags`` (tag store)
+     - The same invalidation skips way 15, which becomes a victim only after
+       the other 15 ways of its set
+     - The same four assertions, in the induction step of both groups. A
+       bounded run of 10 clocks passes on this fault.
+   * - ``tsh_cache_tags`` (cache)
+     - ``invalidate`` without ``quiet``, so the cache rotates with fills in
+       flight
+     - ``rotation_waits_for_fills`` in the induction step, and at step 3 of
+       a bounded run
+   * - ``tsh_cache_tags`` (cache)
+     - ``rotate.done`` raised in every state but idle, so it is also raised
+       while the rotation waits
+     - ``no_line_survives_rotation`` in the induction step. A bounded run
+       fails the lemma ``wait_has_request`` at step 3.
 
 The statistics queue proof was not run against a fault here.
 
@@ -904,11 +978,13 @@ in one run of ``make formal`` on a machine shared with other builds.
 Not proved
 ~~~~~~~~~~
 
-* The reference tile cache has no proof. Its properties (no line valid,
-  pending or pinned after a rotation, one line per MSHR and one MSHR per
-  line, fill beats written to the line of their MSHR) are checked only by
-  the cache checker in simulation, on the cache RTL before its lookup and
-  read-run changes.
+* The rotation of the reference tile cache is proved at ``CACHE_KB`` 16
+  only. The rule of the tag store harness that a fill completes only a line
+  with a fill in flight is checked in simulation and not proved, and no
+  proof looks at the tag bits of a line. The other cache properties (one
+  line per MSHR and one MSHR per line, fill beats written to the line of
+  their MSHR) are checked only by the cache checker in simulation, on the
+  cache RTL before its lookup and read-run changes.
 * The line buffer and raster proofs are bounded. The 80-line ring never
   wraps within the line buffer bound of 24 clocks, so no slot is reused, and
   the ingress meets a held line on one bank only with the one-word lines of
@@ -1572,7 +1648,8 @@ Invariants and corner cases
        bounded proof of the raster output (``make formal``)
    * - No cache line survives buffer rotation
      - ``tsh_cache_chk.no_line_survives_rotation`` and
-       ``rotation_waits_for_fills`` in every test. Cache unit tests
+       ``rotation_waits_for_fills``, and ``tsh_cache_tags_chk`` (see Formal
+       proofs) in every test. Cache unit tests
        ``rotation`` and ``reset_traffic``, which check that every line under
        a clean response was filled since the last rotation. Murphi message
        model, invariant "no line of another frame". Pipeline model, error
@@ -1582,7 +1659,8 @@ Invariants and corner cases
        every rotation. The cover point ``cover_rotation_with_fills`` is not
        reached by the top-level runs since the first block of a searched
        frame waits for the reference of the frame before (see Cover
-       points).
+       points). Proved for the tag store and the cache at ``CACHE_KB`` 16
+       (``make formal``).
    * - No AXI response is lost or consumed twice
      - For writes ``tsh_axi_chk.b_matches``, ``tsh_axi_arb_chk.b_for_burst``,
        ``b_in_order``, ``b_only_from_port``, ``tsh_writer_chk.a_tile_b_count``,
@@ -1999,8 +2077,9 @@ Not verified yet
 * ``make coverage`` is not part of ``make ci``, and its target fails. Its
   figures, its missed cover points and the untested state of its build
   half are given in Coverage.
-* The reference tile cache has no formal proof, and the line buffer and
-  raster proofs are bounded (see Formal proofs, section Not proved).
+* Only the rotation of the reference tile cache has a formal proof, and the
+  line buffer and raster proofs are bounded (see Formal proofs, section Not
+  proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does

@@ -15,7 +15,7 @@ cover: depth 12
 prove_cache: mode prove
 prove_cache: depth 2
 cover_cache: mode cover
-cover_cache: depth 24
+cover_cache: depth 16
 
 [engines]
 smtbmc yices

@@ -199,8 +199,7 @@ module tsh_cache_tags_cache_formal
       rotation_waits_for_fills :
       assert (!u_cache.invalidate || (u_cache.mshr_idle && rotate.request &&
           rotate.oldest == rotate.first_seq));
-      luma_step_aligned :
-      assert (!u_cache.luma_step_valid || aligned(u_cache.luma_step.base, 2));
+      luma_step_aligned : assert (!u_cache.luma_step_valid || aligned(u_cache.luma_step.base, 2));
       chroma_step_aligned :
       assert (!u_cache.chroma_step_valid || aligned(u_cache.chroma_step.base, CHROMA_ROWS));
     end
@@ -213,8 +212,9 @@ module tsh_cache_tags_cache_formal
       luma_held_aligned :
       assert (!u_cache.u_luma_walk.held_valid || aligned(u_cache.u_luma_walk.held.base, 2));
       chroma_held_aligned :
-      assert (!u_cache.u_chroma_walk.held_valid ||
-          aligned(u_cache.u_chroma_walk.held.base, CHROMA_ROWS));
+      assert (!u_cache.u_chroma_walk.held_valid || aligned(
+          u_cache.u_chroma_walk.held.base, CHROMA_ROWS
+      ));
     end
   end
 

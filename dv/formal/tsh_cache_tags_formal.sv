@@ -18,13 +18,13 @@ module tsh_cache_tags_formal
     input pin_t   forced_block,
     input reach_t reach,
 
-    input logic                 step_valid,
-    input step_t                step,
-    input pin_t                 step_block,
-    input logic                 step_empty,
-    input logic                 step_last,
-    input logic [HISTORY-1:0]   seen_valid,
-    input box_t [HISTORY-1:0]   seen_box,
+    input logic                step_valid,
+    input step_t               step,
+    input pin_t                step_block,
+    input logic                step_empty,
+    input logic                step_last,
+    input logic  [HISTORY-1:0] seen_valid,
+    input box_t  [HISTORY-1:0] seen_box,
 
     input error_entry_t [ERROR_ENTRIES-1:0] error_entries,
 
@@ -225,7 +225,8 @@ module tsh_cache_tags_formal
 
   always_comb begin
     if (rst_n) begin
-      settled_pipeline_empty : assert (!settled || (!u_tags.decide_valid && u_tags.write_valid == '0));
+      settled_pipeline_empty :
+      assert (!settled || (!u_tags.decide_valid && u_tags.write_valid == '0));
       decide_aligned : assert (!u_tags.decide_valid || aligned(u_tags.decide_base));
       write_aligned : assert (u_tags.write_valid == '0 || aligned(u_tags.write_base));
       owed_allocated : assert ((owed & ~allocated) == '0);
