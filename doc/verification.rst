@@ -907,7 +907,9 @@ failed. The copies were made under ``build/`` and never committed.
      - ``rotation_clears_lines``, ``nothing_after_rotation``,
        ``live_line_allocated`` and ``pinned_line_allocated``, at step 4 of
        the chroma base case and in the luma induction step. A bounded run of
-       the luma group fails them at step 4.
+       the luma group fails them at step 4. In simulation the same fault
+       fails ``tsh_cache_tags_chk.live_line_allocated`` in the cache unit
+       test ``rotation`` on the small build.
    * - ``tsh_cache_tags`` (tag store)
      - The same invalidation skips way 15, which becomes a victim only after
        the other 15 ways of its set
@@ -971,9 +973,28 @@ in one run of ``make formal`` on a machine shared with other builds.
    * - ``tsh_linebuf.sby cover``
      - Ingress on the bank of a held line at step 21
      - 12 s
+   * - ``tsh_cache_tags.sby prove_chroma``
+     - Proved, k-induction at depth 5
+     - 5 s
+   * - ``tsh_cache_tags.sby prove_luma``
+     - Proved, k-induction at depth 2
+     - 28 s
+   * - ``tsh_cache_tags.sby cover``
+     - Invalidation with valid, pending and pinned lines at step 5
+     - 5 s
+   * - ``tsh_cache_tags.sby prove_cache``
+     - Proved, k-induction at depth 2
+     - 38 s
+   * - ``tsh_cache_tags.sby cover_cache``
+     - Both points reached at step 12
+     - 91 s
    * - All of ``make formal``
      - Passed
      - 4 min 51 s
+
+The ``tsh_cache_tags`` tasks were timed in a later run on a more heavily
+loaded machine, in which every proof passed, ``tsh_linebuf.sby prove`` took
+457 s and the whole target 15 min 1 s.
 
 Not proved
 ~~~~~~~~~~

@@ -110,7 +110,7 @@ what it needs and calls it.
 | `lint` | Verilator `-Wall` and slang on the default build and the builds at the edges of every parameter range; every waiver in `rtl/lint/waivers.vlt` has its reason |
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
-| `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output and the statistics queue, with their cover runs (see the Verification plan, section Formal proofs) |
+| `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue and the clearing of every cache line at rotation, with their cover runs (see the Verification plan, section Formal proofs) |
 | `mutants` | The 30 test mutants of `dv/mutants/mutants.tsv`, each against its own test in one switched copy of the tree, with the eqy proof of the proved survivor; fails on a survivor that is neither proved nor waived |
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
@@ -272,8 +272,10 @@ run in every `make test` and are reported as failures without failing it.
   the loaded machine. The arbiter's die is set by its pins, not its cells.
   The synthesized netlist has not been simulated, neither from X in Icarus
   nor by a top-level test.
-- The reference tile cache has no formal proof of its rotation, MSHR
-  ownership or fill placement. The line buffer and raster output proofs
+- The reference tile cache has no formal proof of its MSHR ownership or
+  fill placement. Its rotation is proved at `CACHE_KB` 16 only, and the
+  rule that a fill completes only a line with a fill in flight, which the
+  tag store proof assumes, is checked in simulation and not proved. The line buffer and raster output proofs
   of `make formal` are bounded, at 24 and 20 clocks from reset, because
   k-induction of the line buffer with its invariants did not finish in 10
   minutes and the raster order grows exponentially harder with depth. The
