@@ -275,11 +275,11 @@ run in every `make test` and are reported as failures without failing it.
 - The reference tile cache has no formal proof of its MSHR ownership or
   fill placement. Its rotation is proved at `CACHE_KB` 16 only, and the
   rule that a fill completes only a line with a fill in flight, which the
-  tag store proof assumes, is checked in simulation and not proved. The line buffer and raster output proofs
-  of `make formal` are bounded, at 24 and 20 clocks from reset, because
-  k-induction of the line buffer with its invariants did not finish in 10
-  minutes and the raster order grows exponentially harder with depth. The
-  line buffer bound does not reach the reuse of a slot after the 80-line
+  tag store proof assumes, is checked in simulation and not proved. The
+  line buffer and raster output proofs of `make formal` are bounded, at 24
+  and 20 clocks from reset, because k-induction of the line buffer with its
+  invariants did not finish in 10 minutes and the raster order grows
+  exponentially harder with depth. The line buffer bound does not reach the reuse of a slot after the 80-line
   ring wraps, and the only raster frame that leaves whole within its bound
   is 16 x 2 pixels. The statistics proof was not checked against a fault.
 - The cache's pipeline model (`make model-tsh_cache_pipe`) took 264 s of
