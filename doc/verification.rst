@@ -348,9 +348,12 @@ the same line again, for example::
 
    build/tb/default/Vtsh_tb_top +TEST=random +SEED=101 +verilator+seed+101 +verilator+rand+reset+2
 
-A line of ``dv/tests/known_failures.list`` names a test, a build and a seed.
-That test still runs and is reported as a
-failure, but it does not fail ``make test``.
+A line of ``dv/tests/known_failures.list`` names a test, a build, a seed and
+the start of its expected failure message. That test still runs and is
+reported as a failure, but it does not fail ``make test`` as long as its
+message begins with the listed text. A listed test that fails any other
+check, for example a mismatch against the model or an assertion, fails
+``make test``, and so does a line of the list without its message.
 
 Runs
 ----
@@ -2063,16 +2066,11 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Twelve lines of the test list are known failures, each with its reason in
+* Six lines of the test list are known failures, each with its reason in
   the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
-  on a half-pel pan against 6 dB, and ``band_pan`` default 71 to 74 gain 2.41
-  to 3.14 dB on half-pel pans of the band-limited texture. ``traffic``
-  default 55 to 58 miss 1.35 frame sizes on 24-line vertical and diagonal
-  pans, and ``traffic`` default 53 to 59 hold the input off at the
-  1080p480 raster.
-* One line of the test list is a known failure, with its reason in the
-  known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB on a
-  half-pel pan against 6 dB.
+  on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74 gain 2.41 to
+  3.14 dB on half-pel pans of the band-limited texture, and ``traffic``
+  raster 59 holds the input off on the range-limit objects.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a

@@ -13,6 +13,12 @@ label=${TB_RESULT_LABEL:+$TB_RESULT_LABEL: }
 # testbench that does not must run with a limit of 1, so the first error stops it.
 error_limit=${TB_ERROR_LIMIT:-100}
 
+untexted=$(awk '!/^[[:space:]]*(#|$)/ && NF < 4' "$known_list" 2>/dev/null)
+if [ -n "$untexted" ]; then
+  echo "known failures without their expected message: $untexted"
+  exit 1
+fi
+
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log "$log_dir"/*.result "$log_dir"/*.dat
 
@@ -55,6 +61,18 @@ export build_root log_dir test_timeout binary error_limit
 grep -v -E '^[[:space:]]*(#|$)' "$test_list" | nl -w1 -s' ' |
   xargs -P "$jobs" -L1 bash -c 'run_one "$@"' _
 
+# A listed failure counts as known only when its message begins with the
+# listed text, so that the test failing another check is still a failure.
+known_failure() {
+  local name=$1 where=$2 line=$3 text
+  text=$(awk -v key="$name $where" '!/^[[:space:]]*#/ && NF >= 4 && $1 " " $2 " " $3 == key {
+      sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+/, "")
+      print
+      exit
+    }' "$known_list" 2>/dev/null)
+  [ -n "$text" ] && [[ $line == "FAIL $name: $text"* ]]
+}
+
 passed=0
 failed=0
 known=0
@@ -74,8 +92,7 @@ for index in $(seq 1 "$count"); do
     passed=$((passed + 1))
   elif [[ $line == *": no testbench build "* ]]; then
     failed=$((failed + 1))
-  elif awk '!/^[[:space:]]*#/ && NF >= 3 {print $1, $2, $3}' "$known_list" 2>/dev/null |
-      grep -q -x -F "$name $where"; then
+  elif known_failure "$name" "$where" "$line"; then
     known=$((known + 1))
   else
     failed=$((failed + 1))
