@@ -31,7 +31,9 @@ Parameters
    * - ``CACHE_KB``
      - 16 to 128, a power of two
      - 64
-     - Capacity of the reference tile cache in KiB.
+     - Nominal capacity of the reference tile cache in KiB. Its lines hold
+       960 x ``CACHE_KB`` bytes (see Reference tile cache, Groups and set
+       mapping).
    * - ``MAX_OUTSTANDING_READS``
      - 8 to 32
      - 24

@@ -46,7 +46,8 @@ still fails.
   two half-pel steps, with a smoothness penalty to the median of the
   vectors above. Two blocks are searched interleaved, 64 absolute
   differences per clock.
-- A 64 KiB reference tile cache of half-tile lines in SRAM macros, with
+- A reference tile cache of 640 half-tile lines in SRAM macros (`CACHE_KB`
+  64, 60 KiB of line data), with
   region lookups walked a few sets per class bank a clock and repeated
   lines of a block dropped, read ports that probe only the sets of their
   lines, pins kept as block numbers,
@@ -151,7 +152,7 @@ default parameters without coverage instrumentation.
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window. Not run again on the current RTL | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,001 line points and 97.2% of 1,970 branch points, every unit at 91.3% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
-| SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits | `make synth-top` |
+| SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +742.3 ps over 65 logic levels, from the cache's luma tag decision to the matcher's chroma lookup request, on the RTL before the stepped lookup and the run reads (see the known issues) | `make synth-top` |
 | Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
 | `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
@@ -248,6 +249,13 @@ run in every `make test` and are reported as failures without failing it.
   a 640 x 1080 frame needs 117.7 clocks per block and holds the input off
   for about 487,000 clocks, because the cache stalls the lookups.
 
+- The requirements ask for a 64 KiB reference tile cache. At `CACHE_KB`
+  64 the cache holds 512 luma and 128 chroma lines of 96 bytes, 61,440
+  bytes (60 KiB), and every size holds 960 x `CACHE_KB` bytes. A half-tile
+  line of 96 bytes does not divide 64 KiB, the set counts are powers of two
+  for the class banks, and the 32,384 bits left in the SRAM budget are less
+  than the 32,768 of the missing 4 KiB.
+
 ### Not yet built or not yet measured
 
 - `make synth-top` was run on the RTL at the start of this work, before the
@@ -314,6 +322,20 @@ run in every `make test` and are reported as failures without failing it.
   section CI time).
 
 ### Weaknesses found and left
+
+- The SRAM budget of 1.75 Mbit is read as 1.75 x 2^20 bits (1,835,008),
+  the binary megabit of memory sizes. Against 1,750,000 bits the default
+  build's 1,802,624 bits would be 52,624 over.
+- A window whose first peak is at or above 8,192 gives its blocks no
+  zero-vector candidate, although the requirements list the zero vector
+  among every block's candidates. A static overlay inside a strongly
+  panning window then gets only the pan, temporal and neighbour vectors,
+  each refined by at most three half pixels. No test has a static overlay
+  on a pan, so the effect on the picture is not measured.
+- The requirements estimate the FFT engine at about 37% for 120 windows a
+  frame at one point per clock. A forward and an inverse 32 x 32 transform
+  take 4,096 points a window at that rate, 73.7% of the 1080p480 frame
+  before any overhead, and the engine measures 80.5% (`fft_busy` seed 61).
 
 - A window whose first peak is below 8,192 admits the zero vector. On a pan
   across flat content those windows pin the zero-vector band as well, and
