@@ -328,10 +328,16 @@ many fill lines are free and an MSHR is free beyond the one that the
 allocation in the read issue stage may take. The MSHRs then cover the
 MAX_OUTSTANDING_READS - 2 reads in flight and the two open reads.
 
-A line holds its fill line for about 140 clocks at 128 clocks of latency, plus
-up to 32 clocks in an open luma read. With 64 fill lines the default build
-therefore sustains at least 0.37 lines a clock, 3.7 frame sizes at 39.5
-clocks per block, and the 8-read build (24 fill lines) 1.4 frame sizes.
+Two limits bound the fill rate. A line holds its fill line for about 140
+clocks at 128 clocks of latency, plus up to 32 clocks in an open luma read,
+so 64 fill lines allow 0.37 lines a clock. A read holds its ID from AR to
+RLAST, about 128 + 3L + 3 clocks for a run of L lines, and the cache keeps
+at most MAX_OUTSTANDING_READS - 2 reads in flight. That is the tighter
+limit. At the 1.4 to 1.5 lines a read of the measured pans, 22 reads allow
+about 0.23 lines a clock, 2.2 frame sizes of 1920 x 1080 (64,800 lines) at
+39.5 clocks per block, and the 8-read build about 0.062 lines a clock, 0.6
+frame sizes. A 1080p480 pan reads 1.19 to 1.33 frame sizes, so the 8-read
+build holds the input off on it.
 
 Beats of different IDs can interleave and return in any order. Within one
 read they come in address order. Each fill line assembles its own rows from

@@ -363,9 +363,15 @@ run in every `make test` and are reported as failures without failing it.
   table kept per block, because such a table would bound the blocks in
   flight and the shape of a footprint, which the pin interface does not
   bound.
-- The fill lines bound the fill rate at about 140 clocks a line. The
-  8-read build has 24 of them and sustains about 1.4 frame sizes at 39.5
-  clocks per block, which is computed, not measured.
+- The read IDs bound the cache's fill rate more tightly than its fill
+  lines: a read holds its ID for about 128 + 3L + 3 clocks for a run of L
+  lines, and at the measured 1.4 to 1.5 lines a read the 22 reads of the
+  default build allow about 2.2 frame sizes of 1920 x 1080 at 39.5 clocks
+  per block, and the 8 reads of the min build (6 for the cache) about 0.6.
+  The range-limit objects need 2.29 (`traffic` 59, a known failure), and a
+  1080p480 pan needs 1.19 to 1.33, so the min build holds the input off on
+  every 1080p480 pan. The specification does not give the 1080p480 rate
+  for the 8-read build. Longer runs would raise both limits.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`). The drain at a layout change is exercised only
