@@ -171,10 +171,6 @@ module tsh_cache_chk
   assert property (rotate.done |-> !luma_any_live && !chroma_any_live)
   else $error("cache: a line or pin survives the rotation");
 
-  rotation_waits_for_fills :
-  assert property (invalidate |-> mshr_idle && rotate.oldest == rotate.first_seq && rotate.request)
-  else $error("cache: invalidated with fills in flight or blocks of the old frame");
-
   done_is_pulse :
   assert property (rotate.done |=> !rotate.done)
   else $error("cache: rotation done held for more than a clock");
@@ -400,6 +396,12 @@ module tsh_cache_chk
 
   assign outstanding_count = $countones(outstanding);
 
+  // the fill reads and pending lines are counted here, not taken from the mshr
+  rotation_waits_for_fills :
+  assert property (invalidate |-> outstanding == '0 && pending_lines == 0 &&
+      rotate.oldest == rotate.first_seq && rotate.request)
+  else $error("cache: invalidated with fills in flight or blocks of the old frame");
+
   ar_held :
   assert property (fill.ar_valid && !fill.ar_ready |=> fill.ar_valid && $stable(
       fill.ar_addr
@@ -453,13 +455,34 @@ module tsh_cache_chk
   assert property ((luma_bank_read & luma_bank_write) == '0)
   else $error("cache: a single-port luma bank is read and written in one clock");
 
+  // oldest block counted from the rotation interface
+  count_t     frame_oldest;
+  block_seq_t frame_oldest_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_oldest     <= '0;
+      frame_oldest_seq <= '0;
+    end else if (rotate.done) begin
+      frame_oldest     <= '0;
+      frame_oldest_seq <= rotate.first_seq;
+    end else begin
+      frame_oldest     <= frame_oldest + count_t'(block_seq_t'(rotate.oldest - frame_oldest_seq));
+      frame_oldest_seq <= rotate.oldest;
+    end
+  end
+
+  oldest_count_follows_retirement :
+  assert property (running && !rotate.done |-> oldest_count == frame_oldest)
+  else $error("cache: oldest count %0d against %0d retired", oldest_count, frame_oldest);
+
   // a fallback completes only a lookup of the oldest block
   luma_forced_only_oldest :
-  assert property (luma_forced |-> {1'b0, luma_decide_block} == oldest_count)
+  assert property (luma_forced |-> {1'b0, luma_decide_block} == frame_oldest)
   else $error("cache: a luma lookup fell back while older blocks were in flight");
 
   chroma_forced_only_oldest :
-  assert property (chroma_forced |-> {1'b0, chroma_decide_block} == oldest_count)
+  assert property (chroma_forced |-> {1'b0, chroma_decide_block} == frame_oldest)
   else $error("cache: a chroma lookup fell back while older blocks were in flight");
 
   // client handshakes
