@@ -29,7 +29,7 @@ module tsh_axi_grant
   assign other_valid = other_enable && |other_request;
   assign other_turn  = other_valid && (!pixel_valid || wait_count == WAIT_FULL);
 
-  // alternate when both members of a class ask
+  // alternate within a class
   assign pixel_pick  = (&pixel_request) ? !pixel_last : pixel_request[1];
   assign other_pick  = (&other_request) ? !other_last : other_request[1];
 

@@ -76,8 +76,7 @@ module tsh_axi_rd_arb
   logic              any_free;
   id_t               free_id;
 
-  // Lowest free id by a balanced tree, so the depth grows with log2 of the
-  // pool rather than its size. Padding leaves count as busy.
+  // lowest free id by tree
   logic              node_free   [1:2*TREE_LEAVES-1];
   id_t               node_id     [1:2*TREE_LEAVES-1];
 
@@ -164,7 +163,7 @@ module tsh_axi_rd_arb
   assign m_axi_arprot  = '0;
   assign m_axi_arqos   = '0;
 
-  // read data is registered once before it is routed
+  // registered read data
   logic                        beat_valid;
   logic      [AXI_ID_BITS-1:0] beat_id;
   axi_data_t                   beat_data;
@@ -201,7 +200,7 @@ module tsh_axi_rd_arb
     assign beat_in_pool = 1'b1;
   end
 
-  // a beat for an id with no read outstanding is dropped
+  // stray beats are dropped
   assign beat_index = id_t'(beat_id);
   assign beat_known = beat_valid && beat_in_pool && busy[beat_index];
   assign beat_owner = owner[beat_index];
@@ -234,7 +233,7 @@ module tsh_axi_rd_arb
     end
   end
 
-  // owners are read only while their id is busy
+  // owners valid only while busy
   always_ff @(posedge clk) begin
     for (int id = 0; id < IDS; id++) begin
       if (take && free_id == id_t'(id)) begin

@@ -95,7 +95,7 @@ module tsh_axi_wr_arb
   client_e               granted;
   logic                  take;
 
-  // the next burst may take the data channel in the clock of the last beat
+  // handover on the last beat
   assign enable = aw_skid_ready && !order_full && (!w_active || w_finish);
 
   tsh_axi_grant u_grant (
@@ -213,7 +213,7 @@ module tsh_axi_wr_arb
     end
   end
 
-  // a response with no burst waiting for it is dropped
+  // stray responses are dropped
   assign response_known = response_valid && !order_empty;
   assign response_owner = client_e'(order_head);
 
@@ -230,7 +230,7 @@ module tsh_axi_wr_arb
       .pop_data (order_head),
       .empty    (order_empty),
       // verilator lint_off PINCONNECTEMPTY
-      // only full and empty are needed
+      // full and empty only
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
   );
