@@ -83,7 +83,7 @@ module tsh_cache
     end
   end
 
-  // frame served since the last rotation
+  // frame served since rotation
   dim_t                        width;
   dim_t                        height;
   addr_t                       base;
@@ -106,8 +106,7 @@ module tsh_cache
 
   assign row_tiles = (TC_BITS + 1)'(width >> 4);
 
-  // the oldest block is counted from zero at every rotation. Ports extend an
-  // 8-bit number as this count plus its distance ahead of the oldest.
+  // oldest block count
   count_t     oldest_count;
   block_seq_t oldest_seq;
 
@@ -124,7 +123,7 @@ module tsh_cache
     end
   end
 
-  // blocks whose footprint could not be placed
+  // unplaced footprints
   logic forced_valid;
   pin_t forced_block;
   logic luma_forced;
@@ -171,8 +170,7 @@ module tsh_cache
 
   assign rotate.error_table_full = pass_through;
 
-  // one pulse per errored line. Two lines can complete in a clock, so the
-  // pulses queue and are spaced a clock apart to stay countable.
+  // error pulses are queued a clock apart, because two lines can complete in one clock
   logic [5:0] error_backlog;
   logic [1:0] error_new;
   logic [6:0] error_total;

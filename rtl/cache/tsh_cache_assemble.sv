@@ -20,9 +20,7 @@ module tsh_cache_assemble
   typedef sample_t [READ_SAMPLES-1:0] samples_t;
   typedef logic [SPAN_BITS-1:0] span_t;
 
-  // row r reads frame row y + r clamped. The window holds every frame row at
-  // its row mod 8, and the frame height is a multiple of 8. A frame is taller
-  // than a region, so one edge row serves every row outside the frame.
+  // one edge row serves every row outside the frame, because a frame is taller than a region
   typedef samples_t [READ_ROWS-1:0] row_set_t;
 
   row_set_t [ ROW_INDEX_BITS:0] rotated;
@@ -50,9 +48,7 @@ module tsh_cache_assemble
     assign picked[row] = outside[row] ? edge_row : rotated[ROW_INDEX_BITS][row];
   end
 
-  // columns inside the frame come from a rotation by x mod 32. Columns past
-  // an edge take the edge sample, and chroma keeps the parity of the column
-  // so Cb and Cr never mix.
+  // columns past an edge keep their chroma parity, so Cb and Cr never mix
   span_t left_count;
   span_t right_start;
   wide_t right_edge;
@@ -85,8 +81,7 @@ module tsh_cache_assemble
 
     assign stage[0] = picked[row];
 
-    // the widest step goes first, so the later stages only form the samples
-    // that the region still needs
+    // widest step first
     for (genvar level = 0; level < SHIFT_STAGES; level++) begin : g_level
       localparam int unsigned STEP = 1 << (SHIFT_STAGES - 1 - level);
       for (genvar sample = 0; sample < READ_SAMPLES; sample ++) begin : g_sample

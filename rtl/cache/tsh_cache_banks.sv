@@ -17,8 +17,7 @@ module tsh_cache_banks
     input  logic [    BANKS-1:0][BANK_BITS-1:0] write_data
 );
 
-  // luma banks are single-port, so fills only go to banks the read leaves
-  // idle. Chroma banks have a separate write port.
+  // luma fills take only the banks that the read leaves idle, because luma banks are single-port
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     if (CHROMA) begin : g_1r1w
       tsh_ram_1r1w #(

@@ -43,8 +43,7 @@ module tsh_cache_errtab
   assign chroma_slot = count + ERROR_COUNT_BITS'(luma_error);
   assign chroma_fits = chroma_slot < FULL;
 
-  // when the table is full a further error turns the rest of the frame into
-  // pass-through
+  // a full table turns the rest of the frame into pass-through
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       count        <= '0;

@@ -58,7 +58,7 @@ module tsh_cache_fill_buffer
   slot_t                 push_slot;
   fill_row_t             drain_row;
 
-  // an entry drains when both of its column banks are idle this clock
+  // drain on idle column banks
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_ready
     row_pair_t row_pair;
     logic [$clog2(BANKS)-1:0] low_bank;
@@ -81,10 +81,10 @@ module tsh_cache_fill_buffer
     end
   end
 
-  // a push may take the slot that drains in the same clock
+  // push may reuse draining slot
   assign push_slot = first_slot(~valid | drained);
 
-  // bank words hold two rows of eight samples, the even row in the low half
+  // even row in low half
   row_pair_t                 drain_row_pair;
   logic      [BANK_BITS-1:0] word_low;
   logic      [BANK_BITS-1:0] word_high;

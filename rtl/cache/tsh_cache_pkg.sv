@@ -1,15 +1,15 @@
 package tsh_cache_pkg;
   import tsh_pkg::*;
 
-  // half-tile row and tile column of a line
+  // line row and column
   localparam int unsigned HR_BITS = 10;
   localparam int unsigned TC_BITS = 8;
 
-  // block numbers inside the cache count from zero at every rotation
+  // block number since rotation
   localparam int unsigned PIN_BITS = 17;
   localparam int unsigned COUNT_BITS = PIN_BITS + 1;
 
-  // widest set and way indices over all sizes
+  // widest set and way indices
   localparam int unsigned SET_INDEX_BITS = 6;
   localparam int unsigned WAY_INDEX_BITS = 4;
   localparam int unsigned MSHR_INDEX_BITS = 6;
@@ -27,7 +27,7 @@ package tsh_cache_pkg;
   localparam int unsigned ROW_PAIR_BITS = 2 * ROW_BITS;
   localparam int unsigned READ_ROW_BITS = READ_SAMPLES * SAMPLE_BITS;
 
-  // victim ranks, larger is evicted first
+  // victim ranks, largest evicted first
   localparam int unsigned RANK_BITS = 3;
   localparam logic [RANK_BITS-1:0] RANK_INVALID = 3'd7;
   localparam logic [RANK_BITS-1:0] RANK_DEAD = 3'd6;
@@ -38,7 +38,7 @@ package tsh_cache_pkg;
   localparam int unsigned ERROR_ENTRIES = 16;
   localparam int unsigned ERROR_COUNT_BITS = 5;
 
-  // signed half-tile row, wide enough for a reach beyond either frame edge
+  // signed half-tile row
   localparam int unsigned REACH_BITS = HR_BITS + 2;
 
   typedef logic [HR_BITS-1:0] hr_t;
@@ -74,7 +74,7 @@ package tsh_cache_pkg;
     hr_t hr_hi;
   } box_t;
 
-  // a step of a lookup walk, from an even tile column
+  // lookup walk step
   typedef struct packed {
     line_t base;
     box_t  box;
@@ -87,7 +87,7 @@ package tsh_cache_pkg;
     set_index_t set;
   } error_entry_t;
 
-  // a row pair of a fill on its way to the banks
+  // fill row pair
   typedef struct packed {
     logic [MSHR_INDEX_BITS-1:0] mshr;
     set_index_t                 set;
@@ -106,7 +106,7 @@ package tsh_cache_pkg;
     line_t      line;
   } completion_t;
 
-  // what the victim ranks are computed from
+  // victim rank inputs
   typedef struct packed {
     reach_row_t current_top;
     reach_row_t current_bottom;
@@ -117,8 +117,7 @@ package tsh_cache_pkg;
     logic [TC_BITS:0] far_other;
   } reach_t;
 
-  // With 2^qb sets per class, a step spans this many tile columns and half-tile
-  // rows. Two chroma rows of one step fall 4 sets apart, which needs 8 sets.
+  // two chroma rows of a step fall 4 sets apart, which needs 8 sets
   function automatic int unsigned step_columns(bit chroma);
     return chroma ? 2 : 4;
   endfunction
@@ -148,7 +147,7 @@ package tsh_cache_pkg;
     return '{hr: line.hr[HR_BITS-1:0], tc: line.tc[TC_BITS-1:0]};
   endfunction
 
-  // word of a line in each bank of its class
+  // line word per bank
   function automatic logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] word_of_line(
       set_index_t set, way_index_t way, int unsigned qb, int unsigned way_bits);
     logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] index;
@@ -163,7 +162,7 @@ package tsh_cache_pkg;
         line.hr >= {1'b0, box.hr_lo} && line.hr <= {1'b0, box.hr_hi};
   endfunction
 
-  // stored tag bits: the line less its class bits
+  // stored tag bits
   function automatic line_t tag_of(line_t line, bit chroma);
     line_t tag;
     tag.tc = line.tc >> 1;

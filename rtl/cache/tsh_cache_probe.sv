@@ -12,7 +12,7 @@ module tsh_cache_probe
     input  logic        [DEPTH-1:0][WAYS-1:0]               errored,
     input  logic        [DEPTH-1:0][WAYS-1:0][TAG_BITS-1:0] tag,
     // verilator lint_off UNUSEDSIGNAL
-    // the class bits of the line select the bank, not the set within it
+    // class bits select the bank
     input  line_t                                           line,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                            hit,
@@ -37,7 +37,7 @@ module tsh_cache_probe
   assign wanted      = {key.hr[TAG_HR_BITS-1:0], key.tc[TAG_TC_BITS-1:0]};
   assign index       = 32'(set_of(line, CHROMA, QB)) & (DEPTH - 1);
 
-  // the set of the line within its class bank
+  // set within class bank
   assign row_state   = state[index];
   assign row_errored = errored[index];
   assign row_tag     = tag[index];

@@ -9,7 +9,7 @@ module tsh_cache_reach
     input  logic               capture,
     input  pin_t               capture_block,
     // verilator lint_off UNUSEDSIGNAL
-    // the right edge of a lookup does not enter the reach
+    // right edge unused
     input  box_t               capture_box,
     // verilator lint_on UNUSEDSIGNAL
     output reach_t             reach
@@ -19,7 +19,7 @@ module tsh_cache_reach
 
   typedef logic [BY_BITS-1:0] by_t;
 
-  // block position, stepped from the block numbers of the lookups
+  // block position
   pin_t             target;
   pin_t             position;
   tc_t              column;
@@ -34,7 +34,7 @@ module tsh_cache_reach
   assign room      = row_tiles - TC_BITS'(1) - {1'b0, column};
   assign same_row  = remaining <= pin_t'(room);
 
-  // extent of the lookup last captured
+  // last captured extent
   logic       pending;
   pin_t       pending_block;
   hr_t        pending_top;
@@ -50,7 +50,7 @@ module tsh_cache_reach
   assign relative_top    = reach_row_t'({2'b00, pending_top}) - block_top;
   assign relative_bottom = reach_row_t'({2'b00, pending_bottom}) - block_top;
 
-  // row extents relative to the block row, this row and the one before
+  // row extents, this and previous
   logic       run_valid;
   reach_row_t run_top;
   reach_row_t run_bottom;
@@ -115,7 +115,7 @@ module tsh_cache_reach
     end
   end
 
-  // reach of this block row and the next
+  // reach, this row and next
   reach_row_t top;
   reach_row_t bottom;
 

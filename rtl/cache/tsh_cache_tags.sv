@@ -16,7 +16,7 @@ module tsh_cache_tags
     input  logic                             forced_valid,
     input  pin_t                             forced_block,
     input  reach_t                           reach,
-    // steps of the lookup being walked
+    // lookup steps
     input  logic                             step_valid,
     input  step_t                            step,
     input  pin_t                             step_block,
@@ -44,14 +44,14 @@ module tsh_cache_tags
     output way_index_t                       alloc_way,
     output set_index_t                       alloc_partner_set,
     output way_index_t                       alloc_partner_way,
-    // fills that have landed, indices at the width of the largest group
+    // landed fills
     input  logic                             complete,
     // verilator lint_off UNUSEDSIGNAL
     input  set_index_t                       complete_set,
     input  way_index_t                       complete_way,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             complete_errored,
-    // read port probes, two per class bank in class order
+    // probes, two per class bank
     input  line_t        [       PROBES-1:0] probe_line,
     output logic         [       PROBES-1:0] probe_hit,
     output way_index_t   [       PROBES-1:0] probe_way,
@@ -79,8 +79,7 @@ module tsh_cache_tags
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [SLOT_BITS-1:0] slot_t;
 
-  // Slot k of a step holds tile column k / ROWS and half-tile row k % ROWS,
-  // so slots run by tile column and upper half first. Its class is fixed.
+  // slot to tile mapping
   function automatic int unsigned slot_class(int unsigned k);
     int unsigned column;
     column = k / ROWS;
@@ -107,8 +106,7 @@ module tsh_cache_tags
     return line;
   endfunction
 
-  // The class of a slot is a constant, so every slot reads its set through a
-  // multiplexer over the sets of one class bank only.
+  // set read per slot
   function automatic set_t slot_set(wide_line_t line, int unsigned k);
     set_t index;
     index = set_t'(set_of(narrow(line), CHROMA, QB)) & set_t'(DEPTH - 1);
@@ -133,7 +131,7 @@ module tsh_cache_tags
     return slot;
   endfunction
 
-  // the evictable way of the highest rank, the lowest way between equals
+  // highest-rank evictable way
   typedef struct packed {
     logic                 found;
     logic [RANK_BITS-1:0] rank;
@@ -174,7 +172,7 @@ module tsh_cache_tags
   pin_t        [ SETS-1:0][WAYS-1:0]                pin;
   tag_t        [ SETS-1:0][WAYS-1:0]                tag;
 
-  // tag write stage, one entry per slot
+  // tag write stage
   logic        [SLOTS-1:0]                          write_valid;
   logic        [SLOTS-1:0]                          write_alloc;
   way_t        [SLOTS-1:0]                          write_way;
@@ -182,7 +180,7 @@ module tsh_cache_tags
   line_t                                            write_base;
   pin_t                                             write_block;
 
-  // the same writes seen per set, for the victims, the storage and the checker
+  // tag writes per set
   logic        [ SETS-1:0]                          set_written;
   logic        [ SETS-1:0]                          set_allocated;
   way_t        [ SETS-1:0]                          set_written_way;
@@ -203,7 +201,7 @@ module tsh_cache_tags
     end
   end
 
-  // an allocation being written, seen from a line
+  // allocation in flight
   function automatic logic allocating(wide_line_t line);
     logic seen;
     seen = 1'b0;
@@ -255,7 +253,7 @@ module tsh_cache_tags
   way_t  [SLOTS-1:0] decide_way;
   logic  [SLOTS-1:0] decide_table;
 
-  // tag read stage, one set of the class bank per slot
+  // tag read stage
   logic  [SLOTS-1:0] read_present;
   logic  [SLOTS-1:0] read_hit;
   way_t  [SLOTS-1:0] read_way;
@@ -320,7 +318,7 @@ module tsh_cache_tags
     assign update[k] = decide_valid && decide_present[k] && !decide_table[k] && !skip && hit[k];
   end
 
-  // victim of the set of every slot, from the live state with this clock's tag write
+  // victims with write bypass
   logic [SLOTS-1:0] victim_found;
   way_t [SLOTS-1:0] victim_way;
   logic [SLOTS-1:0] all_pinned;
@@ -348,7 +346,7 @@ module tsh_cache_tags
     assign all_pinned[k]   = &held;
   end
 
-  // allocation, one line or a whole tile per clock
+  // allocation, line or tile
   logic              any_miss;
   slot_t             first;
   slot_t             partner;
@@ -361,7 +359,7 @@ module tsh_cache_tags
   set_t              streak_set;
   logic              forced_now;
 
-  // the other half of a tile is the next slot, where a step has two rows
+  // tile pairs with next slot
   for (genvar k = 0; k < SLOTS; k++) begin : g_pair
     if (ROWS == 2 && k % 2 == 0) begin : g_on
       assign pair_ok[k] = miss[k+1] && victim_found[k+1];
@@ -396,10 +394,8 @@ module tsh_cache_tags
   assign alloc_partner_set = set_index_t'(set_of_slot[partner]);
   assign alloc_partner_way = way_index_t'(victim_way[partner]);
 
-  // a set whose every way is pinned while its block is the oldest in flight
-  // holds only that block's own lines. The lookup then completes and the
-  // block's reads return the error mark, so the block passes through. The
-  // streak lets the sweep refresh the set's pins for the current oldest.
+  // a set with every way pinned by the oldest block completes its lookup
+  // with the error mark, so that block passes through
   assign no_victim = any_miss && !victim_found[first];
   assign oldest_block = {1'b0, decide_block} == oldest_count;
   assign forced_now = decide_valid && no_victim && all_pinned[first] && oldest_block &&
@@ -429,9 +425,7 @@ module tsh_cache_tags
     end
   end
 
-  // a stalled step keeps its hits, which change only through this group's
-  // own allocations and are forwarded, and it reads pins, states and ranks
-  // live every clock, so it never waits on state that has cleared
+  // stalled step
   always_ff @(posedge clk) begin
     if (!decide_stall) begin
       decide_base    <= step.base;
@@ -468,8 +462,7 @@ module tsh_cache_tags
     write_block <= decide_block;
   end
 
-  // the sweep refreshes lapsed pins and victim ranks of one set a clock, and a
-  // lookup stalled on a full set has that set swept from the next clock on
+  // sweep, one set per clock
   set_t scrub_set;
   set_t scrub_next;
   logic scrub_hold;
@@ -505,7 +498,7 @@ module tsh_cache_tags
     assign scrub_rank[way] = rank_of(scrub_line, reach);
   end
 
-  // line state, where a lookup write wins over the sweep
+  // line state, lookup over sweep
   always_ff @(posedge clk) begin
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
@@ -530,7 +523,7 @@ module tsh_cache_tags
     end
   end
 
-  // a pin is only ever raised, even if a lookup comes out of block order
+  // pins are only raised, even for a lookup out of block order
   logic [SETS-1:0] write_raise;
 
   for (genvar set = 0; set < SETS; set++) begin : g_raise

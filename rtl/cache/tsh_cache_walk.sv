@@ -42,7 +42,7 @@ module tsh_cache_walk
 
   typedef logic signed [COORD_BITS+1:0] edge_t;
 
-  // clamp a span of samples to the frame and return its first and last index
+  // clamp span to frame
   function automatic dim_t clamp(edge_t value, dim_t size);
     if (value < 0) begin
       return '0;
@@ -58,7 +58,7 @@ module tsh_cache_walk
         inner.hr_lo >= outer.hr_lo && inner.hr_hi <= outer.hr_hi;
   endfunction
 
-  // steps start on an even column, and on an even row where a step has two
+  // even-aligned step origin
   function automatic line_t aligned(tc_t tc, hr_t hr);
     line_t start;
     start.tc = tc & ~tc_t'(1);
@@ -71,7 +71,7 @@ module tsh_cache_walk
         {1'b0, base.hr} + (HR_BITS + 1)'(ROWS) > {1'b0, hr_hi};
   endfunction
 
-  // region of the lookup on the pins
+  // pinned lookup region
   edge_t x_first;
   edge_t x_last;
   edge_t y_first;
@@ -98,7 +98,7 @@ module tsh_cache_walk
   assign box.hr_lo = hr_t'(row_first >> 2);
   assign box.hr_hi = hr_t'(row_last >> 2);
 
-  // the 8-bit number is taken forward from the oldest block in flight
+  // block number from oldest
   assign block = pin_t'(oldest_count + count_t'(block_seq_t'(pin.seq - oldest_seq)));
 
   assign empty = pin.width == '0 || pin.height == '0 || skip_all ||
@@ -118,7 +118,7 @@ module tsh_cache_walk
   assign capture_box   = box;
   assign pin.ready     = done;
 
-  // boxes of the earlier regions of the block being looked up
+  // earlier region boxes
   box_t [HISTORY-1:0] history_box;
   logic [HISTORY-1:0] history_valid;
   pin_t               history_block;
@@ -136,9 +136,7 @@ module tsh_cache_walk
     end
   end
 
-  // The first step of a region is presented in the clock in which the lookup
-  // is taken, which saves a clock on every region. A region inside a
-  // remembered box is one empty step.
+  // the first step goes out with the lookup, which saves a clock per region
   step_t first;
   logic  first_empty;
   logic  first_last;
@@ -154,7 +152,7 @@ module tsh_cache_walk
   assign step_empty  = held_valid ? walk_empty : first_empty;
   assign step_last   = held_valid ? held_last : first_last;
 
-  // next step, along the row of steps and then down
+  // next step, row then down
   step_t             next;
   logic  [TC_BITS:0] next_tc;
 
@@ -205,7 +203,7 @@ module tsh_cache_walk
     end
   end
 
-  // remembered boxes, forgotten when another block is taken
+  // remembered boxes
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
       history_valid <= '0;
