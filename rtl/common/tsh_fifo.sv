@@ -18,8 +18,8 @@ module tsh_fifo #(
   localparam logic [POINTER_WIDTH-1:0] LAST_ENTRY = POINTER_WIDTH'(DEPTH - 1);
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
 
-  // The storage is a packed array, so synthesis keeps it in flops rather
-  // than inferring a memory, which the flow refuses past 4,096 bits.
+  // storage is packed so that it stays in flops, because the flow refuses inferred memories
+  // past 4,096 bits
   logic [        DEPTH-1:0][WIDTH-1:0] storage;
   logic [POINTER_WIDTH-1:0]            write_pointer;
   logic [POINTER_WIDTH-1:0]            read_pointer;

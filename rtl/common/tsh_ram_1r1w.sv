@@ -43,9 +43,7 @@ module tsh_ram_1r1w #(
     return (numerator + denominator - 1) / denominator;
   endfunction
 
-  // A narrow word can be folded, 2^fold_bits words to a macro row, because
-  // the register files have a bit write mask. Costs are counted as in
-  // tsh_ram_sp.
+  // narrow words fold 2^fold_bits to a macro row, which the bit write mask allows
   function automatic mapping_t best_mapping();
     mapping_t best = '0;
     int unsigned best_cost = 0;
@@ -101,7 +99,7 @@ module tsh_ram_1r1w #(
     logic [       ROW_WIDTH-1:0] data_row;
     logic [      LANE_WIDTH-1:0] data_lane;
     logic [           WIDTH-1:0] lane_rdata  [FOLD];
-    // padding bits of the last column are masked and never read
+    // padding bits masked
     /* verilator lint_off UNUSEDSIGNAL */
     logic [    PADDED_WIDTH-1:0] row_rdata   [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +137,7 @@ module tsh_ram_1r1w #(
       assign macro_wmask[PADDED_WIDTH-1:FOLD*WIDTH] = '0;
     end
 
-    // read data holds until the next read
+    // hold read data
     always_ff @(posedge clk) begin
       if (re) begin
         data_row  <= read_row;

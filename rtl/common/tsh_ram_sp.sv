@@ -52,8 +52,7 @@ module tsh_ram_sp #(
     return (numerator + denominator - 1) / denominator;
   endfunction
 
-  // Every macro is charged MACRO_COST_BITS on top of its capacity, so a
-  // near tie goes to fewer macros. Tilings above MAX_TILES lose to any other.
+  // each macro costs MACRO_COST_BITS extra, so a near tie goes to fewer macros
   function automatic int unsigned best_macro();
     int unsigned best_index = 0;
     int unsigned best_cost = 0;
@@ -91,7 +90,7 @@ module tsh_ram_sp #(
     logic [            ROWS-1:0] row_enable;
     logic [       ROW_WIDTH-1:0] row;
     logic [       ROW_WIDTH-1:0] read_row;
-    // padding bits of the last column are written as zero and never read
+    // padding bits written as zero
     /* verilator lint_off UNUSEDSIGNAL */
     logic [    PADDED_WIDTH-1:0] row_rdata   [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
@@ -105,7 +104,7 @@ module tsh_ram_sp #(
       assign row = '0;
     end
 
-    // read data holds until the next read
+    // hold read data
     always_ff @(posedge clk) begin
       if (en && !we) begin
         read_row <= row;
