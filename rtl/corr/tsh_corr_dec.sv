@@ -47,7 +47,7 @@ module tsh_corr_dec
   logic                               error_seen;
   axi_data_t                          beat_data;
 
-  // only the slot bit of the tag is used
+  // tag slot bit only
   // verilator lint_off UNUSEDSIGNAL
   rd_tag_t                            r_tag_unused;
   logic                               r_last_unused;
@@ -56,14 +56,14 @@ module tsh_corr_dec
   assign r_tag_unused = rd.r_tag;
   assign r_last_unused = rd.r_last;
 
-  // requests, one burst per free slot
+  // one burst per free slot
   assign rd.ar_valid = job_valid && issued != BURST_COUNT_BITS'(BURSTS) && !slot_busy[issue_slot];
   assign rd.ar_addr = job_addr + addr_t'({issued, BURST_BYTE_BITS'(0)});
   assign rd.ar_len = BURST_LEN;
   assign rd.ar_tag = rd_tag_t'(issue_slot);
   assign ar_fire = rd.ar_valid && rd.ar_ready;
 
-  // landing, beats of the two slots may interleave
+  // landing, slots may interleave
   assign beat_slot = rd.r_tag[0];
 
   tsh_ram_1r1w #(
@@ -79,7 +79,7 @@ module tsh_corr_dec
       .wdata(rd.r_data)
   );
 
-  // the word read last stays on rdata, so it is the beat being sent
+  // the last word read stays on rdata as the beat being sent
   assign sample_fire = sample_valid && sample_ready;
   assign beat_used = sample_fire && lane == '1;
   assign fetch = (!beat_valid || beat_used) &&

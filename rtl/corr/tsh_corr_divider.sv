@@ -22,7 +22,7 @@ module tsh_corr_divider #(
   wide_t                  trial;
   logic  [VALUE_BITS-1:0] held_divisor;
 
-  // one quotient bit per clock, from the top
+  // one quotient bit per clock
   assign trial = wide_t'(held_divisor) << (bit_index - 1'b1);
 
   always_ff @(posedge clk) begin

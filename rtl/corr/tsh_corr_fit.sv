@@ -82,7 +82,7 @@ module tsh_corr_fit
 
   assign candidate = held[current];
 
-  // parabola through the peak and its two neighbours along the axis
+  // parabola through three points
   always_comb begin
     if (state == FIT_Y_START || state == FIT_Y) begin
       numerator = difference_t'(candidate.below) - difference_t'(candidate.above);
@@ -165,7 +165,7 @@ module tsh_corr_fit
     end
   end
 
-  // quotient with the sign of the numerator, in half pixels
+  // signed quotient in half pixels
   always_ff @(posedge clk) begin
     if (state == FIT_X && divide_done) begin
       offset_x <= negative ? -vector_t'(quotient) : vector_t'(quotient);
@@ -188,7 +188,7 @@ module tsh_corr_fit
     end
   end
 
-  // the range gate holds the vector found at the end of the y fit
+  // range gate
   always_ff @(posedge clk) begin
     if (state == FIT_Y && divide_done) begin
       range_hold <= vector_x >= -vector_t'(LIMIT_X) && vector_x <= vector_t'(LIMIT_X) &&
@@ -200,7 +200,7 @@ module tsh_corr_fit
       vector_x >= -vector_t'(LIMIT_X) && vector_x <= vector_t'(LIMIT_X) &&
       vector_y >= -vector_t'(LIMIT_Y) && vector_y <= vector_t'(LIMIT_Y) : range_hold;
 
-  // zero test against the first kept peak
+  // zero test, first kept peak
   assign origin_height = height_of(origin, plane_shift);
   assign zero_bound = list[0].height * job.peak_frac;
 

@@ -84,7 +84,7 @@ module tsh_corr_norm
     end
   end
 
-  // stage 2: even exponent of the power
+  // stage 2: even exponent
   always_comb begin
     half_log = '0;
     for (int i = 0; i < POWER_BITS; i++) begin
@@ -102,7 +102,7 @@ module tsh_corr_norm
     end
   end
 
-  // stage 3: mantissa of 14 fraction bits
+  // stage 3: mantissa
   assign mantissa_left = half[2] <= HALF_BITS'(MANTISSA_FRACTION / 2);
   assign mantissa_shift = mantissa_left ? HALF_BITS'(MANTISSA_FRACTION / 2) - half[2] :
       half[2] - HALF_BITS'(MANTISSA_FRACTION / 2);
@@ -116,7 +116,7 @@ module tsh_corr_norm
     end
   end
 
-  // stage 4: seed, with a zero point kept inside the table
+  // stage 4: seed index
   assign seed_index = point[3].zero ? '0 : 7'(mantissa[3] >> SEED_SHIFT) - 7'(SEED_FIRST);
 
   always_ff @(posedge clk) begin
@@ -151,7 +151,7 @@ module tsh_corr_norm
     end
   end
 
-  // stage 7: mantissa times the square
+  // stage 7: mantissa times square
   always_ff @(posedge clk) begin
     if (move) begin
       point[7] <= point[6];
@@ -201,7 +201,7 @@ module tsh_corr_norm
     end
   end
 
-  // stage 12: round to 14 fraction bits
+  // stage 12: final rounding
   assign rounding = scaled_t'(1) <<< (half[11] + 1'b1);
 
   always_ff @(posedge clk) begin

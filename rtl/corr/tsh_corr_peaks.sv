@@ -75,7 +75,7 @@ module tsh_corr_peaks
   assign arrival_row = in_index[POINT_BITS-1:HALF_BITS];
   assign arrival_column = in_index[HALF_BITS-1:0];
 
-  // a rotating slot is free once the row three below the one it held is scanned
+  // rotating slot release
   assign slot_free = arrived < (HALF_BITS + 1)'(SLOTS) || scanned + (HALF_BITS + 1)'(3) >= arrived;
   assign in_ready = state == PEAKS_COLLECT && arrived != (HALF_BITS + 1)'(SIZE) && slot_free;
   assign in_fire = in_valid && in_ready;
@@ -146,7 +146,7 @@ module tsh_corr_peaks
     end
   end
 
-  // sliding 3 x 3 window over the rows above, at and below the scanned one
+  // sliding 3 x 3 window
   always_ff @(posedge clk) begin
     if (scan_active) begin
       for (int r = 0; r < 3; r++) begin
@@ -161,7 +161,7 @@ module tsh_corr_peaks
     end
   end
 
-  // local maximum, strict towards the points before it in raster order
+  // local maximum, earlier wins ties
   assign threshold = (PLANE_BITS + 1)'(1) <<< (shift + 1'b1);
   assign maximum = window[1][1] > window[0][0] && window[1][1] > window[0][1] &&
       window[1][1] > window[0][2] && window[1][1] > window[1][0] &&

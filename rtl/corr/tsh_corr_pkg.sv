@@ -16,7 +16,7 @@ package tsh_corr_pkg;
   typedef logic signed [SPEC_PART_BITS-1:0] spec_part_t;
   typedef logic signed [PLANE_BITS-1:0] plane_t;
 
-  // one window on its way through the unit
+  // window in flight
   typedef struct packed {
     ctx_tag_t    tag;
     window_row_t row;
@@ -36,7 +36,7 @@ package tsh_corr_pkg;
     logic [7:0] peak_frac;
   } corr_result_job_t;
 
-  // a local maximum with the neighbours its fit needs
+  // local maximum and neighbours
   typedef struct packed {
     logic                  valid;
     plane_t                value;

@@ -84,7 +84,7 @@ module tsh_corr_product
   cross_rounded_t                        cross_im;
   logic                                  cleared;
 
-  // one job per window, started once its previous spectrum is loaded
+  // one job per window
   assign job_start = job_valid && job_loaded && !active;
   assign move = !(product_valid && !product_ready);
   assign in_ready = move && active && accepted != (POINT_BITS + 1)'(WINDOW_POINTS);
@@ -132,9 +132,8 @@ module tsh_corr_product
       .out_carry(norm_carry)
   );
 
-  // The staging word holds eight points of one spectrum row. The previous
-  // spectrum's point is read and replaced by the new one, and the word comes
-  // back 32 points later, long after this write.
+  // the previous point is replaced in place, which is safe because its word returns 32
+  // points later
   assign stage_re = norm_valid && move;
   assign stage_raddr = {
     norm_carry.index[POINT_BITS-1:HALF_BITS],
@@ -173,7 +172,7 @@ module tsh_corr_product
     fetch_carry.index[HALF_BITS-1:HALF_BITS-(STAGE_ADDR_BITS-HALF_BITS)]
   };
 
-  // cross-power with the conjugate of the previous point
+  // cross-power with previous conjugate
   always_ff @(posedge clk) begin
     if (move) begin
       re_re <= fetch_re * previous_re;
@@ -197,7 +196,7 @@ module tsh_corr_product
   assign cross_im = cross_rounded_t'((cross_t'(im_re) - cross_t'(re_im) +
                                      cross_t'(1 << (CROSS_SHIFT - 1))) >>> CROSS_SHIFT);
 
-  // the window's own spectrum sits in the nine lowest points
+  // own spectrum, nine lowest points
   assign cleared = !cross_carry.correlate || (low_frequency(
       cross_carry.index[HALF_BITS-1:0]
   ) && low_frequency(

@@ -77,7 +77,7 @@ module tsh_corr_spec
   logic                                    ar_fire;
   logic                                    load_errored;
 
-  // unused queue flags and the beat framing that the counts already give
+  // unused flags and framing
   // verilator lint_off UNUSEDSIGNAL
   logic                                    skid_full;
   logic       [  $clog2(SKID_DEPTH+1)-1:0] skid_count;
@@ -89,7 +89,7 @@ module tsh_corr_spec
   assign r_tag_unused  = rd.r_tag;
   assign r_last_unused = rd.r_last;
 
-  // spectrum write-out, row order, once the window's product is done
+  // spectrum write-out in row order
   assign write_start   = !write_active && write_job_valid && written_ready != '0;
 
   always_ff @(posedge clk) begin
@@ -202,8 +202,7 @@ module tsh_corr_spec
     end
   end
 
-  // Previous spectrum, landing straight in the staging words. A burst may
-  // only overwrite words that the write-out of the window before has read.
+  // a burst lands only on staging words that the previous write-out has read
   assign load_free = writes_done == loads_done ||
       (writes_done + 1'b1 == loads_done && write_active &&
        read_count >= count_t'({load_issued, BEAT_INDEX_BITS'(0)}) + count_t'(BURST_BEATS));

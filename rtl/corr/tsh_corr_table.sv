@@ -57,7 +57,7 @@ module tsh_corr_table
   window_row_t                    req_row;
   window_col_t                    req_col;
 
-  // a frame's entries go to the bank it claimed, in window order
+  // entries to the claimed bank
   assign write_owned = bank_live[write_bank] && bank_tag[write_bank] == write_tag;
 
   always_comb begin
