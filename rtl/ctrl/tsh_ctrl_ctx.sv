@@ -19,7 +19,7 @@ module tsh_ctrl_ctx
   localparam base_t SPEC_SLOT = base_t'(SPEC_SLOT_BYTES >> BASE_ALIGN_BITS);
   localparam base_t VEC_SLOT = base_t'(VEC_SLOT_BYTES >> BASE_ALIGN_BITS);
 
-  // ceil(log2(tiles)) for the tile row pitch
+  // tile row pitch bits
   function automatic logic [TILE_PITCH_BITS-1:0] pitch_log2(logic [DIM_BITS-5:0] tiles);
     logic [TILE_PITCH_BITS-1:0] result;
     result = '0;
@@ -172,10 +172,8 @@ module tsh_ctrl_ctx
 
   assign ctx.ctx = ring;
 
-  // Only frames committed with EN set and not restarted read the lut, and
-  // they take the two banks in turn. The frame that held a bank before has
-  // made its last read by then, or the frame committed just before would be
-  // short and would have restarted this one.
+  // filtered frames take the two lut banks in turn. the earlier owner of a bank has made its
+  // last read by then, or the frame between them was short and restarted this one
   if (LB_LINES > MIN_HEIGHT) begin : g_bad_banks
     $error("two noise lut banks need a line buffer shorter than the smallest frame");
   end
@@ -200,14 +198,14 @@ module tsh_ctrl_ctx
     end
   end
 
-  // the banks are data only, loaded at the commit
+  // data-only banks, loaded at commit
   always_ff @(posedge clk) begin
     if (take_bank) begin
       lut_bank[!newest_bank] <= noise_lut;
     end
   end
 
-  // read ports, sigma one clock after the request
+  // read ports, one-clock latency
   ctx_tag_t read_tag[LUT_PORTS];
   logic [LUT_INDEX_BITS-1:0] read_index[LUT_PORTS];
   sigma_t read_sigma[LUT_PORTS];

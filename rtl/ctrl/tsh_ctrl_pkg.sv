@@ -23,7 +23,7 @@ package tsh_ctrl_pkg;
   typedef logic [NOISE_SIGMA_BITS-1:0] sigma_t;
   typedef sigma_t [NOISE_LUT_ENTRIES-1:0] noise_lut_t;
 
-  // base registers in register map order
+  // base registers, map order
   typedef enum logic [2:0] {
     BASE_REF0 = 3'd0,
     BASE_REF1 = 3'd1,
@@ -35,7 +35,7 @@ package tsh_ctrl_pkg;
 
   localparam int unsigned BASE_COUNT = 6;
 
-  // shadow copy seen by the commit
+  // shadow copy for commit
   typedef struct packed {
     logic en;
     logic bypass;
@@ -52,7 +52,7 @@ package tsh_ctrl_pkg;
     base_t [BASE_COUNT-1:0] base;
   } shadow_t;
 
-  // state of the newest committed frame for STATUS
+  // newest committed frame status
   typedef struct packed {
     logic restarted;
     logic en;

@@ -143,8 +143,7 @@ module tsh_ctrl_regs
   assign pready = 1'b1;
   assign pslverr = access && !mapped;
 
-  // The histogram index moves only in the setup phase of a HIST read, so the
-  // statistics unit reads its ram only when a new entry is asked for.
+  // histogram index, setup phase only
   logic                       hist_setup;
   logic [HIST_INDEX_BITS-1:0] hist_index_held;
 
@@ -194,7 +193,7 @@ module tsh_ctrl_regs
   assign base_high   = word[0];
   assign lut_index   = word[LUT_INDEX_BITS-1:0];
 
-  // a read-write register keeps the bytes that are not strobed
+  // byte strobe merge
   assign write_value = merge_bytes(rw_value, pwdata, pstrb);
 
   // shadow registers
@@ -212,7 +211,7 @@ module tsh_ctrl_regs
       base_pair       <= '0;
       irq_enable      <= '0;
     end else begin
-      // a new request wins over the one the commit consumes
+      // new request wins over commit
       if (commit) begin
         restart_pending <= 1'b0;
       end
@@ -336,7 +335,7 @@ module tsh_ctrl_regs
     end
   end
 
-  // read data, with the read-write registers apart for the write merge
+  // read data
   always_comb begin
     rw_value = '0;
     unique case (word)
