@@ -66,9 +66,8 @@ module tsh_fft
     return result;
   endfunction
 
-  // Each pass reads its input where the previous pass wrote it and writes
-  // its output in place. The maps alternate with the window parity, so the
-  // next window can be loaded behind the inverse row pass.
+  // passes work in place with maps that alternate by window parity, so the next window
+  // loads behind the inverse row pass
   function automatic index_t buffer_address(fft_pass_e pass, logic parity, index_t order);
     logic [HALF_BITS-1:0] high;
     logic [HALF_BITS-1:0] low;
@@ -185,7 +184,7 @@ module tsh_fft
   index_t                              ram_waddr;
   logic        [        WORD_BITS-1:0] ram_wdata;
 
-  // these flags are checked by the bound checker, the counts decide here
+  // flags for the checker only
   // verilator lint_off UNUSEDSIGNAL
   logic                                sample_last_unused;
   logic                                product_last_unused;
@@ -305,7 +304,7 @@ module tsh_fft
       exponent_t'(column_shift);
   assign plane_exponent = exponent_t'(TRANSFORM_GAIN) - exponent_t'(row_shift);
 
-  // buffer reads, one pass at a time
+  // buffer reads
   assign feed_room = CREDIT_BITS'(feed_level) + CREDIT_BITS'(feed_flight) <
       CREDIT_BITS'(FEED_DEPTH);
   assign drain_room = result_level + RESULT_COUNT_BITS'(drain_flight) <
@@ -348,8 +347,7 @@ module tsh_fft
     read_sequence <= index_t'(feed_count);
   end
 
-  // core outputs are written in place, and the load fills the buffer only
-  // while no pass writes it
+  // in-place writes, passes first
   assign ram_we = core_write || sample_fire;
   assign ram_waddr = core_write ? buffer_address(
       core_out_tag.pass, parity, index_t'(write_count)
@@ -388,7 +386,7 @@ module tsh_fft
       .out_re   (window_re)
   );
 
-  // column and inverse row pass input
+  // column and inverse row input
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shift_valid <= 1'b0;
@@ -410,9 +408,8 @@ module tsh_fft
     end
   end
 
-  // core input queue
-  // a product may only enter after its spectrum point has been read, since
-  // its result is written back to the same address
+  // a product enters only after its spectrum point is read, because its result is written
+  // back to the same address
   assign fft.product_ready = state == PROC_INVERSE_COLUMNS && product_count < feed_count &&
       feed_room;
 
@@ -457,8 +454,8 @@ module tsh_fft
       .count    (feed_level)
   );
 
-  // Dummy frames push the tail of a pass out of the core. They are only
-  // started on a frame boundary, so the core never mixes them into a frame.
+  // dummy frames start only on a frame boundary, so they flush the core without mixing into
+  // a frame
   assign feed_pending = (state == PROC_INVERSE_COLUMNS) ? product_count != PASS_POINTS :
       state != PROC_IDLE && (!feed_done || feed_flight != '0);
   assign flush_needed = !feed_pending && occupancy != '0;

@@ -43,7 +43,7 @@ module tsh_fft_twiddle
   sum_t                         sum_re;
   sum_t                         sum_im;
 
-  // exponent from the position in the frame
+  // exponent from frame position
   if (SECOND) begin : g_second
     assign quadrant = {in_position[1], in_position[2]};
     assign exponent = in_position[0] ? EXPONENT_BITS'({quadrant, 2'b00}) : '0;

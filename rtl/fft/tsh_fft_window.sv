@@ -54,8 +54,7 @@ module tsh_fft_window
     weight <= WINDOW[fold_x] * WINDOW[fold_y];
   end
 
-  // The 17 x 32 product is split at bit 16 of the window product, so each
-  // half is a 17 x 16 multiply and the sum gets a stage of its own.
+  // the 17 x 32 product is split into two 17 x 16 multiplies, with the sum in its own stage
   always_ff @(posedge clk) begin
     partial_low  <= partial_t'(diff) * partial_t'({1'b0, weight[COEF_BITS-1:0]});
     partial_high <= partial_t'(diff) * partial_t'({1'b0, weight[WEIGHT_BITS-1:COEF_BITS]});
@@ -65,9 +64,7 @@ module tsh_fft_window
     product <= (product_t'(partial_high) <<< COEF_BITS) + product_t'(partial_low);
   end
 
-  // Scale by 2^(shift - 32) with one guard bit kept and round on the narrow
-  // result. This equals adding 2^31 before the shift because the bits below
-  // the guard bit cannot carry into it.
+  // round on the narrow result with one guard bit, which equals adding 2^31 before the shift
   assign right_shift = SHIFT_BITS'(FULL_SHIFT) - shift;
   assign doubled = {product, 1'b0};
 
