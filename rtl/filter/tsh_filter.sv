@@ -58,7 +58,7 @@ module tsh_filter
       .records    (records)
   );
 
-  // current luma and the error row above
+  // current luma, error row above
   logic fetch_valid;
   block_t fetch_block;
   logic fetch_pop;
@@ -115,8 +115,7 @@ module tsh_filter
       .error_wdata(error_wdata)
   );
 
-  // rows arrive in block and row order, so their tags are left to the
-  // checker, and the chroma of column 16 is never blended
+  // unused tags and column 16 chroma
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BLOCK_SEQ_BITS+ROW_INDEX_BITS+2+SAMPLE_BITS-1:0] pred_unread;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -215,7 +214,7 @@ module tsh_filter
       .release_tag   (release_tag)
   );
 
-  // line buffer port: writes first, then current words, then luma fetches
+  // port order: writes, current, luma
   typedef enum logic {
     DEST_FETCH = 1'b0,
     DEST_OUT   = 1'b1
@@ -269,7 +268,7 @@ module tsh_filter
     end
   end
 
-  // read tags travel beside the line buffer latency
+  // read tag delay line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < LB_READ_LATENCY; stage++) begin

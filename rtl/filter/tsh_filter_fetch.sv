@@ -56,8 +56,7 @@ module tsh_filter_fetch
     return (buffer == LAST_BUFFER) ? '0 : buffer + 1'b1;
   endfunction
 
-  // word store, luma of three words over nine rows
-  // packed, so that synthesis keeps it in flip-flops
+  // packed word store
   luma_row_t [WORD_BUFFERS-1:0][PRED_ROWS-1:0] store;
   logic [ROW_INDEX_BITS-1:0] rows_done[WORD_BUFFERS];
   buffer_t head;
@@ -67,7 +66,7 @@ module tsh_filter_fetch
 
   assign head_next = buffer_next(head);
 
-  // the held word is the newest one in the store
+  // held word is newest
   buffer_t newest;
   assign newest = (tail == '0) ? LAST_BUFFER : tail - 1'b1;
   assign store_main = store[head][store_row];
@@ -82,7 +81,7 @@ module tsh_filter_fetch
   } fetch_state_e;
 
   fetch_state_e state;
-  // a block carries the fields of every stage, and this one reads a few
+  // unused block fields
   /* verilator lint_off UNUSEDSIGNAL */
   block_t current;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,7 +97,7 @@ module tsh_filter_fetch
   logic stale;
   logic previous_read;
 
-  // plan of the block at the input
+  // input block plan
   logic push_main;
   logic push_next;
   logic needs_above;
@@ -122,8 +121,7 @@ module tsh_filter_fetch
       && (!needs_above || above_room);
   assign block_pop = take;
 
-  // error row reads: the block's 16 columns, column 16 and, when the block on
-  // the left did not read, column -1
+  // error row reads
   logic [2:0] ram_reads;
   logic [2:0] ram_step;
   logic ram_left;
@@ -242,7 +240,7 @@ module tsh_filter_fetch
     end
   end
 
-  // PASS map of the block row above, one bit per block column
+  // PASS map of row above
   localparam int unsigned BLOCK_COL_INDEX_BITS = $clog2(BLOCK_COLS);
 
   logic [BLOCK_COLS-1:0] pass_map;
@@ -301,7 +299,7 @@ module tsh_filter_fetch
       .wdata(error_wdata)
   );
 
-  // above row assembly, substituting 4095 for PASS blocks
+  // above row, 4095 for PASS
   logic ram_back;
   logic [2:0] ram_back_step;
   logic ram_back_last;
@@ -311,7 +309,7 @@ module tsh_filter_fetch
   error_row_t above_in;
   logic [$clog2(ABOVE_DEPTH + 1)-1:0] above_count;
   logic above_empty;
-  // a block takes an above row only with room for it, so the flag is unused
+  // full flag not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic above_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -356,7 +354,7 @@ module tsh_filter_fetch
     end
   end
 
-  // the edges repeat the nearest column of the block above
+  // edges repeat nearest column
   always_comb begin
     above_in = assembly;
     if (current.row_end) begin
@@ -392,7 +390,7 @@ module tsh_filter_fetch
 
   assign above_valid = !above_empty;
 
-  // blocks to the row engine, with the stale word to drop
+  // blocks to the row engine
   block_t block_out;
   logic q_empty;
   /* verilator lint_off UNUSEDSIGNAL */

@@ -72,7 +72,7 @@ module tsh_filter_gate
       .count    (input_count)
   );
 
-  // first line and slot of the block row at the head
+  // head row line and slot
   line_seq_t row_base;
   lb_slot_t row_slot;
   line_seq_t available;
@@ -99,8 +99,7 @@ module tsh_filter_gate
   assign no_row8 = head.last_row || last_eof || (have_next && !next_in_frame);
   assign row8_known = no_row8 || have_next;
 
-  // a block is filtered only in a frame with EN set, not restarted and not
-  // in bypass, and only in a full block row
+  // filter condition
   logic frame_en;
   logic filterable;
   logic drain;
@@ -169,7 +168,7 @@ module tsh_filter_gate
 
   assign block_valid = !block_empty;
 
-  // records go to the writer in block order
+  // records to writer in order
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RECORD_DEPTH + 1)-1:0] record_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -11,7 +11,7 @@ module tsh_filter_lane
     input error_t smooth_zero,
     input rho_t   rho,
 
-    // block parameters, each from the control stage of the data it meets
+    // block parameters per stage
     input logic        fallback_s2,
     input gain_t       span_s3,
     input gain_t       low_s4,
@@ -34,7 +34,7 @@ module tsh_filter_lane
   typedef logic signed [DIFF_BITS-1:0] diff_t;
   typedef logic signed [WEIGHTED_BITS-1:0] weighted_t;
 
-  // t = min(4095, product >> 8), given the product without its low byte
+  // min(4095, product >> 8)
   function automatic logic [NORM_BITS-1:0] normalize(input logic [PRODUCT_BITS-9:0] scaled);
     return (scaled > (PRODUCT_BITS - 8)'(NORM_MAX)) ? NORM_MAX : NORM_BITS'(scaled);
   endfunction
@@ -62,7 +62,7 @@ module tsh_filter_lane
     s1_rho         <= rho;
   end
 
-  // stage 2: t before scaling, for M and for Z
+  // stage 2: unscaled t
   logic [PRODUCT_BITS-9:0] s2_scaled;
   logic [PRODUCT_BITS-9:0] s2_scaled_zero;
   logic s2_zero_lower;
@@ -80,7 +80,7 @@ module tsh_filter_lane
     s2_zero <= s1_zero;
   end
 
-  // stage 3: t, the fallback choice and the prediction
+  // stage 3: t, fallback, prediction
   logic [NORM_BITS-1:0] norm;
   logic [NORM_BITS-1:0] norm_zero;
   logic [NORM_BITS-1:0] norm_used;
@@ -95,8 +95,8 @@ module tsh_filter_lane
 
   assign norm = normalize(s2_scaled);
   assign norm_zero = normalize(s2_scaled_zero);
-  // the prediction follows s0 < s also where both errors are high and only k
-  // is forced to 1, which the chroma sees when CHROMA_GAIN is below 64
+  // the prediction follows s0 < s even where k is only forced to 1, which the chroma sees
+  // when CHROMA_GAIN is below 64
   assign both_high = norm >= NORM_HIGH && norm_zero >= NORM_HIGH;
   assign use_zero = fallback_s2 && s2_zero_lower;
   assign norm_used = use_zero ? norm_zero : norm;
@@ -116,7 +116,7 @@ module tsh_filter_lane
     s3_diff_c    <= diff_t'({1'b0, s2_cur.c}) - diff_t'({1'b0, predicted.c});
   end
 
-  // stage 4: span of k over t
+  // stage 4: k span
   logic [GAIN_BITS+SPAN_BITS-1:0] s4_ramp;
   logic s4_both_high;
   pixel_t s4_pred;
@@ -168,7 +168,7 @@ module tsh_filter_lane
     s6_diff_c    <= s5_diff_c;
   end
 
-  // stage 7: luma gain of the block's mode
+  // stage 7: mode luma gain
   gain_t  s7_gain;
   pixel_t s7_pred;
   diff_t  s7_diff_y;
@@ -185,7 +185,7 @@ module tsh_filter_lane
     s7_diff_c <= s6_diff_c;
   end
 
-  // stage 8: luma product and the chroma gain
+  // stage 8: luma product
   weighted_t s8_weighted_y;
   logic [2*GAIN_BITS-1:0] s8_chroma_product;
   pixel_t s8_pred;
@@ -198,7 +198,7 @@ module tsh_filter_lane
     s8_diff_c         <= s7_diff_c;
   end
 
-  // stage 9: luma output and the chroma product
+  // stage 9: luma output
   gain_t chroma_k;
   sample_t s9_y;
   weighted_t s9_weighted_c;

@@ -79,12 +79,12 @@ module tsh_filter_out
     lb_word_t word;
   } write_t;
 
-  // blocks from the row engine, read by the word reader and the sequencer
+  // blocks from the row engine
   block_t queue[QUEUE_DEPTH];
   queue_ptr_t queue_write;
   queue_ptr_t reader_ptr;
   queue_ptr_t sequencer_ptr;
-  // a block carries the fields of every stage, and each pointer reads a few
+  // unused block fields
   /* verilator lint_off UNUSEDSIGNAL */
   block_t reader_block;
   block_t block;
@@ -100,7 +100,7 @@ module tsh_filter_out
     end
   end
 
-  // current words, rows 0 to 7 of each filtered block, read ahead
+  // current words, read ahead
   localparam int unsigned CUR_COUNT_BITS = $clog2(CUR_WORDS + 1);
 
   logic [ROW_INDEX_BITS-1:0] reader_row;
@@ -153,7 +153,7 @@ module tsh_filter_out
       .count    (cur_count)
   );
 
-  // sequencer: four groups of four pixels per row
+  // sequencer, four groups per row
   localparam int unsigned WRITE_COUNT_BITS = $clog2(WRITE_WORDS + 1);
 
   logic [ROW_INDEX_BITS-1:0] row;
@@ -306,7 +306,6 @@ module tsh_filter_out
   end
 
   // write-back words
-  // the last control stage is read only for the position of the row
   /* verilator lint_off UNUSEDSIGNAL */
   lane_ctrl_t done;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -370,7 +369,7 @@ module tsh_filter_out
     end
   end
 
-  // blocks retire in order once every earlier write is in the line buffer
+  // in-order retirement
   retire_t retire_head;
   logic retire_empty;
   logic retire_now;

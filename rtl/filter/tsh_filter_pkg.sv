@@ -2,14 +2,14 @@ package tsh_filter_pkg;
 
   import tsh_pkg::*;
 
-  // errors, with 4095 for a PASS neighbour
+  // errors, 4095 for PASS
   localparam int unsigned ERROR_BITS = SAMPLE_BITS;
   localparam logic [ERROR_BITS-1:0] ERROR_PASS = '1;
   localparam int unsigned ERROR_COLUMNS = BLOCK_WIDTH + 2;
   localparam int unsigned VSUM_BITS = ERROR_BITS + 2;
   localparam int unsigned HSUM_BITS = VSUM_BITS + 2;
 
-  // error row buffer words of four columns
+  // error row words
   localparam int unsigned ERROR_WORD_ENTRIES = 4;
   localparam int unsigned ERROR_WORD_BITS = ERROR_WORD_ENTRIES * ERROR_BITS;
   localparam int unsigned ERROR_BLOCK_WORDS = BLOCK_WIDTH / ERROR_WORD_ENTRIES;
@@ -23,7 +23,7 @@ package tsh_filter_pkg;
   localparam int unsigned GAIN_BITS = 8;
   localparam logic [GAIN_BITS-1:0] GAIN_ONE = 8'd128;
 
-  // four lanes of four pixels per clock
+  // four lanes of four pixels
   localparam int unsigned LANES = 4;
   localparam int unsigned GROUPS = BLOCK_WIDTH / LANES;
   localparam int unsigned GROUP_BITS = $clog2(GROUPS);
@@ -39,7 +39,7 @@ package tsh_filter_pkg;
   localparam int unsigned PORT_TAG_BITS = 6;
 
   typedef logic [ERROR_BITS-1:0] error_t;
-  // column c of a block at index c + 1, so index 0 is column -1
+  // index 0 is column -1
   typedef error_t [ERROR_COLUMNS-1:0] error_row_t;
   typedef error_t [BLOCK_WIDTH-1:0] smooth_row_t;
   typedef sample_t [BLOCK_WIDTH-1:0] luma_row_t;
@@ -48,7 +48,7 @@ package tsh_filter_pkg;
   typedef logic [GAIN_BITS-1:0] gain_t;
   typedef logic [PORT_TAG_BITS-1:0] port_tag_t;
 
-  // one block as it moves from stage to stage
+  // block between stages
   typedef struct packed {
     block_seq_t seq;
     ctx_tag_t   tag;
@@ -67,7 +67,7 @@ package tsh_filter_pkg;
     logic       drop;
   } block_t;
 
-  // a row of the prediction with its smoothed error
+  // prediction row and error
   typedef struct packed {
     smooth_row_t smooth;
     pixel_row_t  pixels;

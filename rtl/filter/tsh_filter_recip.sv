@@ -28,7 +28,7 @@ module tsh_filter_recip
   typedef logic [NOISE_SIGMA_BITS-1:0] sigma_t;
   typedef logic [REMAINDER_BITS-1:0] remainder_t;
 
-  // one restoring step of 2^20 / sigma
+  // 2^20 / sigma step
   function automatic logic [REMAINDER_BITS:0] divide_step(input remainder_t remainder,
                                                           input sigma_t divisor);
     remainder_t doubled;
@@ -39,7 +39,7 @@ module tsh_filter_recip
     return {1'b0, doubled};
   endfunction
 
-  // commits, seen as live bits that rise
+  // commits as rising live bits
   logic [CTX_DEPTH-1:0] live_seen;
   logic [CTX_DEPTH-1:0] rise;
   logic [CTX_DEPTH-1:0] fresh;
@@ -54,7 +54,7 @@ module tsh_filter_recip
     end
   end
 
-  // the divider works through the commits in commit order
+  // commits in order
   typedef enum logic [1:0] {
     RECIP_IDLE,
     RECIP_ADDRESS,
@@ -80,17 +80,15 @@ module tsh_filter_recip
   logic [REMAINDER_BITS:0] first_step;
   logic [REMAINDER_BITS:0] second_step;
 
-  // a table is rewritten only once the frame it was last computed for has
-  // left the filter
+  // a table is rewritten only after its last frame has left the filter
   logic [RHO_TABLES-1:0] table_held;
   ctx_tag_t table_owner[RHO_TABLES];
   logic compute_table;
 
   assign compute_table = compute_tag[0];
 
-  // a frame that has left the filter needs no table and is passed over,
-  // because waiting for it could stall the divider behind a younger frame
-  // that waits for its own table
+  // a frame that has left the filter is passed over, because waiting for it could stall
+  // the divider behind a younger frame that waits for its own table
   assign skip = state == RECIP_IDLE && fresh[compute_tag] && finished[compute_tag];
   assign start = state == RECIP_IDLE && fresh[compute_tag] && !finished[compute_tag]
       && !table_held[compute_table];
@@ -148,8 +146,7 @@ module tsh_filter_recip
     end
   end
 
-  // sigma of an entry is read one clock after its index and held, so the
-  // next index is presented while the current entry divides
+  // sigma read ahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= RECIP_IDLE;
@@ -197,7 +194,7 @@ module tsh_filter_recip
 
   assign lut.tag = compute_tag;
 
-  // the divisor of the next entry is taken when the current one finishes
+  // next divisor on finish
   logic load;
 
   assign load = state == RECIP_LOAD || (entry_done && index != LAST_INDEX);
@@ -216,7 +213,7 @@ module tsh_filter_recip
     end
   end
 
-  // tables, one for even and one for odd tags
+  // tables by tag parity
   rho_t [RHO_TABLES-1:0][RHO_ENTRIES-1:0] table_rho;
   rho_t result;
 

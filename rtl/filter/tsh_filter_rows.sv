@@ -65,7 +65,7 @@ module tsh_filter_rows
   } rows_state_e;
 
   rows_state_e state;
-  // a block carries the fields of every stage, and this one reads a few
+  // unused block fields
   /* verilator lint_off UNUSEDSIGNAL */
   block_t current;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -82,8 +82,7 @@ module tsh_filter_rows
   assign start = state == ROWS_IDLE && block_valid && !out_full;
   assign store_row = row;
 
-  // the current pixels of the row must have arrived, except for a row 8
-  // that the frame does not have
+  // wait for the current pixels of the row, except a row 8 past the frame end
   assign cur_ready = (row == LAST_ROW && !current.has_row8)
       || (main_rows > row && (current.row_end || next_rows > row));
 
@@ -167,7 +166,7 @@ module tsh_filter_rows
   assign store_pop = state == ROWS_DROP || state == ROWS_FINISH;
   assign above_pop = state == ROWS_FINISH && !current.top;
 
-  // stage 1: errors of one row, |cur - p| at columns -1 to 16
+  // stage 1: row errors
   error_t left_errors[PRED_ROWS];
   logic r1_valid;
   logic r1_zero;
@@ -217,7 +216,7 @@ module tsh_filter_rows
     end
   end
 
-  // stage 2: vertical taps over rows r - 1, r and r + 1
+  // stage 2: vertical taps
   error_row_t window_top;
   error_row_t window_mid;
   error_row_t window_new;
@@ -266,7 +265,7 @@ module tsh_filter_rows
     end
   end
 
-  // errors of row 7 go to the error row buffer for the block row below
+  // row 7 errors for below
   logic [ERROR_BITS*BLOCK_WIDTH-1:0] error_hold;
   logic [1:0] error_word;
   logic error_pending;
@@ -300,7 +299,7 @@ module tsh_filter_rows
   assign error_waddr = error_base + ERROR_ADDR_BITS'(error_word);
   assign error_wdata = error_hold[error_word*ERROR_WORD_BITS+:ERROR_WORD_BITS];
 
-  // stage 3: horizontal taps and rounding
+  // stage 3: horizontal taps
   logic r3_valid;
   logic r3_zero;
   pred_entry_t r3_entry;
@@ -330,8 +329,7 @@ module tsh_filter_rows
     end
   end
 
-  // prediction ring and zero queue
-  // packed, so that synthesis keeps them in flip-flops
+  // packed ring and zero queue
   pred_entry_t [RING_ROWS-1:0] ring;
   logic [RING_BITS-1:0] ring_read;
   logic [RING_BITS-1:0] ring_write;
