@@ -70,7 +70,7 @@ module tsh_linebuf
     return lb_bank_t'(slot - lb_slot_t'(32'(part) * LB_BANKS));
   endfunction
 
-  // first word of the part that a slot takes in its bank
+  // first word of slot part
   function automatic word_addr_t part_base(input part_t part, input lb_layout_e layout);
     case (layout)
       LB_LAYOUT_QUARTER: return word_addr_t'(32'(part) * PART_WORDS);
@@ -79,7 +79,7 @@ module tsh_linebuf
     endcase
   endfunction
 
-  // grant the first requester at or after the one named by the one-hot turn
+  // round-robin from one-hot turn
   function automatic shared_t rotate_grant(input shared_t request, input shared_t turn);
     shared_t grant;
     grant = '0;
@@ -117,8 +117,7 @@ module tsh_linebuf
   logic                       write_fire;
   logic                       line_done;
 
-  // the layout of every context is decoded in parallel, so only a
-  // four-to-one multiplexer lies between the word's tag and ready
+  // every context layout is decoded in parallel, so only a 4:1 multiplexer lies behind ready
   always_comb begin
     for (int unsigned tag = 0; tag < CTX_DEPTH; tag++) begin
       tag_layout[tag] = layout_of(ctx.ctx[tag].width);
@@ -127,9 +126,7 @@ module tsh_linebuf
 
   assign frame_layout = tag_layout[wr.meta.tag];
 
-  // a line starts only with a slot free and the layout its frame needs, and
-  // until its last word the held count can only fall and the layout stays,
-  // so ready needs no per-line state
+  // line start condition
   assign wr.ready     = slot_free && (frame_layout == layout || empty);
 
   assign write_fire   = wr.valid && wr.ready;
@@ -200,8 +197,7 @@ module tsh_linebuf
   lb_bank_t   write_bank;
   word_addr_t write_addr;
 
-  // columns stay below the part size, and builds narrower than 4096 pixels
-  // leave the upper column bits unused
+  // upper column bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   lb_col_t    wr_col;
   lb_col_t    port_col   [READ_PORTS];
@@ -221,8 +217,7 @@ module tsh_linebuf
   assign port_col[MATCHER] = matcher.req_col;
   assign port_col[FILTER] = filter.req_col;
 
-  // bank and word of every access, the write in the layout of its own frame
-  // because its first word may set the layout
+  // a write takes the layout of its own frame, because its first word may set it
   assign write_part = slot_part(write_slot);
   assign write_bank = slot_bank(write_slot, write_part);
   assign write_addr = part_base(write_part, frame_layout) + wr_col[WORD_ADDR_BITS-1:0];
@@ -264,7 +259,7 @@ module tsh_linebuf
       end
     end
 
-    // ingress, then raster, then the shared ports in turn
+    // ingress, raster, then shared
     assign shared_open = !ingress_hit && !request[RASTER];
     assign shared_request = request[FILTER:TILE];
     assign shared_grant = shared_open ? rotate_grant(shared_request, turn) : '0;
