@@ -183,7 +183,7 @@ module tsh_matcher
       .out_entry    (prefetch_entry)
   );
 
-  // the writer raises ref_done in frame order, so only its count is used
+  // ref_done count only
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_tag_t unused_ref_tag;
   assign unused_ref_tag = ref_done_tag;
@@ -247,8 +247,7 @@ module tsh_matcher
 
   assign search.rsp_ready = rsp_ready;
 
-  // results return in request order, and the evaluation count is for
-  // measurement only
+  // evaluation count for measurement
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BLOCK_SEQ_BITS+3:0] unused_result;
   assign unused_result = {search.rsp_seq, search.rsp_evaluations};

@@ -36,7 +36,7 @@ module tsh_matcher_above
     return STORE_ADDR_BITS'(32'(col) + (parity ? MAX_BLOCK_COLS : 0));
   endfunction
 
-  // final records by row parity, in the order the mc fetch passes them on
+  // final records by row parity
   logic final_take;
   block_col_t final_col;
   logic final_parity;
@@ -69,7 +69,7 @@ module tsh_matcher_above
     end
   end
 
-  // the rest of the job is for the filter and the statistics
+  // remaining job fields unused
   /* verilator lint_off UNUSEDSIGNAL */
   job_t unused_job;
   assign unused_job = '{
@@ -88,7 +88,7 @@ module tsh_matcher_above
       };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // above-left, above and above-right of the held block
+  // three neighbours above
   typedef enum logic [2:0] {
     ABOVE_IDLE,
     ABOVE_READ,
@@ -110,9 +110,8 @@ module tsh_matcher_above
   logic read_now;
   block_index_t read_gap;
 
-  // An entry may be read once its final record has arrived. The count
-  // comparison is on wide block numbers, because the 8-bit sequence can
-  // wrap within one row at 4096 pixels.
+  // the count is compared on wide block numbers, because the 8-bit sequence can wrap within
+  // one row at 4096 pixels
   assign read_gap = final_count - (above_base + block_index_t'(read_col));
   assign read_now = state == ABOVE_READ && read_gap != '0 && !read_gap[BLOCK_INDEX_BITS-1];
   assign in_ready = state == ABOVE_IDLE;
@@ -207,7 +206,7 @@ module tsh_matcher_above
     end
   end
 
-  // median predictor, with missing or invalid corners taken from above
+  // median predictor
   mv_t above_mv;
   mv_t left_mv;
   mv_t right_mv;

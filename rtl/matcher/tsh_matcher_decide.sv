@@ -97,8 +97,7 @@ module tsh_matcher_decide
 
   logic [EXPECTED_BITS-1:0] expected;
 
-  // Results are queued at once, so a finished engine slot never waits for
-  // the chroma lookups of an earlier block.
+  // result queue
   typedef struct packed {
     mv_t   mv;
     cost_t cost;
@@ -206,7 +205,7 @@ module tsh_matcher_decide
     end
   end
 
-  // jobs and the previous block for the left seam
+  // jobs and left seam block
   job_t job;
   logic job_full;
   logic job_empty;
@@ -270,7 +269,7 @@ module tsh_matcher_decide
     end
   end
 
-  // lookups in block order, the mc region, the seam and the zero region
+  // lookups: mc, seam, zero
 
   always_comb begin
     next_region = '0;
@@ -348,7 +347,7 @@ module tsh_matcher_decide
   assign jobs.above_usable = job_head.above_usable;
   assign jobs.left_usable = job_head.left_usable;
 
-  // peaks given to the frame of the offered job, up to and including it
+  // peaks given per frame
   logic frame_peaks;
 
   always_ff @(posedge clk) begin

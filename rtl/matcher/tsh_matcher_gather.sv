@@ -96,16 +96,14 @@ module tsh_matcher_gather
   assign frame = cfg[current.tag];
   assign frame_start = current.row == '0 && col == '0;
 
-  // the assembly and later stages take their settings by the tag of their block
+  // settings by block tag
   /* verilator lint_off UNUSEDSIGNAL */
   logic [23:0] unused_settings;
   assign unused_settings = {frame.peak_frac, frame.lambda, frame.conf_gain};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The first block of a frame with EN set and no restart at its commit
-  // waits until the reference of the frame before it is written. Every job of
-  // that frame has then passed the statistics stage, so a cut in it has
-  // marked this frame for restart, and nothing of a marked frame is read.
+  // the first block of a searched frame waits until the previous reference is written, so a
+  // cut in that frame has already marked this one for restart
   frame_count_t en_frames;
   frame_count_t ref_frames;
   frame_count_t ref_gap;
@@ -122,8 +120,7 @@ module tsh_matcher_gather
   assign block_marked = frame_start ? marked_now : frame_marked;
   assign block_searched = frame.searched && !block_marked && current.complete;
 
-  // A frame whose predecessor was not searched has no peaks, and only a frame
-  // whose two predecessors were both searched reads the previous vectors.
+  // peak and vector availability
   logic frame_active;
   logic prev_searched;
   logic prev_prev_searched;
@@ -136,7 +133,7 @@ module tsh_matcher_gather
   assign block_no_peaks = frame_start ? !prev_searched : frame_no_peaks;
   assign block_temporal = frame_start ? prev_searched && prev_prev_searched : frame_temporal;
 
-  // window of the block and its nearest neighbours
+  // own and nearest windows
   window_info_t window;
 
   always_comb begin
@@ -174,7 +171,7 @@ module tsh_matcher_gather
     window.no_peaks = block_no_peaks;
   end
 
-  // requests for the own, the side and the near window, in that order
+  // own, side, near requests
   logic [CREDIT_BITS-1:0] credits;
   logic [1:0] requested;
   logic [1:0] fetched;
@@ -188,13 +185,12 @@ module tsh_matcher_gather
   logic answer_pop;
   logic [WINDOW_INDEX_BITS-1:0] request_window;
 
-  // the first row of a frame loads rows 0 and 1, every later row the next one
+  // record row loads
   assign fetch_second = current.row == '0 && current.row != frame.last_row;
   assign fetches_done = !block_searched || !block_temporal || col != '0 ||
       (fetched == 2'd2) || (fetched == 2'd1 && !fetch_second) ||
       (current.row != '0 && (fetched == 2'd1 || current.row == frame.last_row));
-  // Nothing may still wait to read the slot that the fetch reloads, so a
-  // fetch waits until every earlier block has read its previous record.
+  // a fetch waits until every earlier block has read its record, because it reloads their slot
   assign fetch_valid = row_active && !start_wait && !fetches_done && block_queue_empty &&
       state != GATHER_TEMPORAL;
   assign fetch_row = (current.row == '0) ? block_row_t'(fetched) : current.row + 1'b1;
@@ -337,7 +333,7 @@ module tsh_matcher_gather
       .rst_n    (rst_n),
       .push     (peaks.rsp_valid),
       .push_data(answer_in),
-      // credits keep the queue from overflowing
+      // credit-bounded queue
       // verilator lint_off PINCONNECTEMPTY
       .full     (),
       // verilator lint_on PINCONNECTEMPTY
@@ -384,7 +380,7 @@ module tsh_matcher_gather
   assign threshold_product = answer.peaks[0].height * cfg[held.info.tag].peak_frac;
   assign near_late = held.window.near_y < held.window.wy && late_above[held.window.wx];
 
-  // own peaks are compacted to the front, so a valid one makes peak 0 valid
+  // own peaks compacted to front
   assign gave_peak = (own_usable && own_peaks[0].valid) || side_ok || near_ok;
 
   assign temporal_read = state == GATHER_TEMPORAL && slot_idle[held.info.row[0]];
@@ -497,7 +493,7 @@ module tsh_matcher_gather
       near_mv <= answer.peaks[0].mv;
     end
 
-    // clamp in list order, then merge against earlier kept entries
+    // clamp, then merge with earlier
     if (state == GATHER_LIST) begin
       present <= '0;
       list <= '0;

@@ -68,8 +68,7 @@ module tsh_matcher_issue
   line_count_t requested;
   line_count_t returned;
 
-  // pass blocks, and every block once the cache has given up on the frame,
-  // go straight to the decision without a search
+  // unsearched blocks
   logic pass_now;
   logic start_search;
   logic queue_free;
@@ -140,8 +139,7 @@ module tsh_matcher_issue
     end
   end
 
-  // block statistics: luma sum, and the activity over horizontal and vertical
-  // neighbours inside the block
+  // block sum and activity
   luma_row_t stat_row;
   luma_row_t stat_above;
   logic stat_first;
@@ -163,7 +161,7 @@ module tsh_matcher_issue
       stat_first <= returned == '0;
     end
 
-    // stage 1: differences and sums of four
+    // stage 1: differences and sums
     for (int i = 0; i < BLOCK_WIDTH - 1; i++) begin
       across[i] <= difference(row_sample(stat_row, i), row_sample(stat_row, i + 1));
     end
@@ -179,7 +177,7 @@ module tsh_matcher_issue
       row_parts[part] <= sum;
     end
 
-    // stage 2: sums of four differences and the row sum
+    // stage 2: partial sums
     begin
       logic [ROW_SUM_BITS-1:0] sum;
       sum = '0;
@@ -310,8 +308,7 @@ module tsh_matcher_issue
 
   assign in_pop = pass_now || request_take;
 
-  // pass blocks are pushed the clock after they leave the queue, searched
-  // blocks the clock after the engine takes them
+  // decision push timing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_push <= 1'b0;

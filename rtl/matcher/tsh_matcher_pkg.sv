@@ -29,7 +29,7 @@ package tsh_matcher_pkg;
   typedef logic [WINDOW_ROW_BITS-1:0] window_row_t;
   typedef logic signed [MV_BITS-1:0] mv_part_t;
 
-  // frame settings, derived from the frame context of each tag
+  // frame settings per tag
   typedef struct packed {
     logic en;
     logic searched;
@@ -43,7 +43,7 @@ package tsh_matcher_pkg;
     addr_t vec_base;
   } frame_cfg_t;
 
-  // one block row as the scanner closes it
+  // closed block row
   typedef struct packed {
     ctx_tag_t tag;
     block_row_t row;
@@ -52,7 +52,7 @@ package tsh_matcher_pkg;
     logic complete;
   } row_desc_t;
 
-  // what every stage knows about a block
+  // block state across stages
   typedef struct packed {
     block_index_t index;
     ctx_tag_t tag;
@@ -83,7 +83,7 @@ package tsh_matcher_pkg;
     logic above_usable;
   } neighbours_t;
 
-  // final record of a block of the row above
+  // final record, row above
   typedef struct packed {
     mv_t  mv;
     logic valid;

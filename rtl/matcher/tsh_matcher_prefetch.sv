@@ -32,8 +32,7 @@ module tsh_matcher_prefetch
   typedef logic [FRAME_COUNT_BITS-1:0] frame_count_t;
   typedef logic signed [MV_BITS:0] wide_mv_t;
 
-  // The union of the mc regions of every vector within REFINE_REACH of the
-  // candidate, limited to the vector range as the search limits its steps.
+  // mc region union over REFINE_REACH
   function automatic region_t footprint(input mv_t mv, input coord_t x0, input coord_t y0);
     wide_mv_t low_x;
     wide_mv_t high_x;
@@ -55,7 +54,7 @@ module tsh_matcher_prefetch
     return region;
   endfunction
 
-  // read 0 of the mc region at the vector of the block above
+  // read 0 at above vector
   function automatic region_t seam(input mv_t mv, input coord_t x0, input coord_t y0);
     region_t region;
     region.x = x0 + (coord_t'(mv.x) >>> 1);
@@ -78,7 +77,7 @@ module tsh_matcher_prefetch
   logic [LUMA_REGIONS-1:0] remaining;
   region_t regions[LUMA_REGIONS];
 
-  // blocks between this stage and the search
+  // blocks ahead of the search
   logic queue_full;
   logic queue_empty;
   logic [AHEAD_BITS-1:0] queued;
@@ -87,8 +86,7 @@ module tsh_matcher_prefetch
 
   assign ahead = (AHEAD_BITS + 1)'(queued) + (AHEAD_BITS + 1)'(state != PREFETCH_IDLE);
 
-  // The writer reports ref_done in frame order, so counting frames with EN
-  // set against the reports is enough and the tag is left to the checker.
+  // reference done count
   frame_count_t en_frames;
   frame_count_t ref_frames;
   frame_count_t ref_gap;
@@ -180,7 +178,7 @@ module tsh_matcher_prefetch
     end
   end
 
-  // lookups, one region after the other
+  // region lookups in turn
   logic pin_free;
   logic [LUMA_REGIONS-1:0] next_region;
   logic [$clog2(LUMA_REGIONS)-1:0] next_index;
@@ -249,7 +247,7 @@ module tsh_matcher_prefetch
 
   assign out_valid = !queue_empty;
 
-  // the queue is never full when a block is admitted
+  // never full on admission
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_full;
   assign unused_full = queue_full;

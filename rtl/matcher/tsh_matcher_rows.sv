@@ -31,7 +31,7 @@ module tsh_matcher_rows
   assign line_tag = meta[scan_slot].tag;
   assign line_present = scan_seq != written;
 
-  // open row and the row whose frame end is not yet known
+  // open and pending rows
   logic row_open;
   ctx_tag_t row_tag;
   block_row_t row_index;
@@ -56,9 +56,8 @@ module tsh_matcher_rows
   logic close_push;
   logic close_push_end;
 
-  // A complete row is passed on at once, but whether the frame ends with it
-  // is known only from the next line or a late eof mark, so that answer
-  // follows through its own queue.
+  // the frame end of a row follows through its own queue, because it is known only from the
+  // next line or a late eof mark
   logic step;
   logic close_row;
   logic cut_row;

@@ -7,7 +7,7 @@ module tsh_matcher_vec
     input logic clk,
     input logic rst_n,
 
-    // load one row of previous records into the slot of its parity
+    // row load by parity
     input  logic             fetch_valid,
     input  block_row_t       fetch_row,
     input  addr_t            fetch_base,
@@ -46,9 +46,7 @@ module tsh_matcher_vec
     return STORE_ADDR_BITS'(32'(word) + (slot ? ROW_WORDS : 0));
   endfunction
 
-  // A row of up to 32 beats goes out as at most two bursts of 16, so no
-  // burst crosses a 512-byte boundary and none a 4 KiB one. The read tag is
-  // the slot and the burst.
+  // a row goes out as at most two bursts of 16, so no burst crosses a 4 KiB boundary
   logic [1:0] first_pending;
   logic [1:0] second_pending;
   row_beats_t beats_left[2];
@@ -174,7 +172,7 @@ module tsh_matcher_vec
     end
   end
 
-  // the tag bits above the slot and burst are always zero
+  // upper tag bits are zero
   /* verilator lint_off UNUSEDSIGNAL */
   rd_tag_t unused_tag;
   assign unused_tag = vec_rd.r_tag;

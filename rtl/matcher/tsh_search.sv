@@ -125,7 +125,7 @@ module tsh_search
     end
   end
 
-  // the oldest block with work goes first
+  // oldest block first
   logic  issue_valid;
   slot_t issue_slot;
 
@@ -145,15 +145,13 @@ module tsh_search
     end
   end
 
-  // read port
-  // Both reads of an evaluation go out back to back, so responses alternate
-  // between first and second reads and one toggle tells them apart.
+  // both reads of an evaluation go back to back, so one toggle tells the responses apart
   logic                                read_second;
   logic                                port_free;
   logic                                second_go;
   logic                                load;
   logic                                queue_full;
-  // every response finds its entry, so only the full flag is used
+  // only full flag used
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                queue_empty;
   logic         [QUEUE_COUNT_BITS-1:0] queue_count;
@@ -290,12 +288,8 @@ module tsh_search
     end
   end
 
-  // cost shape around c
-  // An integer result sets the flags of its axis from its own cost and the
-  // stored cost of the other step, which is still 2^20 - 1 while that step is
-  // skipped or not yet back, so the later result of the pair leaves the final
-  // flags. They are written with the cost because a skipped horizontal half
-  // step ends its phase in the next clock, when the vertical decision needs them.
+  // cost shape around c, with the flags written beside the cost because a skipped horizontal
+  // half step ends its phase in the next clock
   step_index_t result_step;
   logic        result_axis;
   logic        result_positive;
@@ -324,10 +318,7 @@ module tsh_search
     end
   end
 
-  // half step
-  // The step is formed both from the kept best vector and from the result
-  // being compared, and the compare only selects between them, so the
-  // direction logic stays off the path behind the cost compare.
+  // half step, formed from both vectors to keep the direction logic off the cost compare
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       int unsigned axis;
@@ -436,7 +427,7 @@ module tsh_search
           end
         end
 
-        // A skipped integer step keeps the cost 2^20 - 1, above any evaluation.
+        // a skipped integer step keeps the cost 2^20 - 1, above any evaluation
         if (finish[s]) begin
           if (control[s].phase == SEARCH_CANDIDATES) begin
             data[s].center_cost <= better[s] ? result_cost : data[s].best_cost;

@@ -12,7 +12,7 @@ package tsh_search_pkg;
     SEARCH_DONE
   } search_phase_e;
 
-  // integer steps in evaluation order, negative before positive on each axis
+  // integer steps, negative first
   localparam int unsigned STEPS = 4;
   localparam int unsigned STEP_LEFT = 0;
   localparam int unsigned STEP_RIGHT = 1;
@@ -26,7 +26,7 @@ package tsh_search_pkg;
   localparam int unsigned AXIS_X = 0;
   localparam int unsigned AXIS_Y = 1;
 
-  // integer step at which the best vector lies
+  // best integer step
   typedef enum logic [2:0] {
     AT_CENTER,
     AT_LEFT,
@@ -50,13 +50,13 @@ package tsh_search_pkg;
   typedef logic [LAMBDA_BITS-1:0] lambda_t;
   typedef logic [COST_BITS:0] cost_sum_t;
 
-  // step kind and list entry of an evaluation
+  // evaluation step and entry
   typedef struct packed {
     search_phase_e phase;
     list_index_t   index;
   } eval_tag_t;
 
-  // a vector moved by (dx, dy), with whether it stays inside the range
+  // moved vector and range check
   typedef logic signed [MV_BITS:0] wide_component_t;
 
   localparam wide_component_t X_LIMIT = wide_component_t'(MV_X_LIMIT);
@@ -91,8 +91,7 @@ package tsh_search_pkg;
     endcase
   endfunction
 
-  // Both off-center cases compare the two slopes around c, and K - R < L - K
-  // and K - L < R - K reduce to the same test L + R > 2K.
+  // both off-center slope tests reduce to L + R > 2K
   function automatic logic toward_minus(input best_place_e place, input int unsigned axis,
                                         input logic convex, input logic minus_lower);
     best_place_e minus_place;

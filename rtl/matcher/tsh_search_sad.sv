@@ -56,9 +56,7 @@ module tsh_search_sad
           second: sample_second
       };
 
-  // source rows
-  // The second read of an evaluation starts at row 5, so its prediction rows
-  // also need row 4 of the first read, which is kept from the previous response.
+  // source rows, with row 4 of the first read kept for the second
   sample_t edge_row[SOURCE_COLUMNS];
   sample_t source[SOURCE_ROWS][SOURCE_COLUMNS];
 
@@ -88,9 +86,8 @@ module tsh_search_sad
     end
   end
 
-  // bilinear prediction
-  // Both cases share one form: (2 - fx) R(a) + fx R(a + 1) is R(a) + R(a or a + 1),
-  // and (h + 1) >> 1 equals (h + h + 2) >> 2.
+  // bilinear prediction in one form: (2 - fx) R(a) + fx R(a + 1) is R(a) + R(a or a + 1),
+  // and (h + 1) >> 1 equals (h + h + 2) >> 2
   logic fraction_x;
   logic fraction_y;
   column_sum_t horizontal[SOURCE_ROWS][BLOCK_WIDTH];
@@ -157,10 +154,8 @@ module tsh_search_sad
     end
   end
 
-  // absolute differences and adder levels 1 and 2
-  // A negative difference is taken as its ones' complement and its sign bit
-  // enters a later adder as carry, which saves the increment of every
-  // absolute value. Each adder level consumes half of the signs it is given.
+  // absolute differences as ones' complement, with each sign entering a later adder as
+  // carry to save the increments
   logic [HALF_LUMA_BITS-1:0] current;
   logic [SAMPLE_BITS-1:0] magnitude[HALF_PIXELS];
   logic [HALF_PIXELS-1:0] sign;
@@ -252,7 +247,7 @@ module tsh_search_sad
     end
   end
 
-  // last level and the two halves of an evaluation
+  // last level, evaluation halves
   logic  [HALF_SAD_BITS-1:0] half_sum;
   sad_t                      held_sad;
   cost_t                     held_cost;
