@@ -4,7 +4,7 @@ module tsh_mcfetch
 (
     input logic                    clk,
     input logic                    rst_n,
-    // the cache clamps every region to the frame, so no context field is read
+    // no context fields needed
     /* verilator lint_off UNUSEDSIGNAL */
           tsh_ctx_if.unit          ctx,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,7 +61,6 @@ module tsh_mcfetch
   end
 
   // read issue
-  // each pointer into the ring reads only the fields its step needs
   /* verilator lint_off UNUSEDSIGNAL */
   job_t issue_job;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -194,7 +193,7 @@ module tsh_mcfetch
   assign read_chroma.req_y = request_y[CHROMA];
   assign read_chroma.req_seq = request_seq[CHROMA];
 
-  // responses wait here until both planes of a read are in
+  // wait for both planes
   localparam int unsigned RESPONSE_BITS = REGION_BITS + 1;
 
   logic [RESPONSE_BITS-1:0] response_head[PORTS];
@@ -205,7 +204,7 @@ module tsh_mcfetch
   assign response_in[CHROMA] = {read_chroma.rsp_error, read_chroma.rsp_data};
 
   for (genvar port = 0; port < PORTS; port++) begin : g_response
-    // the count is not needed, because credits bound the occupancy
+    // credits bound occupancy
     /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(RESPONSE_DEPTH + 1)-1:0] response_count;
     logic response_full;
@@ -227,7 +226,7 @@ module tsh_mcfetch
     );
   end
 
-  // retirement, once every response of a block has arrived
+  // retirement
   read_count_t arrived[PORTS];
   read_count_t retired_reads[PORTS];
   /* verilator lint_off UNUSEDSIGNAL */

@@ -29,7 +29,7 @@ module tsh_mcfetch_emit
     pred_row_t  data;
   } pred_beat_t;
 
-  // blocks ready to leave, in order
+  // blocks ready to leave
   emit_t head;
   logic queue_empty;
   logic queue_pop;
@@ -53,7 +53,7 @@ module tsh_mcfetch_emit
       .count    (queue_count)
   );
 
-  // store reads, one row per clock while the output queue has room
+  // store reads, row per clock
   logic [STORE_ROW_BITS-1:0] store_row;
   logic read_issue;
   logic read_last;
@@ -101,10 +101,10 @@ module tsh_mcfetch_emit
       .wdata(store_wdata)
   );
 
-  // row tags follow the read by one clock
+  // row tags one clock behind
   pred_beat_t beat_in;
   pred_beat_t beat_out;
-  // credits keep the output queue from filling, so its full flag is unused
+  // full flag unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_full;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -95,7 +95,7 @@ module tsh_mcfetch_interp
 
   // job in progress
   logic active;
-  // the block's own position only matters for the request coordinates
+  // position unused here
   /* verilator lint_off UNUSEDSIGNAL */
   job_t current;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,7 +154,7 @@ module tsh_mcfetch_interp
     end
   end
 
-  // stage 1: one region row of each plane
+  // stage 1: region rows
   logic s1_valid;
   row_ctrl_t s1_ctrl;
   logic s1_fx;
@@ -301,7 +301,7 @@ module tsh_mcfetch_interp
     end
   end
 
-  // stage 4: seams and the store write
+  // stage 4: seams, store write
   seam_row_t seam_luma[SEAM_ROWS];
   seam_row_t seam_chroma[SEAM_ROWS];
   left_row_t left_luma[BLOCK_HEIGHT];

@@ -8,14 +8,14 @@ package tsh_mcfetch_pkg;
   localparam int unsigned CREDIT_BITS = $clog2(RESPONSE_DEPTH + 1);
   localparam int unsigned READ_COUNT_BITS = 5;
 
-  // prediction store: rows 0 to 8 of M, then rows 0 to 8 of Z, per slot
+  // prediction store, M then Z
   localparam int unsigned STORE_SLOTS = 2;
   localparam int unsigned STORE_ROWS = 2 * PRED_ROWS;
   localparam int unsigned STORE_DEPTH = STORE_SLOTS * STORE_ROWS;
   localparam int unsigned STORE_ADDR_BITS = $clog2(STORE_DEPTH);
   localparam int unsigned STORE_ROW_BITS = $clog2(STORE_ROWS);
 
-  // samples the interpolator works on: 18 columns of P, 20 of the region
+  // interpolator sample widths
   localparam int unsigned REGION_ROW_BITS = REGION_WIDTH * SAMPLE_BITS;
   localparam int unsigned INTERP_COLUMNS = PRED_WIDTH + 1;
   localparam int unsigned SEAM_ROWS = 2;
@@ -30,7 +30,7 @@ package tsh_mcfetch_pkg;
   typedef logic [STORE_ADDR_BITS-1:0] store_addr_t;
   typedef logic [$clog2(STORE_SLOTS)-1:0] store_slot_t;
 
-  // the reads of a block, in the order both ports issue them
+  // block reads in issue order
   typedef enum logic [2:0] {
     READ_SEAM  = 3'd0,
     READ_OWN0  = 3'd1,
@@ -53,14 +53,14 @@ package tsh_mcfetch_pkg;
     logic          left_usable;
   } job_t;
 
-  // a block whose prediction rows are complete in the store
+  // block with complete predictions
   typedef struct packed {
     store_slot_t slot;
     block_seq_t  seq;
     logic        fallback;
   } emit_t;
 
-  // a block gets prediction rows when it reads and is not already PASS
+  // prediction rows unless PASS
   function automatic logic has_pred(input logic reads, input block_mode_e mode);
     return reads && mode != MODE_PASS;
   endfunction
@@ -82,7 +82,7 @@ package tsh_mcfetch_pkg;
     endcase
   endfunction
 
-  // region rows the interpolator walks for each read
+  // region rows per read
   function automatic logic [2:0] read_rows(input read_kind_e kind);
     unique case (kind)
       READ_SEAM:  return 3'(SEAM_ROWS + 1);
