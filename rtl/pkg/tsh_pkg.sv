@@ -54,7 +54,7 @@ package tsh_pkg;
   typedef logic [LINE_SEQ_BITS-1:0] line_seq_t;
   typedef logic [LB_BANK_BITS-1:0] lb_bank_t;
 
-  // lines per bank of a frame, from its width
+  // lines per bank by width
   typedef enum logic [1:0] {
     LB_LAYOUT_FULL = 2'd0,
     LB_LAYOUT_HALF = 2'd1,
@@ -152,14 +152,14 @@ package tsh_pkg;
   typedef logic [COST_BITS-1:0] cost_t;
   typedef logic [BLOCK_LUMA_BITS-1:0] block_luma_t;
 
-  // how the filter treats a block
+  // filter block modes
   typedef enum logic [1:0] {
     MODE_PASS = 2'd0,
     MODE_FILTER = 2'd1,
     MODE_FALLBACK = 2'd2
   } block_mode_e;
 
-  // prediction rows: the block's 16 columns and the column to its right
+  // prediction rows, 17 columns
   localparam int unsigned PRED_WIDTH = BLOCK_WIDTH + 1;
   localparam int unsigned PRED_ROWS = BLOCK_HEIGHT + 1;
   localparam int unsigned PRED_ROW_BITS = PRED_WIDTH * PIXEL_BITS;
@@ -215,7 +215,7 @@ package tsh_pkg;
 
   localparam int unsigned EVENT_BITS = $bits(events_t);
 
-  // per-frame configuration, committed at the input start of frame
+  // per-frame configuration
   typedef struct packed {
     logic [FRAME_NUM_BITS-1:0] number;
     logic en;
