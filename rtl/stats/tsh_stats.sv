@@ -106,9 +106,8 @@ module tsh_stats
       .end_taken  (end_taken)
   );
 
-  // Every job between the stage input and the watched interface can still
-  // add one entry to the histogram queue, so the stage holds new jobs while
-  // those and the queued entries could fill it.
+  // new jobs are held while the jobs in flight and the queued entries could fill the
+  // histogram queue
   logic [LEVEL_BITS-1:0] pending_jobs;
   logic [  LEVEL_BITS:0] committed;
 
@@ -124,7 +123,7 @@ module tsh_stats
     end
   end
 
-  // confidence of the final records, an errored one counting as 0
+  // confidence, errored counts 0
   logic final_taken;
   ctx_tag_t final_tag;
   logic final_counted;
@@ -184,9 +183,8 @@ module tsh_stats
     end
   end
 
-  // Mean confidence. A frame with counted blocks has at least eight, so its
-  // end comes at least eight clocks after the previous one and finds the
-  // divider in its last step at the latest.
+  // mean confidence. a counted frame has at least eight blocks, so its end finds the
+  // divider in its last step at the latest
   logic divide;
   logic divider_done;
   logic [7:0] mean;
@@ -211,7 +209,7 @@ module tsh_stats
       .quotient(mean)
   );
 
-  // frame results by tag, from the frame end to the publication
+  // frame results by tag
   logic [CTX_DEPTH-1:0] result_ready;
   logic [CTX_DEPTH-1:0] result_publish;
   logic [CTX_DEPTH-1:0] result_searched;
@@ -271,7 +269,7 @@ module tsh_stats
     end
   end
 
-  // published values, which change together with the histogram bank
+  // published values
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       confidence_mean <= '0;

@@ -18,9 +18,8 @@ module tsh_stats_divider #(
 
   typedef logic [WORK_BITS-1:0] work_t;
 
-  // Restoring division, one quotient bit per clock from the top. The last
-  // bit is given combinationally with done, so a new division can start in
-  // that clock.
+  // the last quotient bit comes combinationally with done, so a new division can start
+  // in that clock
   work_t remainder;
   work_t shifted;
   logic [STEP_BITS-1:0] steps_left;

@@ -46,7 +46,7 @@ module tsh_stats_hist
     index_t   index;
   } entry_t;
 
-  // sigma at the block's luma level, under its tag
+  // sigma by luma level
   assign lut.tag   = final_jobs.record.tag;
   assign lut.index = final_jobs.record.mean_luma[SAMPLE_BITS-1:LUT_SHIFT];
 
@@ -91,7 +91,7 @@ module tsh_stats_hist
     end
   end
 
-  // flat and still blocks, and frame ends, queue for the counters
+  // counter queue
   logic [FLAT_BITS-1:0] flat_limit;
   logic [MARGIN_BITS-1:0] still_margin;
   logic signed [EXCESS_BITS-1:0] still_limit;
@@ -116,7 +116,7 @@ module tsh_stats_hist
   logic queue_empty;
   logic pop;
   logic [LEVEL_BITS-1:0] queue_count;
-  // the stage holds jobs back before the queue can fill, so full is for the checker
+  // full for checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -138,11 +138,8 @@ module tsh_stats_hist
 
   assign backlog = queue_count + LEVEL_BITS'(seen_valid);
 
-  // Register reads see the published copy through hist_index, which moves
-  // only when software asks for a new entry. An entry that has not been
-  // fetched since it was asked for, or since the last swap, takes the ram read
-  // port in that clock, and a queued increment waits, because prdata has no
-  // wait state.
+  // a newly asked entry takes the ram read port and a queued increment waits, because
+  // prdata has no wait state
   logic   published;
   logic   served;
   logic   fetch;
@@ -159,7 +156,7 @@ module tsh_stats_hist
   assign swap = end_taken && end_publish;
   assign pop = (issue && !head.frame_end) || end_taken;
 
-  // counters, working copy in bank !published
+  // working counters
   logic [1:0][ENTRIES-1:0] touched;
   logic read_enable;
   logic [INDEX_BITS:0] read_address;
@@ -175,7 +172,7 @@ module tsh_stats_hist
   assign read_enable = issue || fetch;
   assign read_address = fetch ? {apb_bank, hist_index} : {!published, head.index};
 
-  // the write of the previous clock is not yet visible to a read in it
+  // the previous clock's write is not yet visible to a read
   always_comb begin
     if (last_valid && last_index == update_index) begin
       current = last_value;
@@ -200,7 +197,7 @@ module tsh_stats_hist
       .wdata(incremented)
   );
 
-  // published entry for the register read
+  // published register entry
   logic   fetched;
   index_t fetched_index;
   logic   fetched_touched;

@@ -47,9 +47,8 @@ module tsh_stats_stage
     logic          left_usable;
   } job_t;
 
-  // Cut thresholds by tag, one tag refreshed every clock. A context changes
-  // only when its tag becomes live, and every entry is current five clocks
-  // later, so the stage holds its input for those clocks.
+  // cut thresholds by tag, one refreshed each clock, so the input is held for five clocks
+  // after a tag goes live
   localparam logic [2:0] REFRESH_CLOCKS = 3'd4;
 
   logic     [CTX_DEPTH-1:0] live_seen;
@@ -120,7 +119,7 @@ module tsh_stats_stage
   assign low = job.record.error || job.record.confidence < LOW_CONFIDENCE;
   assign has_peaks = frame_has_peaks && peaks_tag == tag;
 
-  // low-confidence count of the frame, and the cut once it reaches the threshold
+  // low-confidence count and cut
   logic   cut_active;
   count_t low_count;
   count_t low_next;
@@ -130,7 +129,7 @@ module tsh_stats_stage
   assign cut_now = counted && !cut_active && has_peaks && cfg_cut_frac[tag] != '0 &&
       low_next >= threshold[tag];
 
-  // after a cut, and in a frame marked for restart, jobs leave as pass jobs
+  // pass jobs after a cut
   job_t passed;
   job_t job_out;
 
