@@ -133,10 +133,7 @@ module tsh_frame_retire
     end
   end
 
-  // reference written
-  //
-  // Frames are reported in the order they opened. The pointer never falls
-  // behind retire_ptr, because retire waits for the same tile condition.
+  // reference written, in open order
   order_ptr_t ref_ptr;
   ctx_tag_t ref_tag;
   burst_count_t ref_gap;

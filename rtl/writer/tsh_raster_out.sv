@@ -160,8 +160,7 @@ module tsh_raster_out
   word_entry_t head;
   logic words_empty;
 
-  // the credit counter bounds the occupancy, so full and count are left to
-  // the checker
+  // full and count for checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic words_full;
   logic [$clog2(FIFO_WORDS+1)-1:0] words_count;
@@ -219,8 +218,7 @@ module tsh_raster_out
       .out_data (axis_out)
   );
 
-  // the skid data register has no reset, so the flags are qualified with
-  // valid to come out of reset known
+  // flags are qualified with valid, because the skid data register has no reset
   assign m_axis_tdata   = axis_out.tdata;
   assign m_axis_tuser   = m_axis_tvalid && axis_out.tuser;
   assign m_axis_tlast   = m_axis_tvalid && axis_out.tlast;

@@ -30,7 +30,7 @@ module tsh_row_scan
 
   typedef logic [JOB_PTR_BITS-1:0] job_ptr_t;
 
-  // job ring with one reader each for tiles and vectors
+  // job ring, two readers
   row_job_t jobs[JOB_DEPTH];
   job_ptr_t write_ptr;
   job_ptr_t tile_ptr;
@@ -97,8 +97,8 @@ module tsh_row_scan
   assign row_last = line.y[ROW_SHIFT-1:0] == ROW_LAST;
   assign line_count = row_first ? row_lines_t'(1) : row_lines + 1'b1;
 
-  // a new line 0 while a frame is still open means the ingress ended that
-  // frame early and its eof mark arrived after the line was scanned
+  // a line 0 in an open frame means the ingress ended that frame early, after the line
+  // was scanned
   logic step;
   logic close_row;
   logic close_frame;

@@ -185,9 +185,7 @@ module tsh_tile_writer
     end
   end
 
-  // A tile column is read once the filter has retired its block, which the
-  // column count of the row at processed tells. Both flags are registered
-  // and may lag by two clocks, which only delays a read.
+  // read retired tile columns
   assign col_step = read_take && plane_done && chroma;
 
   always_ff @(posedge clk) begin
@@ -317,8 +315,7 @@ module tsh_tile_writer
   row_entry_t head;
   logic rows_empty;
 
-  // the credit counter bounds the occupancy, so full and count are left to
-  // the checker
+  // full and count for checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic rows_full;
   logic [$clog2(FIFO_ROWS+1)-1:0] rows_count;
@@ -348,8 +345,7 @@ module tsh_tile_writer
       .count    (rows_count)
   );
 
-  // four rows of 192 bits make three beats, since row 0 only fills the
-  // holding register and rows 1 to 3 each complete one beat
+  // four rows to three beats
   localparam int unsigned SPLIT = AXI_DATA_BITS - ROW_BITS;
 
   phase_t phase;

@@ -10,7 +10,7 @@ module tsh_vec_writer
     input frame_ctx_t ctx[CTX_DEPTH],
 
     input  logic     job_valid,
-    // the line count of a job only matters to the tile writer
+    // line count unused
     /* verilator lint_off UNUSEDSIGNAL */
     input  row_job_t job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -87,8 +87,8 @@ module tsh_vec_writer
   assign burst_end = beat_row_last ||
       beat_index[BURST_INDEX_BITS-1:0] == burst_index_t'(BURST_BEATS - 1);
 
-  // an address goes out only once all beats of its burst are buffered, so
-  // that a burst granted by the arbiter does not wait for the matcher
+  // an address goes out only once its burst is buffered, so a granted burst never waits
+  // for the matcher
   assign beat_done = beat_full && (!keep || (!beats_full && !(burst_end && vec_wr.aw_valid)));
   assign beat_push = beat_done && keep;
 
@@ -204,7 +204,7 @@ module tsh_vec_writer
   beat_entry_t head;
   logic beats_empty;
 
-  // pushes are gated by full, and the count is not needed
+  // count unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(FIFO_BEATS+1)-1:0] beats_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -232,7 +232,7 @@ module tsh_vec_writer
       .count    (beats_count)
   );
 
-  // the fifo storage has no reset, so wlast is qualified to come out of reset known
+  // wlast is qualified, because the fifo storage has no reset
   assign vec_wr.w_valid = !beats_empty;
   assign vec_wr.w_data  = head.data;
   assign vec_wr.w_strb  = head.strb;

@@ -9,7 +9,7 @@ package tsh_writer_pkg;
   typedef logic [ROW_LINE_BITS-1:0] row_lines_t;
   typedef logic [BURST_COUNT_BITS-1:0] burst_count_t;
 
-  // one block row, or the end of a frame when frame_end is set
+  // block row or frame end
   typedef struct packed {
     logic frame_end;
     ctx_tag_t tag;
