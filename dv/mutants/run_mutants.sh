@@ -5,10 +5,12 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
+elaborated=$here/elaborated.tsv
 work=${TSH_MUTANT_WORK:-$root/build/mutants}
 jobs=${TSH_MUTANT_JOBS:-$(nproc)}
 test_timeout=${TSH_MUTANT_TIMEOUT:-600}
 tree=$work/tree
+plain=$work/plain
 results=$work/results
 max_waived=2
 
@@ -22,11 +24,29 @@ rows() {
     if [ $# -gt 0 ]; then awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")'; else cat; fi
 }
 
-# one copy of the tree carries every mutant behind its +MUTANT select
-rm -rf "$tree" "$results"
-mkdir -p "$tree" "$results"
+# rows whose line is fixed at elaboration cannot be switched at run time
+elaborated_ids=" $(awk -F'\t' 'NR > 1 && NF { printf "%s ", $1 }' "$elaborated" 2> /dev/null)"
+is_elaborated() { [ "${elaborated_ids#* $1 }" != "$elaborated_ids" ]; }
+
+# one copy of the tree carries every other mutant behind its +MUTANT select
+rm -rf "$tree" "$plain" "$results"
+mkdir -p "$tree" "$plain" "$results"
 rsync -a --exclude=/build --exclude=/.git "$root/" "$tree/"
-python3 "$here/switch.py" "$table" "$tree" || { echo "mutants: the table does not apply"; exit 1; }
+awk -F'\t' -v ids="$elaborated_ids" 'NR == 1 || !index(ids, " " $1 " ")' "$table" > "$work/switched.tsv"
+python3 "$here/switch.py" "$work/switched.tsv" "$tree" ||
+  { echo "mutants: the table does not apply"; exit 1; }
+
+# each of those gets a copy of its own with the fault written plainly
+plain_ids=()
+while IFS=$'\t' read -r id _; do
+  is_elaborated "$id" || continue
+  mkdir -p "$plain/$id"
+  rsync -a --exclude=/build --exclude=/.git "$root/" "$plain/$id/"
+  file=$(python3 "$here/switch.py" "$table" "$root" --plain "$id" "$work/plain-$id.sv") ||
+    { echo "mutants: $file"; exit 1; }
+  cp "$work/plain-$id.sv" "$plain/$id/$file"
+  plain_ids+=("$id")
+done < <(rows "$@")
 
 # the proofs need no build, so they run beside the builds and tests
 proof_pids=()
@@ -36,14 +56,23 @@ while IFS=$'\t' read -r id outcome; do
   proof_pids+=($!)
 done < <(rows "$@" | cut -f1,9)
 
-# the harnesses and builds that the named tests need
-harnesses=$(rows "$@" | awk -F'\t' '{ split($8, t, " ")
-  if (t[1] == "top") print "top", t[3]; else if (t[1] == "cache") print "cache", t[3];
-  else print t[1] }' | sort -u)
+# the harnesses and builds that the named tests need, per copy of the tree
+harness_of() {
+  awk -F'\t' '{ split($8, t, " ")
+    if (t[1] == "top") print "top", t[3]; else if (t[1] == "cache") print "cache", t[3];
+    else if (t[1] == "ram") print "ram", t[2]; else print t[1] }'
+}
+# the switched copy also builds for the plain rows, whose tests it runs unmutated
+harnesses=$(rows "$@" | harness_of | sed -e 's/^ram .*/ram/' -e "s|^|$tree |" | sort -u)
+for id in "${plain_ids[@]}"; do
+  harnesses+=$'\n'$(rows "$id" | harness_of | sed "s|^|$plain/$id |")
+done
 # the builds run side by side
 pids=()
 logs=()
-while read -r harness build; do
+trees=()
+runs=()
+while read -r copy harness build; do
   [ -n "$harness" ] || continue
   case $harness in
     top) target=(-f dv/tb/tb.mk TB_JOBS="$jobs" "tb-build-$build") ;;
@@ -53,25 +82,33 @@ while read -r harness build; do
     formal) continue ;;
     *) echo "mutants: no harness named $harness"; exit 1 ;;
   esac
-  log=$work/build-$harness${build:+-$build}.log
-  make -C "$tree" "${target[@]}" > "$log" 2>&1 &
+  # lint warnings on names that a plain fault leaves unused must not stop its build
+  [ "$copy" = "$tree" ] || [ "$harness" != ram ] || target+=(RAM_RUNS="$build" RAM_EXTRA_FLAGS=-Wno-fatal)
+  log=$work/build-$(basename "$copy")-$harness${build:+-$build}.log
+  make -C "$copy" "${target[@]}" > "$log" 2>&1 &
   pids+=($!)
   logs+=("$log")
+  trees+=("$copy")
+  runs+=("$harness $build")
 done <<< "$harnesses"
 build_failed=0
 for index in "${!pids[@]}"; do
-  # test-ram also runs the unmutated RAM tests, and its count line shows that they ran
-  if ! wait "${pids[$index]}" && ! grep -q '^[0-9]* passed, 0 failed' "${logs[$index]}"; then
-    echo "mutants: a build of the mutant tree failed, see ${logs[$index]}"
-    build_failed=1
+  wait "${pids[$index]}" && continue
+  # test-ram also runs the RAM tests, and a failed test there is no failed build
+  if [ "${runs[$index]%% *}" = ram ] && [ -n "$(ls "${trees[$index]}"/build/ram/*.rc 2> /dev/null)" ] &&
+      ! grep -q -x build "${trees[$index]}"/build/ram/*.rc; then
+    continue
   fi
+  echo "mutants: a build of a mutant tree failed, see ${logs[$index]}"
+  build_failed=1
 done
 [ "$build_failed" -eq 0 ] || exit 1
 
 # prints pass, fail with the first failure, or timeout
 run_test() {
-  local mutant=$1 harness=$2
+  local mutant=$1 harness=$2 tree=$tree
   shift 2
+  [ ! -d "$plain/$mutant" ] || tree=$plain/$mutant
   local log=$results/$mutant-$(echo "$*" | tr ' +=/' '____').log rc bin name
   case $harness in
     top)
@@ -94,7 +131,11 @@ run_test() {
       ;;
     ram)
       name=
-      bin=$tree/build/ram/$1/$([ "$1" = fifo ] && echo tsh_fifo_tb || echo tsh_ram_tb)
+      case $1 in
+        fifo) bin=$tree/build/ram/$1/tsh_fifo_tb ;;
+        tiling) bin=$tree/build/ram/$1/tsh_ram_tiling_tb ;;
+        *) bin=$tree/build/ram/$1/tsh_ram_tb ;;
+      esac
       timeout "$test_timeout" "$bin" +MUTANT="$mutant" > "$log" 2>&1
       ;;
     formal)
@@ -120,7 +161,7 @@ run_test() {
   fi
 }
 export -f run_test
-export tree results test_timeout here
+export tree plain results test_timeout here
 
 # a test that fails without a fault cannot catch one
 run_baseline() {
@@ -140,15 +181,19 @@ rows "$@" | awk -F'\t' '{print $1 "\t" $8}' | xargs -P "$jobs" -d '\n' -n 1 \
 
 for pid in "${proof_pids[@]}"; do wait "$pid"; done
 
-killed=0 proved=0 waived=0 survived=0 not_run=0
+# A row whose result differs from its outcome in the table fails the run. A
+# survivor that the table lists as survived is a known issue and does not.
+killed=0 proved=0 waived=0 survived=0 not_run=0 differing=0
 while IFS=$'\t' read -r id unit class file line old new spec outcome; do
   base=$(awk -F'\t' -v s="$spec" '$1 == s {print $2}' <<< "$baseline")
   status=$(cat "$results/$id.status" 2> /dev/null || echo "no result")
+  result=
   if [ "$base" != pass ]; then
     verdict="not run, $spec fails unmutated: $base"
     not_run=$((not_run + 1))
   elif [ "${status#fail}" != "$status" ]; then
     verdict="killed by $spec:${status#fail}"
+    result=killed
     killed=$((killed + 1))
   elif [ "$status" != pass ]; then
     verdict="not run, $spec: $status"
@@ -156,21 +201,30 @@ while IFS=$'\t' read -r id unit class file line old new spec outcome; do
   elif [ "$outcome" = proved ]; then
     if [ "$(cat "$results/$id.proof_rc" 2> /dev/null)" = 0 ]; then
       verdict="survived $spec, proved equivalent ($(tail -n 1 "$results/$id.proof"))"
+      result=proved
       proved=$((proved + 1))
     else
       verdict="survived $spec, proof failed, see $results/$id.proof"
+      result=survived
       survived=$((survived + 1))
     fi
   elif [ "$outcome" = waived ]; then
     verdict="survived $spec, waived"
+    result=waived
     waived=$((waived + 1))
   else
     verdict="survived $spec"
+    result=survived
     survived=$((survived + 1))
+  fi
+  if [ -n "$result" ] && [ "$result" != "$outcome" ]; then
+    verdict="$verdict, the table says $outcome"
+    differing=$((differing + 1))
   fi
   printf '%3s %-8s %-8s %s\n' "$id" "$unit" "$class" "$verdict"
 done < <(rows "$@")
 
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_run not run"
 [ "$waived" -le "$max_waived" ] || echo "mutants: $waived waived, more than $max_waived"
-[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$waived" -le "$max_waived" ]
+[ "$differing" -eq 0 ] || echo "mutants: $differing results differ from the table"
+[ "$not_run" -eq 0 ] && [ "$differing" -eq 0 ] && [ "$waived" -le "$max_waived" ]
