@@ -17,9 +17,6 @@ file=$(python3 "$here/switch.py" "$here/mutants.tsv" "$root" --plain "$id" "$wor
   { echo "prove: $file"; exit 1; }
 top=$(awk '/^module / { sub(/[ #(].*/, "", $2); print $2; exit }' "$root/$file")
 unmatched=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$here/unmatched.tsv")
-# a module whose mutated line is built only for some parameters is proved at one such set
-parameters=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$here/parameters.tsv")
-overrides=$(for parameter in $parameters; do printf -- '-G %s ' "$parameter"; done)
 
 sources() {
   sed -n 's|^\(rtl/.*\.sv\)$|\1|p' "$root/rtl/tsh.f" | while read -r source; do
@@ -33,12 +30,12 @@ sources() {
 # register that differs only while it is unused does not cut the proof.
 cat > "$work/mutant.eqy" <<CONFIG
 [gold]
-read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top $overrides$(sources "$root/$file")
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top $(sources "$root/$file")
 prep -top $top
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top $overrides$(sources "$work/gate.sv")
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top $(sources "$work/gate.sv")
 prep -top $top
 memory_map
 
@@ -56,7 +53,7 @@ cd "$work"
 limit=${TSH_PROOF_TIMEOUT:-600}
 if TMPDIR=/tmp timeout "$limit" eqy -f mutant.eqy > eqy.log 2>&1 &&
     grep -q "Successfully proved designs equivalent" eqy.log; then
-  echo "eqy proved $top${parameters:+ ($parameters)} equivalent, abc pdr${unmatched:+, unmatched $unmatched}"
+  echo "eqy proved $top equivalent, abc pdr${unmatched:+, unmatched $unmatched}"
   exit 0
 fi
 
@@ -66,7 +63,7 @@ fi
 # no input sequence makes an output differ.
 sed "s/^module $top\b/module ${top}_gate/" gate.sv > gate_renamed.sv
 cat > miter.ys <<SCRIPT
-read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top --top ${top}_gate $overrides$(sources "$root/$file") $work/gate_renamed.sv
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports --top $top --top ${top}_gate $(sources "$root/$file") $work/gate_renamed.sv
 proc
 opt_expr
 opt_clean
@@ -99,4 +96,4 @@ TMPDIR=/tmp timeout "$limit" yosys -q -l miter.log miter.ys > /dev/null 2>&1 ||
 TMPDIR=/tmp timeout "$limit" sby -f miter.sby > sby.log 2>&1
 grep -q "DONE (PASS" sby.log ||
   { tail -n 5 sby.log; echo "prove: neither eqy nor the miter proved $top equivalent"; exit 1; }
-echo "abc pdr proved $top${parameters:+ ($parameters)} equivalent from reset"
+echo "abc pdr proved $top equivalent from reset"
