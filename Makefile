@@ -61,6 +61,6 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_prove tsh_linebuf.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_cover tsh_linebuf.sby cover
 
-# every mutant of the table against its own test, in one copy of the tree
+# every row of the mutant table against its own test
 mutants:
 	dv/mutants/run_mutants.sh

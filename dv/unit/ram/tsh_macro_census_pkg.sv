@@ -22,7 +22,7 @@ package tsh_macro_census_pkg;
     FAKEREGFILE_64X64
   } macro_e;
 
-  string  paths[$];
+  string paths[$];
   macro_e kinds[$];
 
   function automatic void record(string path, macro_e kind);

@@ -47,8 +47,12 @@ module tsh_ram_tiling_tb;
 
   // every macro model records where it sits
   bind fakeram7_128x64 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_128X64)) u_census ();
-  bind fakeram7_2048x39 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_2048X39)) u_census ();
-  bind fakeram7_256x256 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_256X256)) u_census ();
+  bind fakeram7_2048x39 tsh_macro_census #(
+      .KIND(tsh_macro_census_pkg::FAKERAM7_2048X39)
+  ) u_census ();
+  bind fakeram7_256x256 tsh_macro_census #(
+      .KIND(tsh_macro_census_pkg::FAKERAM7_256X256)
+  ) u_census ();
   bind fakeram7_256x32 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_256X32)) u_census ();
   bind fakeram7_256x34 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_256X34)) u_census ();
   bind fakeram7_64x21 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM7_64X21)) u_census ();
@@ -61,9 +65,15 @@ module tsh_ram_tiling_tb;
   bind fakeram_512x8 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM_512X8)) u_census ();
   bind fakeram_64x20 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM_64X20)) u_census ();
   bind fakeram_64x22 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKERAM_64X22)) u_census ();
-  bind fakeregfile_128x64 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKEREGFILE_128X64)) u_census ();
-  bind fakeregfile_32x46 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKEREGFILE_32X46)) u_census ();
-  bind fakeregfile_64x64 tsh_macro_census #(.KIND(tsh_macro_census_pkg::FAKEREGFILE_64X64)) u_census ();
+  bind fakeregfile_128x64 tsh_macro_census #(
+      .KIND(tsh_macro_census_pkg::FAKEREGFILE_128X64)
+  ) u_census ();
+  bind fakeregfile_32x46 tsh_macro_census #(
+      .KIND(tsh_macro_census_pkg::FAKEREGFILE_32X46)
+  ) u_census ();
+  bind fakeregfile_64x64 tsh_macro_census #(
+      .KIND(tsh_macro_census_pkg::FAKEREGFILE_64X64)
+  ) u_census ();
 
   for (genvar shape = 0; shape < SHAPE_COUNT; shape++) begin : g_shape
     tsh_ram_tiling_test #(

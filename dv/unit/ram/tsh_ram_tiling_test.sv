@@ -11,12 +11,12 @@ module tsh_ram_tiling_test
 
   localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic                  clk;
-  logic [ADDR_WIDTH-1:0] addr;
-  logic [     WIDTH-1:0] wdata;
-  logic [     WIDTH-1:0] sp_rdata;
-  logic [     WIDTH-1:0] rf_rdata;
-  string                 here;
+  logic                   clk;
+  logic  [ADDR_WIDTH-1:0] addr;
+  logic  [     WIDTH-1:0] wdata;
+  logic  [     WIDTH-1:0] sp_rdata;
+  logic  [     WIDTH-1:0] rf_rdata;
+  string                  here;
 
   assign clk   = 1'b0;
   assign addr  = '0;
