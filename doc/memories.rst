@@ -413,8 +413,13 @@ shapes 1024 x 36, 1024 x 32, 256 x 48, 1920 x 10 and 4096 x 10 in their
 place. One read in four of ``tsh_ram_1r1w`` addresses the word being written. The same
 target runs ``tsh_fifo`` and ``tsh_skid`` against a queue model with the
 checkers bound, with resets under traffic and streaming phases at full rate.
-The target ends with a line that gives the number of passed and failed
-checks.
+
+The ``tiling`` run of the same target builds both wrappers in every shape of
+the Shapes table with ``TSH_USE_MACROS`` and sends no traffic. A census
+module is bound into every macro model, and the run checks that the macros
+below each wrapper are exactly those of its row, by kind and number, and
+that a flip-flop store holds none. The target ends with a line that gives
+the number of passed and failed checks.
 
 The wrappers have not been simulated as a synthesized netlist, and the macro
 timing has only been seen in synthesis of a small test design.

@@ -368,11 +368,13 @@ Runs
        or computed independently in the test
    * - ``make test-ram``
      - yes
-     - ``tsh_ram_sp`` and ``tsh_ram_1r1w`` in 21 shapes against a reference
+     - ``tsh_ram_sp`` and ``tsh_ram_1r1w`` in 24 shapes against a reference
        array, including read and write collisions, once as behavioural
        arrays and once tiled from the macro models (``TSH_USE_MACROS``).
-       ``tsh_fifo`` in six depths and ``tsh_skid`` in two widths with their
-       checkers bound, random push, pop and reset.
+       The ``tiling`` run counts the macro models below both wrappers in
+       every shape of the Memories document and compares kind and number
+       with its table. ``tsh_fifo`` in six depths and ``tsh_skid`` in two
+       widths with their checkers bound, random push, pop and reset.
    * - ``make test-cache``
      - yes
      - The cache unit testbench on three builds (see Cache unit testbench)
@@ -2002,7 +2004,9 @@ Not verified yet
 * The reference tile cache has no formal proof, and the line buffer and
   raster proofs are bounded (see Formal proofs, section Not proved).
 * Each mutant of the test mutants document runs against one test only, so
-  the table shows which test catches it, not which other tests would. There
+  the table shows which test catches it, not which other tests would. Of
+  the 35 mutants, 29 are killed, 3 proved equivalent and 2 waived, and
+  mutant 32 survives (see Test mutants, section Survivors). There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does
   not exist yet.
 

@@ -1,7 +1,7 @@
 Test mutants
 ============
 
-The tests are measured against 30 deliberate faults. A mutant is a one-line
+The tests are measured against 35 deliberate faults. A mutant is a one-line
 change to the RTL of one unit. It is applied only to a copy of the tree under
 ``build/mutants``, and the RTL itself is left unchanged. ``make mutants``
 runs every mutant against the test named for it in ``dv/mutants/mutants.tsv``
@@ -9,6 +9,10 @@ and is part of ``make ci``. The table holds the unit, the class, the file and
 line, the old and new text of the line, the test and the outcome of each
 mutant. The mutants are deliberate test bugs and are never part of the
 design.
+
+Rows 1 to 30 come from a draw by unit shares. Rows 31 to 35 are survivors
+of an earlier table, which that draw replaced without killing or proving
+them, and which have been put back with their original faults.
 
 Drawing the lines
 -----------------
@@ -20,10 +24,10 @@ lines, comments, declarations, typedef bodies, module, instance and interface
 instance headers, port connections that only name a signal, bare ``begin``
 and ``end`` lines, preprocessor lines and messages are left out. Generate
 conditions and loops (the lines that open a named ``g_`` block) are left out
-as well, because they are fixed at elaboration and the mutant build switches
-faults at run time. At the draw this left 5,917 lines.
+as well, because they are fixed at elaboration and the switched copy of the
+tree selects faults at run time. At the draw this left 5,917 lines.
 
-The 30 mutants are shared among the units in proportion to their candidate
+The 30 mutants were shared among the units in proportion to their candidate
 lines, by largest remainder.
 
 .. list-table::
@@ -76,7 +80,7 @@ lines, by largest remainder.
      - 0
 
 ``dv/mutants/draw_lines.sh`` prints the candidates in the order drawn by
-``shuf``. The draw was made once, with seed 61219::
+``shuf``. The draw by unit shares used seed 61219::
 
    dv/mutants/draw_lines.sh 61219
 
@@ -103,6 +107,76 @@ signal. The others passed over had a full unit or class.
 One fault was written per line, from the line and the code around it, and
 all 30 were written before any test ran. The faults are inverted conditions,
 off-by-one values, wrong operands, dropped terms and stuck values.
+
+History of the table
+--------------------
+
+The table has been drawn twice, and one row has been redrawn since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Table
+     - Seed
+     - Content
+   * - First table
+     - 4127
+     - 30 mutants from the ingress, line buffer, writer, control, AXI arbiter
+       and common files (1,452 candidate lines), 15 of each class, from the
+       first 64 lines of the order. Each was run against the top-level test
+       list in order until a test failed. Eight survived every test: rows 7,
+       11, 13, 18, 22, 26, 28 and 30 of that table.
+   * - Draw by unit shares
+     - 61219
+     - Replaced all 30 rows with the draw above. The rows of the first table
+       were dropped, among them its eight survivors, none of which had been
+       killed or proved equivalent.
+   * - Row 9
+     - 61220
+     - Redrawn because its old text is gone (see Redrawn lines)
+   * - Rows 31 to 35
+     - none
+     - Rows 7, 13, 22, 28 and 30 of the first table, added back with their
+       original faults. Every row of the draw by unit shares is kept.
+
+Each returned row carries the old and new text of the first table. The lines
+still read as they did there, at the same line numbers, and still do the
+same job, so none had to be moved. Rows 11, 18 and 26 of the first table
+(the read arbiter's ID pool and tag routing) were not put back and have not
+been run since the draw by unit shares.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Row
+     - First table
+     - Line
+     - Fault
+   * - 31
+     - 7
+     - ``tsh_ram_sp.sv`` 88
+     - Inverted generate condition of the macro tiling, so that large
+       single-port RAMs are flip-flop arrays and small ones are tiled
+   * - 32
+     - 13
+     - ``tsh_dec_writer.sv`` 313
+     - The window fields load on every write response instead of on every
+       event that leaves the row-event queue
+   * - 33
+     - 22
+     - ``tsh_axi_wr_arb.sv`` 212
+     - Bit 1 of ``m_axi_bresp`` dropped, so SLVERR reaches the clients as
+       OKAY and DECERR as EXOKAY
+   * - 34
+     - 28
+     - ``tsh_ram_1r1w.sv`` 138
+     - The padding bits above the folded words written as ones
+   * - 35
+     - 30
+     - ``tsh_ram_1r1w.sv`` 62
+     - The charge of 512 bits per macro dropped from the cost of a tiling
 
 Redrawn lines
 -------------
@@ -150,23 +224,37 @@ Running
 
 ``dv/mutants/run_mutants.sh`` copies the tree, without ``build`` and
 ``.git``, to ``build/mutants/tree``. ``dv/mutants/switch.py`` checks that
-every line of the table still reads as its old text and writes all 30
-mutants into the copy. Each mutated line keeps its old text and gains the new
-one behind a select on ``tsh_mutant_pkg::active``, which the plusarg
+every line of the table still reads as its old text and writes the mutants
+into the copy. Each mutated line keeps its old text and gains the new one
+behind a select on ``tsh_mutant_pkg::active``, which the plusarg
 ``+MUTANT=<id>`` sets. Without the plusarg the copy behaves as the design. The
 select is placed on the smallest operand that differs, or else on the whole
 condition or right-hand side, so that the line with one mutant selected
 computes exactly the new text. One build of each testbench then runs any
 mutant.
 
+A fault on a line that is fixed at elaboration cannot be selected at run
+time. The rows listed in ``dv/mutants/elaborated.tsv`` (row 31, a generate
+condition, and row 35, a constant function) are therefore written plainly
+into a copy of the tree of their own under ``build/mutants/plain/<id>``,
+which builds only the testbench of the row's test. The switched copy also
+builds that testbench, without the fault, for the run without a mutant. The
+RAM testbench is built with ``-Wall`` as in ``make test-ram``, but in a
+plain copy its warnings are not fatal, because the fault of row 35 leaves
+``MACRO_COST_BITS`` unused and lint would stop the build. Lint is not a
+kill.
+
 The script builds the testbenches that the named tests need side by side,
 runs each named test once without a mutant, and then runs every mutant
 against its test. A test that fails without a mutant cannot kill one, so it
 fails the run. A mutant is killed when its test fails. That covers a mismatch
 against the model or the expected raster, a wrong memory image or register,
-a failed assertion of a bound checker, the cycle watchdog and the drain
-limit at the end of a test. A build error or a test that runs past the
-wall-clock limit is not a kill and fails the run.
+a failed assertion of a bound checker, the cycle watchdog, the drain limit
+at the end of a test and a wrong macro count. A build error or a test that
+runs past the wall-clock limit is not a kill and fails the run. The ids of
+rows given as arguments run only those rows::
+
+   dv/mutants/run_mutants.sh 31 35
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +272,8 @@ wall-clock limit is not a kill and fails the run.
      - FFT engine unit testbench
      - The run exits with 0 and prints ``PASS <name>``
    * - ``ram <run>``
-     - RAM, FIFO and skid buffer testbench of ``make test-ram``
+     - A run of ``make test-ram`` (``array``, ``macros``, ``tiling`` or
+       ``fifo``)
      - The run exits with 0, prints a ``PASS`` line and no ``FAIL`` line
    * - ``formal <sby file> <task>``
      - A SymbiYosys task of ``dv/formal``, run by
@@ -192,6 +281,11 @@ wall-clock limit is not a kill and fails the run.
        written plainly, because a proof cannot read a plusarg
      - The task ends with PASS. A task that ends without PASS or FAIL is no
        result and fails the run
+
+The ``tiling`` run builds both wrappers in every shape of the Memories
+document (section Shapes) with ``TSH_USE_MACROS``. A census module is bound
+into every macro model and records its instance path, and the run compares
+the macros found below each wrapper, by kind and number, with the table.
 
 A mutant that survives its test is accepted only with outcome ``proved`` or
 ``waived``. ``dv/mutants/prove_mutant.sh`` writes the mutant plainly into a
@@ -202,7 +296,9 @@ because it passed register faults that reach the outputs. A register that
 differs only while nothing reads it would cut the proof at a false
 difference, so ``dv/mutants/unmatched.tsv`` lists, per mutant, the state
 kept out of the match. Leaving a net out of the match merges partitions and
-never drops an output from the comparison.
+never drops an output from the comparison. A module whose mutated line is
+built only for some parameters is proved at the parameters given for its
+row in ``dv/mutants/parameters.tsv``.
 
 A fault in a reset value leaves one register different in every state
 before its first load, so eqy cannot close. The script then builds a miter
@@ -214,6 +310,14 @@ tests kill or that reach the outputs (a stuck ``end_pending`` and an
 inverted ``row_tag`` in the row scan under eqy, a wrong line length in the
 framer under the miter).
 
+Every result must match the outcome that the table gives for its row. A row
+that the table lists as ``survived`` is a known issue of the overview, in
+the same way as a known test failure. It is run and counted, and it does not
+fail the target while it survives. Any other survivor, a listed survivor
+that is killed or proved, more than two waived rows, a row that could not
+run and a proof that does not close all fail the target. The last line
+gives the counts of the whole table.
+
 .. list-table::
    :header-rows: 1
 
@@ -222,22 +326,25 @@ framer under the miter).
      - Meaning
    * - ``TSH_MUTANT_WORK``
      - ``build/mutants``
-     - Folder of the copy, the builds, the logs and the proofs
+     - Folder of the copies, the builds, the logs and the proofs
    * - ``TSH_MUTANT_JOBS``
      - the number of cores
      - Build jobs and parallel test runs
    * - ``TSH_MUTANT_TIMEOUT``
      - 600
      - Wall-clock limit of one test in seconds
+   * - ``TSH_PROOF_TIMEOUT``
+     - 600
+     - Wall-clock limit of each of the two proofs in seconds
 
 Results
 -------
 
-To choose the tests, each mutant was first run against the unit's own
-testbench, or else against a list of up to 33 default-build top-level tests
-in order, until one failed, and the first test that failed was named in the
-table. A mutant that passed all of them is a survivor, and a survivor that a
-later test kills names that test.
+To choose the tests of rows 1 to 30, each mutant was first run against the
+unit's own testbench, or else against a list of up to 33 default-build
+top-level tests in order, until one failed, and the first test that failed
+was named in the table. A mutant that passed all of them is a survivor, and
+a survivor that a later test kills names that test.
 
 .. list-table::
    :header-rows: 1
@@ -247,36 +354,41 @@ later test kills names that test.
      - Killed
      - Proved
      - Waived
+     - Survived
    * - Control
-     - 15
+     - 16
      - 13
+     - 1
      - 1
      - 1
    * - Datapath
-     - 15
-     - 13
+     - 19
+     - 16
      - 2
+     - 1
      - 0
    * - Total
-     - 30
-     - 26
+     - 35
+     - 29
      - 3
+     - 2
      - 1
 
-These are the counts of ``make mutants`` on the RTL with the stepped cache
-lookup and the cache read bursts. Every named test passed there without a
-mutant, and the three proofs closed.
+These are the counts that ``make mutants`` printed on the current RTL with
+``TSH_MUTANT_JOBS=2``. Every named test passed without a mutant, the three
+proofs closed and every result matched the table, so the target passed with
+mutant 32 listed as survived.
 
-Four mutants passed every test that existed when they were drawn and are
-killed by checks written for them. Mutant 9 (the reset of the beat counter
-of a second vector record burst) is reached only where a row has more than
-128 blocks, so no default-build test can reach it. Of the max-build tests
-only ``first_frame_layout`` 23 and ``pan`` 40 have lines that wide. The
-first sends one frame, which reads no records, and the pan gives the
-blocks of a row the same vector. It is killed by ``wide_objects`` 302,
-whose moving rectangles give the right half of a 4096-pixel frame
-different vectors. Mutant 15 (the vertical range limit of the peak fit) is
-killed by ``pan`` 64, a vertical pan beyond the range,
+Four mutants of the draw by unit shares passed every test that existed when
+they were drawn and are killed by checks written for them. Mutant 9 (the
+reset of the beat counter of a second vector record burst) is reached only
+where a row has more than 128 blocks, so no default-build test can reach it.
+Of the max-build tests only ``first_frame_layout`` 23 and ``pan`` 40 have
+lines that wide. The first sends one frame, which reads no records, and the
+pan gives the blocks of a row the same vector. It is killed by
+``wide_objects`` 302, whose moving rectangles give the right half of a
+4096-pixel frame different vectors. Mutant 15 (the vertical range limit of
+the peak fit) is killed by ``pan`` 64, a vertical pan beyond the range,
 whose peaks the fit must drop. Mutant 5 (the noise LUT of context 0 for
 the statistics) is killed by ``hist_lut`` 65, which commits a new NOISE_LUT
 with every frame. Mutant 28 (the statistics queue hold without the jobs in
@@ -285,6 +397,20 @@ flight) is killed by the statistics unit's proof in
 four entries of its limit, because its entries come only from filtered
 blocks, which arrive at most about one in ten clocks, so only the unit
 proof with free inputs reaches it.
+
+Of the returned rows, three are killed. Rows 31 and 35 change only the
+macros a RAM is built from, and row 31 passes the ``macros`` run, which
+checks the data of 24 shapes. The ``tiling`` run of ``make test-ram`` kills
+both, because the Memories document fixes the macros of every shape. With row 31 every
+single-port shape above 4,096 bits is a flip-flop array (2048 x 128 has no
+macro where the table gives 8 ``fakeram_256x128``). With row 35 the 36 x 408
+prediction store of ``tsh_ram_1r1w`` takes 18 macros where the table gives 7
+``fakeregfile_64x64``, and the other 59 shapes keep their tiling. Row 33 is
+killed by ``write_error`` 25, which had not been run against it. There the
+SLVERR on tile and vector writes reaches the writers as OKAY, and the write
+arbiter's order checker (``b_to_issuer``) fails on the first refused burst,
+because the response code routed to the client differs from the one on
+``m_axi_bresp``.
 
 Survivors
 ---------
@@ -305,7 +431,7 @@ Survivors
        and nothing reads ``row_open`` until the next frame's first line
        writes it.
    * - 3
-     - ``tsh_cache.sv`` 133
+     - ``tsh_cache.sv`` 137
      - Waived. The fault sets ``forced_valid`` at reset instead of clearing
        it, so a lookup of the block in ``forced_block`` would be skipped. The
        cache document leaves lookups and reads before the first rotation
@@ -315,9 +441,11 @@ Survivors
        is too large for the miter.
    * - 11
      - ``tsh_matcher_rows.sv`` 77
-     - Proved equivalent by eqy (abc pdr). The line only sets the default of
-       the row descriptor, and every field of the descriptor is assigned
-       after it.
+     - Proved equivalent. The line only sets the default of the row
+       descriptor, and every field of the descriptor is assigned after it.
+       eqy (abc pdr) has closed it before, but in the recorded run it ran
+       past the 600 s limit on a loaded machine, and the miter from reset
+       proved it.
    * - 23
      - ``tsh_ingress_framer.sv`` 271
      - Proved equivalent from reset by the miter (abc pdr). The fault changes
@@ -325,3 +453,31 @@ Survivors
        it is read: ``at_last`` is used only in the LINE and PAD states,
        which only a start reaches, and ``word_last`` is masked in the clock
        of the start.
+   * - 32
+     - ``tsh_dec_writer.sv`` 313
+     - Survived, a known issue. The window fields also load on write
+       responses that pop no event. They are read with ``row_ready``, which
+       pulses only after a response that pops a row event, so every
+       ``row_ready`` still carries its own row. A ``frame_end`` can pop in a
+       clock without a response, though, and then carries the fields loaded
+       at the last response, which for a frame that ends before its first
+       window row are those of an earlier event. The correlation unit would
+       then take the end under an older tag and skip one change of table
+       bank. No test has shown a difference at the ports. It passed the 63
+       default-build tests of the top-level list that pass without a
+       mutant, ``pan`` 31 among them, and the five known failures of that
+       build failed with the same PSNR figures as without it. It was not
+       proved, because the tag reaches the correlation unit's bank order,
+       so a proof would need the ingress and the correlation unit together.
+   * - 34
+     - ``tsh_ram_1r1w.sv`` 138
+     - Waived. The fault writes the padding bits above the folded words as
+       ones instead of zeros. The register-file macros have a bit write
+       mask, and the mask of every padding bit is tied low, so no macro
+       stores them, and the read lanes never select them. The Memories
+       document fixes the masking but not the value on masked bits, so no
+       specified behaviour can see the fault. eqy cuts the wrapper at every
+       matched net of the macro models, which at the 240 x 18 shape of the
+       row-above records gave 1,464 partitions at about 7 s each, and did
+       not finish within the 600 s limit. The miter of the script needs a
+       reset, which the wrappers do not have.
