@@ -375,7 +375,8 @@ a survivor that a later test kills names that test.
      - 1
 
 These are the counts that ``make mutants`` printed on the current RTL with
-``TSH_MUTANT_JOBS=2``. Every named test passed without a mutant, the three
+``TSH_MUTANT_JOBS=2``, in 37 minutes on a machine shared with other builds.
+Every named test passed without a mutant, the three
 proofs closed and every result matched the table, so the target passed with
 mutant 32 listed as survived.
 
