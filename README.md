@@ -385,7 +385,11 @@ run in every `make test` and are reported as failures without failing it.
   because the write mask of every padding bit is low and eqy did not
   finish on the wrapper's 1,464 partitions. The proof of the framer's
   reset-value mutant assumes that every register without a reset starts at
-  zero in both copies. Each mutant runs against one test only. Mutant 28 (the statistics queue hold)
+  zero in both copies. A miter of the register-file wrapper built in the
+  same way but without the reset step, which the wrapper lacks, passed a
+  fault that inverts `rdata`, so that form was not used, and the cause is
+  not known. In the recorded run eqy ran past its limit on mutant 11, which
+  the miter from reset then proved. Each mutant runs against one test only. Mutant 28 (the statistics queue hold)
   is caught only by the unit's proof, because no top-level input brings the
   queue within four entries of its limit. The equivalence proofs compare
   the module's outputs, not the bound checkers' view of its internal state.
