@@ -389,7 +389,8 @@ run in every `make test` and are reported as failures without failing it.
   same way but without the reset step, which the wrapper lacks, passed a
   fault that inverts `rdata`, so that form was not used, and the cause is
   not known. In the recorded run eqy ran past its limit on mutant 11, which
-  the miter from reset then proved. Each mutant runs against one test only. Mutant 28 (the statistics queue hold)
+  the miter from reset then proved. That miter fails, as it must, when the
+  row tag of the same module is inverted as well. Each mutant runs against one test only. Mutant 28 (the statistics queue hold)
   is caught only by the unit's proof, because no top-level input brings the
   queue within four entries of its limit. The equivalence proofs compare
   the module's outputs, not the bound checkers' view of its internal state.
