@@ -66,6 +66,6 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_prove tsh_cache_tags.sby prove_cache
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_cover tsh_cache_tags.sby cover_cache
 
-# every mutant of the table against its own test, in one copy of the tree
+# every row of the mutant table against its own test
 mutants:
 	dv/mutants/run_mutants.sh
