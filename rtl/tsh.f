@@ -80,6 +80,7 @@ rtl/cache/tsh_cache_mshr.sv
 rtl/cache/tsh_cache_probe.sv
 rtl/cache/tsh_cache_reach.sv
 rtl/cache/tsh_cache_tags.sv
+rtl/cache/tsh_cache_wait.sv
 rtl/cache/tsh_cache_walk.sv
 rtl/matcher/tsh_search_sad.sv
 rtl/matcher/tsh_search.sv

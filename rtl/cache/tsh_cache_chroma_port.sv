@@ -266,13 +266,6 @@ module tsh_cache_chroma_port
   logic                              errored;
   logic                              fire;
   logic                              tag_first;
-  logic   [LINES-1:0]                landed;
-
-  // a waiting line is cleared by the completion of its set and way
-  for (genvar k = 0; k < LINES; k++) begin : g_landed
-    assign landed[k] = complete.valid && complete.set[SET_BITS-1:0] == bank_set[k] &&
-        complete.way[WAY_BITS-1:0] == bank_way[k];
-  end
 
   assign pending   = |bank_wait;
   assign fire      = bank_valid && !fill_full && (bank_short || !pending);
@@ -308,18 +301,22 @@ module tsh_cache_chroma_port
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bank_wait <= '0;
-      errored   <= 1'b0;
-    end else if (bank_load) begin
-      bank_wait <= line_present & line_found & line_pending;
-      errored   <= |(line_present & line_found & line_bad);
-    end else begin
-      bank_wait <= bank_wait & ~landed;
-      if (|(bank_wait & landed) && complete.errored) errored <= 1'b1;
-    end
-  end
+  tsh_cache_wait #(
+      .LINES   (LINES),
+      .SET_BITS(SET_BITS),
+      .WAY_BITS(WAY_BITS)
+  ) u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (bank_load),
+      .load_wait   (line_present & line_found & line_pending),
+      .load_errored(|(line_present & line_found & line_bad)),
+      .set         (bank_set),
+      .way         (bank_way),
+      .complete    (complete),
+      .waiting     (bank_wait),
+      .errored     (errored)
+  );
 
   // each access fills the samples whose source lies in its lines
   logic                                        data_valid;
