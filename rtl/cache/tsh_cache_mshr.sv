@@ -81,7 +81,12 @@ module tsh_cache_mshr
   typedef logic [HR_BITS-2:0] tile_row_t;
   typedef logic [TC_BITS-PAGE_COLUMN_BITS-1:0] page_t;
 
-  function automatic line_index_t lowest_line(logic [LINES-1:0] mask);
+  // free reads are searched at the width of the fill lines
+  if (MSHRS > LINES) begin : g_bad_pools
+    $error("MSHRS must not exceed the fill lines");
+  end
+
+  function automatic line_index_t lowest(logic [LINES-1:0] mask);
     line_index_t index;
     index = '0;
     for (int entry = LINES - 1; entry >= 0; entry--) begin
@@ -90,29 +95,11 @@ module tsh_cache_mshr
     return index;
   endfunction
 
-  function automatic line_index_t highest_line(logic [LINES-1:0] mask);
+  function automatic line_index_t highest(logic [LINES-1:0] mask);
     line_index_t index;
     index = '0;
     for (int entry = 0; entry < LINES; entry++) begin
       if (mask[entry]) index = line_index_t'(entry);
-    end
-    return index;
-  endfunction
-
-  function automatic read_index_t lowest_read(logic [MSHRS-1:0] mask);
-    read_index_t index;
-    index = '0;
-    for (int entry = MSHRS - 1; entry >= 0; entry--) begin
-      if (mask[entry]) index = read_index_t'(entry);
-    end
-    return index;
-  endfunction
-
-  function automatic read_index_t highest_read(logic [MSHRS-1:0] mask);
-    read_index_t index;
-    index = '0;
-    for (int entry = 0; entry < MSHRS; entry++) begin
-      if (mask[entry]) index = read_index_t'(entry);
     end
     return index;
   endfunction
@@ -145,11 +132,11 @@ module tsh_cache_mshr
   logic                         issue_valid;
 
   assign line_free  = ~line_busy;
-  assign line_low   = lowest_line(line_free);
-  assign line_high  = highest_line(line_free);
+  assign line_low   = lowest(line_free);
+  assign line_high  = highest(line_free);
   assign read_free  = ~read_busy;
-  assign read_low   = lowest_read(read_free);
-  assign read_high  = highest_read(read_free);
+  assign read_low   = read_index_t'(lowest(LINES'(read_free)));
+  assign read_high  = read_index_t'(highest(LINES'(read_free)));
 
   // The allocation in the issue stage may still take an MSHR, so one more
   // must be free for the next.
