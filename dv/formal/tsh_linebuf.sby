@@ -28,4 +28,5 @@ setundef -anyseq
 ../../rtl/common/tsh_ram_sp.sv
 ../../rtl/common/tsh_ram_sp_macro.sv
 ../../rtl/linebuf/tsh_linebuf.sv
+tsh_formal_frame.svh
 tsh_linebuf_formal.sv

@@ -25,4 +25,5 @@ setundef -anyseq
 ../../rtl/common/tsh_fifo.sv
 ../../rtl/common/tsh_skid.sv
 ../../rtl/writer/tsh_raster_out.sv
+tsh_formal_frame.svh
 tsh_raster_out_formal.sv
