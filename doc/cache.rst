@@ -457,7 +457,7 @@ Module                      Contents
 ``tsh_cache_walk``          region clamp, steps and remembered boxes (per group)
 ``tsh_cache_tags``          tag entries, lookup pipeline, victims, sweep
 ``tsh_cache_probe``         tag read and compare of one set for a read port
-``tsh_cache_wait``          lines a read port waits on and their error flag
+``tsh_cache_wait``          wait and error mark of a read in the bank stage
 ``tsh_cache_reach``         block position and reach bounds for the ranks
 ``tsh_cache_errtab``        table of errored lines and pass-through
 ``tsh_cache_mshr``          MSHRs, read issue, beat assembly, completions

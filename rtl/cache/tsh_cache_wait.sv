@@ -13,7 +13,7 @@ module tsh_cache_wait
     input  logic        [LINES-1:0][SET_BITS-1:0] set,
     input  logic        [LINES-1:0][WAY_BITS-1:0] way,
     // verilator lint_off UNUSEDSIGNAL
-    // the line address of a completion is not needed, its set and way are
+    // a completion is compared by its set and way only, at the width of the port
     input  completion_t                           complete,
     // verilator lint_on UNUSEDSIGNAL
     output logic        [LINES-1:0]               waiting,
