@@ -27,6 +27,8 @@ CACHE_RTL := $(CACHE_ROOT)/rtl/pkg/tsh_pkg.sv \
   $(filter-out %_pkg.sv,$(sort $(wildcard $(CACHE_ROOT)/rtl/cache/*.sv)))
 CACHE_CHECKERS := $(addprefix $(CACHE_ROOT)/dv/checkers/,tsh_cache_chk.sv tsh_cache_binds.sv \
   tsh_ref_queue.sv tsh_fifo_chk.sv tsh_skid_chk.sv tsh_common_binds.sv)
+CACHE_CHECKERS += $(addprefix $(CACHE_ROOT)/dv/checkers/,tsh_cache_mshr_chk.sv \
+  tsh_cache_mshr_ghost.sv)
 CACHE_TB := $(CACHE_ROOT)/dv/unit/ram/tsh_unit_rand_pkg.sv \
   $(addprefix $(CACHE_ROOT)/dv/unit/cache/,tsh_cache_tb_pkg.sv tsh_cache_fill_responder.sv \
   tsh_cache_tb.sv)
