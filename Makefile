@@ -60,13 +60,8 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_cover tsh_raster_out.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_prove tsh_linebuf.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_cover tsh_linebuf.sby cover
-	cd dv/formal && for task in $(MSHR_PROOF_TASKS); do \
-	  sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_$$task tsh_cache_mshr.sby $$task || exit 1; done
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_prove tsh_cache_mshr.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_cover tsh_cache_mshr.sby cover
-
-# each task proves one group of the MSHR assertions from all groups a clock earlier
-MSHR_PROOF_TASKS := ownership watch join request beat row completion queue open issue record chain \
-  stage
 
 # every mutant of the table against its own test, in one copy of the tree
 mutants:

@@ -314,8 +314,10 @@ arbiter gives the pixel class.
 The cache has MAX_OUTSTANDING_READS MSHRs, one per read, and
 3 x MAX_OUTSTANDING_READS fill lines, at most 64, shared by both groups. An
 MSHR is taken when a read opens and freed at its last beat (RLAST). The MSHR
-holds the read's first and current fill line, its line count and its beat phase (0 to 2), and
-its index is the read's ``ar_tag``. A fill line holds the line's group, set,
+holds the read's current fill line and its beat phase (0 to 2), and its index
+is the read's ``ar_tag``. The line count is kept with the open read and then
+travels in ``ar_len``, and the MSHR needs no first fill line because the
+current one starts there. A fill line holds the line's group, set,
 way and address, its error bit, its written row pairs and a link to the next
 fill line of its read. Beat phase 0 of a line follows phase 2 of the line
 before, and the current fill line then moves along the link. A fill line is
@@ -630,6 +632,22 @@ and that outputs are known. It
 covers a full set of pinned ways in either group, all fill lines busy, a
 six-beat read, a 24-beat read, a merge into a pending line, the error table overflowing, a rotation
 requested with fills in flight, a fallback and a full luma fill buffer.
+
+``tsh_cache_mshr_chk`` is bound to every ``tsh_cache_mshr`` by the same file.
+It keeps a reference of the allocations (``tsh_cache_mshr_ghost``) that
+records, for every fill line, the line it was allocated for and, until its
+last beat, the MSHR and place in the read that own it. Against it the checker
+states the MSHR properties in the structure above, where one MSHR serves a
+read of up to 8 lines and each line has a fill line of its own. Every busy
+fill line is on the chain of exactly one busy MSHR, every read request
+covers exactly the lines of its MSHR, and no cache line is held by two busy
+fill lines. Every R beat is steered to the current fill line of the MSHR
+named by its tag, and every row pair pushed to a fill buffer and every
+completion carries the group, set, way and address of the line that its fill
+line was allocated for. The rules that the tags, the arbiter and the fill
+buffers keep towards the MSHRs are checked there as well. The same
+properties are the SymbiYosys harness ``tsh_cache_mshr`` (see the
+verification document, section Formal proofs).
 
 Protocol models
 ---------------

@@ -724,6 +724,17 @@ undecided fails the target.
      - k-induction, depth 24
      - smtbmc yices
      - The histogram queue never overflows
+   * - ``tsh_cache_mshr``
+     - ``tsh_cache_mshr``, ``MAX_OUTSTANDING_READS`` = 8 (8 MSHRs, 24 fill
+       lines)
+     - bounded, 8 clocks
+     - smtbmc bitwuzla
+     - Until its last beat every busy fill line is on the chain of exactly
+       one busy MSHR, every read request covers exactly the lines of its
+       MSHR, and no cache line is held by two busy fill lines. Every R beat
+       is steered to the current fill line of the MSHR named by its tag, and
+       every row pair and completion carries the group, set, way and address
+       of the line that its fill line was allocated for.
 
 Harness rules
 ~~~~~~~~~~~~~
@@ -767,6 +778,19 @@ checks it in the top-level tests.
        span at most 128 - k_min), and the parameters of each stage belong to
        the pixel in that stage.
      - ``tsh_filter_chk.lane_gains_clamped``
+   * - ``tsh_cache_mshr``
+     - A lookup allocates only with its grant and ``mshr_one``, and a whole
+       tile only with ``mshr_two``, in two different ways. A line is not
+       allocated again from its allocation to its completion. R beats come
+       only for a read whose request was taken in an earlier clock,
+       ``ar_len`` + 1 of them in address order with ``r_last`` on the last.
+       A fill buffer drains every row pair it was given once, in a later
+       clock and on the port of its group. ``ar_ready``, the responses, the
+       data and the read base are free.
+     - ``tsh_cache_mshr_chk.luma_alloc_offered``, ``chroma_alloc_offered``,
+       ``luma_pair_offered``, ``chroma_pair_offered``,
+       ``tile_lines_distinct``, ``alloc_not_pending``, ``beat_in_flight``,
+       ``last_beat_exact``, ``luma_drain_pushed`` and ``chroma_drain_pushed``
 
 The line buffer harness watches one word of the ring, a slot and column
 chosen freely and then held. It records the bank and RAM word where the
@@ -783,6 +807,48 @@ whose beats name their slot, their line within the frame and their first
 pixel, so the output check needs no copy of the data. At the full rate its
 bound covers every beat of a 16 x 2 frame and the first beat of the next
 one, which the ``cover`` task reaches at step 16.
+
+The MSHR harness checks the unit against a reference of the allocations,
+``tsh_cache_mshr_ghost``, which the bound checker uses as well. The
+reference learns the MSHR of an allocation from the open read of its group
+in the clock after the read issue stage, and it names fill lines only by
+the registers of that stage, so it does not depend on how free entries are
+found. A read serves up to 8 lines, each held in a fill line from the shared
+pool and linked from the current fill line of the MSHR, so the properties of
+the cache are stated in that structure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cache property
+     - Stated as
+   * - Each MSHR serves exactly one line
+     - Each MSHR serves exactly one read, the fill lines on its chain are
+       exactly the lines allocated to that read from its next beat on, and
+       its read request covers exactly those lines
+   * - Each line at most one MSHR
+     - Every busy fill line is on the chain of at most one busy MSHR (exactly
+       one until its last beat), and no cache line (group, set and way) is
+       held by two busy fill lines
+   * - Every fill beat is written to the line of the MSHR that issued it
+     - Every R beat is steered to the current fill line of the MSHR named by
+       its tag in its beat phase, and every row pair pushed to a fill buffer
+       and every completion carries the line of the fill line that assembled
+       it
+
+The second property is stated for one cache line, chosen freely and then
+held, which covers every line. The harness also holds about 60 invariants
+that tie the request queue, the open reads, the issue stage, the fill line
+records, the chains and the beat assembly to the reference, and they are
+checked within the bound as well. They were written for a proof by
+induction, but a 1-induction over all assertions did not finish within 10
+minutes with yices or with bitwuzla, so the proof is bounded. Within 8
+clocks allocations can join a read, its request can be taken and its first
+row pair can reach a fill buffer, but no line completes and no fill line or
+MSHR is used a second time. Completions and the reuse of entries are checked
+only by the bound checker in simulation. The ``cover`` task reaches a chain of 8 fill lines and beats of
+two reads interleaved at step 7, and every MSHR busy at step 10.
 
 The concurrent assertions below state the same properties in the bound
 checkers. The line buffer checker places the words of a slot by the slot
@@ -811,6 +877,16 @@ reading the RAM ports.
    * - ``tsh_filter_lane``
      - ``tsh_filter_chk.output_between_cur_and_mc`` and
        ``lane_gains_clamped``
+   * - ``tsh_cache_mshr``
+     - ``tsh_cache_mshr_chk.busy_lines_match``, ``owned_by_busy_read``,
+       ``chain_link``, ``read_busy_match``, ``current_is_next_line``,
+       ``sent_has_line``, ``issued_match``, ``one_fill_line_per_line``,
+       ``join_free_read``, ``join_open_read``, ``ar_covers_lines``,
+       ``beat_accepted``, ``beat_to_current``, ``last_beat_of_read``,
+       ``luma_row_expected``, ``chroma_row_expected``, ``row_of_line``,
+       ``row_once``, ``luma_complete_expected``,
+       ``chroma_complete_expected``, ``luma_complete_line`` and
+       ``chroma_complete_line``
 
 Fault checks
 ~~~~~~~~~~~~
@@ -849,8 +925,20 @@ failed. The copies were made under ``build/`` and never committed.
      - The gating product of stage 7 shifted by 7 instead of 8, so the luma
        gain can pass 128
      - ``output_convex``
+   * - ``tsh_cache_mshr``
+     - A new read starts at ``issue_last`` instead of ``issue_first``, so
+       the beats of a whole tile would go to its second line first
+     - ``open_2`` (an invariant of a new read in the clock after the issue
+       stage) at step 3
+   * - ``tsh_cache_mshr``
+     - A beat written to the next fill line of its MSHR (``beat_line``
+       taken through ``line_next``)
+     - ``record_1`` (the errored bit of a fill line against the reference)
+       at step 6
 
-The statistics queue proof was not run against a fault here.
+The statistics queue proof was not run against a fault here. The fault in
+the second MSHR row also fails ``tsh_cache_mshr_chk.row_of_line`` in the
+cache unit testbench (test ``random``, seed 3, small build).
 
 Results
 ~~~~~~~
@@ -897,6 +985,12 @@ in one run of ``make formal`` on a machine shared with other builds.
    * - ``tsh_linebuf.sby cover``
      - Ingress on the bank of a held line at step 21
      - 12 s
+   * - ``tsh_cache_mshr.sby prove``
+     - Passed, bounded at 8 clocks
+     - 79 s
+   * - ``tsh_cache_mshr.sby cover``
+     - All three points reached, every MSHR busy at step 10
+     - 31 s
    * - All of ``make formal``
      - Passed
      - 4 min 51 s
@@ -904,11 +998,13 @@ in one run of ``make formal`` on a machine shared with other builds.
 Not proved
 ~~~~~~~~~~
 
-* The reference tile cache has no proof. Its properties (no line valid,
-  pending or pinned after a rotation, one line per MSHR and one MSHR per
-  line, fill beats written to the line of their MSHR) are checked only by
-  the cache checker in simulation, on the cache RTL before its lookup and
-  read-run changes.
+* Of the reference tile cache only ``tsh_cache_mshr`` is proved. That no line
+  is valid, pending or pinned after a rotation is checked only by the cache
+  checker in simulation. The MSHR proof leaves out the data path (the
+  partial rows and the row pair data), the read address and which
+  allocations join a read, which the cache checker and the unit testbench
+  cover. It runs at 8 reads only, the smallest build, and the larger builds
+  are left to the MSHR checker in simulation.
 * The line buffer and raster proofs are bounded. The 80-line ring never
   wraps within the line buffer bound of 24 clocks, so no slot is reused, and
   the ingress meets a held line on one bank only with the one-word lines of

@@ -272,8 +272,12 @@ run in every `make test` and are reported as failures without failing it.
   the loaded machine. The arbiter's die is set by its pins, not its cells.
   The synthesized netlist has not been simulated, neither from X in Icarus
   nor by a top-level test.
-- The reference tile cache has no formal proof of its rotation, MSHR
-  ownership or fill placement. The line buffer and raster output proofs
+- The reference tile cache has no formal proof of its rotation. Its MSHR
+  proof (`tsh_cache_mshr.sby`, 8 reads) is bounded at 8 clocks from reset,
+  because 1-induction over its invariants did not finish in 10 minutes.
+  Within the bound no line completes and no fill line or MSHR is reused, so
+  completions and reuse are checked only by `tsh_cache_mshr_chk` in
+  simulation. The line buffer and raster output proofs
   of `make formal` are bounded, at 24 and 20 clocks from reset, because
   k-induction of the line buffer with its invariants did not finish in 10
   minutes and the raster order grows exponentially harder with depth. The
