@@ -646,8 +646,8 @@ named by its tag, and every row pair pushed to a fill buffer and every
 completion carries the group, set, way and address of the line that its fill
 line was allocated for. The rules that the tags, the arbiter and the fill
 buffers keep towards the MSHRs are checked there as well. The same
-properties are the SymbiYosys harness ``tsh_cache_mshr`` (see the
-verification document, section Formal proofs).
+properties are proved to a bound of 8 clocks by the SymbiYosys harness
+``tsh_cache_mshr`` (see the verification document, section Formal proofs).
 
 Protocol models
 ---------------
@@ -940,6 +940,10 @@ three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
 32). Every test of the list passes on every build, 57 runs in all.
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
+With ``tsh_cache_mshr_chk`` bound, ``make test-cache`` passed all 64 runs of
+its list, and the top-level tests ``pan`` (seed 30), ``read_error``,
+``reg_midframe``, ``scene_cut`` and ``fast_pan`` passed on the default build.
+The rest of the top-level list was not run with it.
 
 The top-level list (``make test-top``) was run on its three builds with this
 cache. Every test passes except the five entries of the known-failures list,

@@ -780,7 +780,7 @@ checks it in the top-level tests.
      - ``tsh_filter_chk.lane_gains_clamped``
    * - ``tsh_cache_mshr``
      - A lookup allocates only with its grant and ``mshr_one``, and a whole
-       tile only with ``mshr_two``, in two different ways. A line is not
+       tile only with ``mshr_two`` and in two different ways. A line is not
        allocated again from its allocation to its completion. R beats come
        only for a read whose request was taken in an earlier clock,
        ``ar_len`` + 1 of them in address order with ``r_last`` on the last.
@@ -847,8 +847,9 @@ minutes with yices or with bitwuzla, so the proof is bounded. Within 8
 clocks allocations can join a read, its request can be taken and its first
 row pair can reach a fill buffer, but no line completes and no fill line or
 MSHR is used a second time. Completions and the reuse of entries are checked
-only by the bound checker in simulation. The ``cover`` task reaches a chain of 8 fill lines and beats of
-two reads interleaved at step 7, and every MSHR busy at step 10.
+only by the bound checker in simulation. The ``cover`` task reaches a chain
+of 8 fill lines and beats of two reads interleaved at step 7, and every MSHR
+busy at step 10.
 
 The concurrent assertions below state the same properties in the bound
 checkers. The line buffer checker places the words of a slot by the slot
@@ -936,9 +937,9 @@ failed. The copies were made under ``build/`` and never committed.
      - ``record_1`` (the errored bit of a fill line against the reference)
        at step 6
 
-The statistics queue proof was not run against a fault here. The fault in
-the second MSHR row also fails ``tsh_cache_mshr_chk.row_of_line`` in the
-cache unit testbench (test ``random``, seed 3, small build).
+The statistics queue proof was not run against a fault here. The beat
+written to the next fill line also fails ``tsh_cache_mshr_chk.row_of_line``
+in the cache unit testbench (test ``random``, seed 3, small build).
 
 Results
 ~~~~~~~
@@ -998,9 +999,9 @@ in one run of ``make formal`` on a machine shared with other builds.
 Not proved
 ~~~~~~~~~~
 
-* Of the reference tile cache only ``tsh_cache_mshr`` is proved. That no line
-  is valid, pending or pinned after a rotation is checked only by the cache
-  checker in simulation. The MSHR proof leaves out the data path (the
+* Of the reference tile cache only ``tsh_cache_mshr`` has a proof, and it is
+  bounded. That no line is valid, pending or pinned after a rotation is
+  checked only by the cache checker in simulation. The MSHR proof leaves out the data path (the
   partial rows and the row pair data), the read address and which
   allocations join a read, which the cache checker and the unit testbench
   cover. It runs at 8 reads only, the smallest build, and the larger builds

@@ -33,7 +33,7 @@ module tsh_cache_mshr_chk
     input set_index_t chroma_partner_set,
     input way_index_t chroma_partner_way,
 
-          tsh_axi_rd_if.client fill,
+    tsh_axi_rd_if.client fill,
 
     // rows, written rows and completions
     input logic        luma_push,
@@ -49,21 +49,21 @@ module tsh_cache_mshr_chk
     input completion_t chroma_complete,
 
     // registers of the unit
-    input logic                             issue_valid,
-    input logic                             issue_chroma,
-    input logic                             issue_pair,
-    input logic       [   LB-1:0]           issue_first,
-    input logic       [   LB-1:0]           issue_last,
-    input logic       [      1:0][  RB-1:0] open_read,
-    input logic       [MSHRS-1:0]           read_busy,
-    input logic       [MSHRS-1:0]           read_issued,
-    input logic       [MSHRS-1:0][  LB-1:0] read_current,
-    input logic       [MSHRS-1:0][     1:0] read_phase,
-    input logic       [LINES-1:0]           line_busy,
-    input logic       [LINES-1:0][  LB-1:0] line_next,
-    input logic       [LINES-1:0]           line_chroma,
-    input set_index_t [LINES-1:0]           line_set,
-    input way_index_t [LINES-1:0]           line_way
+    input logic                           issue_valid,
+    input logic                           issue_chroma,
+    input logic                           issue_pair,
+    input logic       [   LB-1:0]         issue_first,
+    input logic       [   LB-1:0]         issue_last,
+    input logic       [      1:0][RB-1:0] open_read,
+    input logic       [MSHRS-1:0]         read_busy,
+    input logic       [MSHRS-1:0]         read_issued,
+    input logic       [MSHRS-1:0][LB-1:0] read_current,
+    input logic       [MSHRS-1:0][   1:0] read_phase,
+    input logic       [LINES-1:0]         line_busy,
+    input logic       [LINES-1:0][LB-1:0] line_next,
+    input logic       [LINES-1:0]         line_chroma,
+    input set_index_t [LINES-1:0]         line_set,
+    input way_index_t [LINES-1:0]         line_way
 );
 
   localparam int unsigned BEAT_BITS = $clog2(AXI_MAX_READ_BURST + 1);
@@ -78,47 +78,47 @@ module tsh_cache_mshr_chk
 
   default disable iff (!rst_n);
 
-  logic                                       ar_fire;
-  logic        [LINES-1:0]                    held;
-  logic        [LINES-1:0]                    issuing;
-  logic        [LINES-1:0]                    owned;
-  read_index_t [LINES-1:0]                    owner;
-  logic        [LINES-1:0]                    received;
-  logic        [LINES-1:0]                    expected_chroma;
-  set_index_t  [LINES-1:0]                    expected_set;
-  way_index_t  [LINES-1:0]                    expected_way;
-  line_t       [LINES-1:0]                    expected_address;
-  logic        [LINES-1:0]                    expected_errored;
-  logic        [LINES-1:0][              1:0] pushed;
-  logic        [LINES-1:0][              1:0] drained;
-  logic        [LINES-1:0][    SLOT_BITS-1:0] position;
-  logic        [LINES-1:0]                    next_found;
-  line_index_t [LINES-1:0]                    next_line;
-  logic        [MSHRS-1:0]                    read_open;
-  logic        [MSHRS-1:0]                    read_sent;
-  logic        [MSHRS-1:0]                    read_chroma;
-  run_t        [MSHRS-1:0]                    read_lines;
-  run_t        [MSHRS-1:0]                    read_done;
-  logic        [MSHRS-1:0][              1:0] expected_phase;
-  logic        [MSHRS-1:0][    BEAT_BITS-1:0] beats_left;
-  logic        [MSHRS-1:0]                    head_found;
-  line_index_t [MSHRS-1:0]                    head_line;
-  logic        [MSHRS-1:0]                    tail_found;
-  line_index_t [MSHRS-1:0]                    tail_line;
-  logic                                       join_valid;
-  logic                                       join_group;
-  read_index_t                                join_read;
-  logic                                       join_new;
-  run_t                                       join_lines;
-  logic                                       beat_tag_known;
-  read_index_t                                beat_read;
-  logic                                       row_valid;
-  line_index_t                                row_line;
-  logic                                       row_pair;
-  logic                                       luma_due;
-  line_index_t                                luma_due_line;
-  logic                                       chroma_due;
-  line_index_t                                chroma_due_line;
+  logic                                   ar_fire;
+  logic        [LINES-1:0]                held;
+  logic        [LINES-1:0]                issuing;
+  logic        [LINES-1:0]                owned;
+  read_index_t [LINES-1:0]                owner;
+  logic        [LINES-1:0]                received;
+  logic        [LINES-1:0]                expected_chroma;
+  set_index_t  [LINES-1:0]                expected_set;
+  way_index_t  [LINES-1:0]                expected_way;
+  line_t       [LINES-1:0]                expected_address;
+  logic        [LINES-1:0]                expected_errored;
+  logic        [LINES-1:0][          1:0] pushed;
+  logic        [LINES-1:0][          1:0] drained;
+  logic        [LINES-1:0][SLOT_BITS-1:0] position;
+  logic        [LINES-1:0]                next_found;
+  line_index_t [LINES-1:0]                next_line;
+  logic        [MSHRS-1:0]                read_open;
+  logic        [MSHRS-1:0]                read_sent;
+  logic        [MSHRS-1:0]                read_chroma;
+  run_t        [MSHRS-1:0]                read_lines;
+  run_t        [MSHRS-1:0]                read_done;
+  logic        [MSHRS-1:0][          1:0] expected_phase;
+  logic        [MSHRS-1:0][BEAT_BITS-1:0] beats_left;
+  logic        [MSHRS-1:0]                head_found;
+  line_index_t [MSHRS-1:0]                head_line;
+  logic        [MSHRS-1:0]                tail_found;
+  line_index_t [MSHRS-1:0]                tail_line;
+  logic                                   join_valid;
+  logic                                   join_group;
+  read_index_t                            join_read;
+  logic                                   join_new;
+  run_t                                   join_lines;
+  logic                                   beat_tag_known;
+  read_index_t                            beat_read;
+  logic                                   row_valid;
+  line_index_t                            row_line;
+  logic                                   row_pair;
+  logic                                   luma_due;
+  line_index_t                            luma_due_line;
+  logic                                   chroma_due;
+  line_index_t                            chroma_due_line;
 
   assign ar_fire = fill.ar_valid && fill.ar_ready;
 
@@ -302,8 +302,8 @@ module tsh_cache_mshr_chk
 
     chain_link :
     assert property (owned[line] && next_found[line] |-> line_next[line] == next_line[line])
-    else $error("mshr: fill line %0d links to %0d, not %0d", line, line_next[line],
-                next_line[line]);
+    else
+      $error("mshr: fill line %0d links to %0d, not %0d", line, line_next[line], next_line[line]);
   end
 
   for (genvar read = 0; read < MSHRS; read++) begin : g_read
@@ -315,8 +315,10 @@ module tsh_cache_mshr_chk
     current_is_next_line :
     assert property (read_open[read] && head_found[read] |->
         read_current[read] == head_line[read] && read_phase[read] == expected_phase[read])
-    else $error("mshr: MSHR %0d current fill line %0d, not %0d", read, read_current[read],
-                head_line[read]);
+    else
+      $error(
+          "mshr: MSHR %0d current fill line %0d, not %0d", read, read_current[read], head_line[read]
+      );
 
     sent_has_line :
     assert property (read_sent[read] |-> head_found[read])
@@ -339,15 +341,19 @@ module tsh_cache_mshr_chk
   assert property (join_valid && !join_new |-> read_busy[join_read] && !read_sent[join_read] &&
       read_chroma[join_read] == join_group &&
       read_lines[join_read] + join_lines <= run_t'(REF_READ_LINES))
-  else $error("mshr: allocation joins MSHR %0d, which is sent, of the other group or full",
-              join_read);
+  else
+    $error("mshr: allocation joins MSHR %0d, which is sent, of the other group or full", join_read);
 
   ar_covers_lines :
   assert property (ar_fire |-> 32'(fill.ar_tag) < MSHRS &&
       read_open[read_index_t'(fill.ar_tag)] && !read_sent[read_index_t'(fill.ar_tag)] &&
       32'(fill.ar_len) + 1 == 3 * 32'(read_lines[read_index_t'(fill.ar_tag)]))
-  else $error("mshr: read of tag %0d, len %0d, does not cover the lines of its MSHR",
-              fill.ar_tag, fill.ar_len);
+  else
+    $error(
+        "mshr: read of tag %0d, len %0d, does not cover the lines of its MSHR",
+        fill.ar_tag,
+        fill.ar_len
+    );
 
   // fill placement
   beat_accepted :
@@ -358,8 +364,13 @@ module tsh_cache_mshr_chk
   assert property (fill.r_valid |-> head_found[beat_read] &&
       read_current[beat_read] == head_line[beat_read] &&
       read_phase[beat_read] == expected_phase[beat_read])
-  else $error("mshr: beat of tag %0d steered to fill line %0d, not %0d", fill.r_tag,
-              read_current[beat_read], head_line[beat_read]);
+  else
+    $error(
+        "mshr: beat of tag %0d steered to fill line %0d, not %0d",
+        fill.r_tag,
+        read_current[beat_read],
+        head_line[beat_read]
+    );
 
   last_beat_of_read :
   assert property (fill.r_valid && fill.r_last |-> expected_phase[beat_read] == 2'd2 &&

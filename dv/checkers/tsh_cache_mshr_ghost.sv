@@ -2,13 +2,13 @@ module tsh_cache_mshr_ghost
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  int unsigned MSHRS      = 24,
-    localparam int unsigned LINES      = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
-    localparam int unsigned LB         = $clog2(LINES),
-    localparam int unsigned RB         = $clog2(MSHRS),
-    localparam int unsigned RUN_BITS   = $clog2(REF_READ_LINES + 1),
-    localparam int unsigned BEAT_BITS  = $clog2(AXI_MAX_READ_BURST + 1),
-    localparam int unsigned SLOT_BITS  = $clog2(REF_READ_LINES)
+    parameter  int unsigned MSHRS     = 24,
+    localparam int unsigned LINES     = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
+    localparam int unsigned LB        = $clog2(LINES),
+    localparam int unsigned RB        = $clog2(MSHRS),
+    localparam int unsigned RUN_BITS  = $clog2(REF_READ_LINES + 1),
+    localparam int unsigned BEAT_BITS = $clog2(AXI_MAX_READ_BURST + 1),
+    localparam int unsigned SLOT_BITS = $clog2(REF_READ_LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,21 +30,21 @@ module tsh_cache_mshr_ghost
     input way_index_t chroma_partner_way,
 
     // read issue stage registers
-    input logic                   issue_valid,
-    input logic                   issue_chroma,
-    input logic                   issue_pair,
-    input logic [   LB-1:0]       issue_first,
-    input logic [   LB-1:0]       issue_last,
-    input logic [      1:0][RB-1:0] open_read,
+    input logic                  issue_valid,
+    input logic                  issue_chroma,
+    input logic                  issue_pair,
+    input logic [LB-1:0]         issue_first,
+    input logic [LB-1:0]         issue_last,
+    input logic [   1:0][RB-1:0] open_read,
 
     // read channel
-    input logic       ar_fire,
-    input axi_len_t   ar_len,
-    input rd_tag_t    ar_tag,
-    input logic       r_valid,
-    input rd_tag_t    r_tag,
-    input logic       r_last,
-    input logic [1:0] r_resp,
+    input logic           ar_fire,
+    input axi_len_t       ar_len,
+    input rd_tag_t        ar_tag,
+    input logic           r_valid,
+    input rd_tag_t        r_tag,
+    input logic           r_last,
+    input logic     [1:0] r_resp,
 
     // fill buffers
     input logic        row_push,
@@ -78,20 +78,20 @@ module tsh_cache_mshr_ghost
     output logic [MSHRS-1:0]                read_open,
     output logic [MSHRS-1:0]                read_sent,
     output logic [MSHRS-1:0]                read_chroma,
-    output logic [MSHRS-1:0][RUN_BITS-1:0]  read_lines,
-    output logic [MSHRS-1:0][RUN_BITS-1:0]  read_done,
-    output logic [MSHRS-1:0][         1:0]  read_phase,
+    output logic [MSHRS-1:0][ RUN_BITS-1:0] read_lines,
+    output logic [MSHRS-1:0][ RUN_BITS-1:0] read_done,
+    output logic [MSHRS-1:0][          1:0] read_phase,
     output logic [MSHRS-1:0][BEAT_BITS-1:0] beats_left,
     output logic [MSHRS-1:0]                head_found,
-    output logic [MSHRS-1:0][LB-1:0]        head_line,
+    output logic [MSHRS-1:0][       LB-1:0] head_line,
     output logic [MSHRS-1:0]                tail_found,
-    output logic [MSHRS-1:0][LB-1:0]        tail_line,
+    output logic [MSHRS-1:0][       LB-1:0] tail_line,
 
     // an allocation joining its read, a clock after the issue stage
-    output logic               join_valid,
-    output logic               join_group,
-    output logic [    RB-1:0]  join_read,
-    output logic               join_new,
+    output logic                join_valid,
+    output logic                join_group,
+    output logic [      RB-1:0] join_read,
+    output logic                join_new,
     output logic [RUN_BITS-1:0] join_lines,
 
     // the beat of this clock and the row it completes next clock

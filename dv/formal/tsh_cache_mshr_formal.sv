@@ -7,8 +7,8 @@ module tsh_cache_mshr_formal
     input logic clk,
     input logic rst_n,
 
-    input addr_t                      base,
-    input logic [TILE_PITCH_BITS-1:0] pitch_log2,
+    input addr_t                       base,
+    input logic  [TILE_PITCH_BITS-1:0] pitch_log2,
 
     input logic       luma_want,
     input logic       chroma_want,
@@ -134,21 +134,21 @@ module tsh_cache_mshr_formal
   );
 
   // named registers of the unit
-  logic                          issue_valid;
-  logic                          issue_chroma;
-  logic                          issue_pair;
-  line_index_t                   issue_first;
-  line_index_t                   issue_last;
-  read_index_t [            1:0] open_read;
-  logic        [      MSHRS-1:0] read_busy;
-  logic        [      MSHRS-1:0] read_issued;
-  line_index_t [      MSHRS-1:0] read_current;
-  logic        [      MSHRS-1:0][1:0] read_phase;
-  logic        [      LINES-1:0] line_busy;
-  line_index_t [      LINES-1:0] line_next;
-  logic        [      LINES-1:0] line_chroma;
-  set_index_t  [      LINES-1:0] line_set;
-  way_index_t  [      LINES-1:0] line_way;
+  logic                         issue_valid;
+  logic                         issue_chroma;
+  logic                         issue_pair;
+  line_index_t                  issue_first;
+  line_index_t                  issue_last;
+  read_index_t [      1:0]      open_read;
+  logic        [MSHRS-1:0]      read_busy;
+  logic        [MSHRS-1:0]      read_issued;
+  line_index_t [MSHRS-1:0]      read_current;
+  logic        [MSHRS-1:0][1:0] read_phase;
+  logic        [LINES-1:0]      line_busy;
+  line_index_t [LINES-1:0]      line_next;
+  logic        [LINES-1:0]      line_chroma;
+  set_index_t  [LINES-1:0]      line_set;
+  way_index_t  [LINES-1:0]      line_way;
 
   assign issue_valid  = u_mshr.issue_valid;
   assign issue_chroma = u_mshr.issue_chroma;
@@ -167,47 +167,47 @@ module tsh_cache_mshr_formal
   assign line_way     = u_mshr.line_way;
 
   // reference bookkeeping
-  logic                        ar_fire;
-  logic        [LINES-1:0]     held;
-  logic        [LINES-1:0]     issuing;
-  logic        [LINES-1:0]     owned;
-  read_index_t [LINES-1:0]     owner;
-  logic        [LINES-1:0]     received;
-  logic        [LINES-1:0]     expected_chroma;
-  set_index_t  [LINES-1:0]     expected_set;
-  way_index_t  [LINES-1:0]     expected_way;
-  line_t       [LINES-1:0]     expected_address;
-  logic        [LINES-1:0]     expected_errored;
-  logic        [LINES-1:0][1:0] pushed;
-  logic        [LINES-1:0][1:0] drained;
-  slot_t       [LINES-1:0]     position;
-  logic        [LINES-1:0]     next_found;
-  line_index_t [LINES-1:0]     next_line;
-  logic        [MSHRS-1:0]     read_open;
-  logic        [MSHRS-1:0]     read_sent;
-  logic        [MSHRS-1:0]     read_chroma;
-  run_t        [MSHRS-1:0]     read_lines;
-  run_t        [MSHRS-1:0]     read_done;
-  logic        [MSHRS-1:0][1:0] expected_phase;
+  logic                                   ar_fire;
+  logic        [LINES-1:0]                held;
+  logic        [LINES-1:0]                issuing;
+  logic        [LINES-1:0]                owned;
+  read_index_t [LINES-1:0]                owner;
+  logic        [LINES-1:0]                received;
+  logic        [LINES-1:0]                expected_chroma;
+  set_index_t  [LINES-1:0]                expected_set;
+  way_index_t  [LINES-1:0]                expected_way;
+  line_t       [LINES-1:0]                expected_address;
+  logic        [LINES-1:0]                expected_errored;
+  logic        [LINES-1:0][          1:0] pushed;
+  logic        [LINES-1:0][          1:0] drained;
+  slot_t       [LINES-1:0]                position;
+  logic        [LINES-1:0]                next_found;
+  line_index_t [LINES-1:0]                next_line;
+  logic        [MSHRS-1:0]                read_open;
+  logic        [MSHRS-1:0]                read_sent;
+  logic        [MSHRS-1:0]                read_chroma;
+  run_t        [MSHRS-1:0]                read_lines;
+  run_t        [MSHRS-1:0]                read_done;
+  logic        [MSHRS-1:0][          1:0] expected_phase;
   logic        [MSHRS-1:0][BEAT_BITS-1:0] beats_left;
-  logic        [MSHRS-1:0]     head_found;
-  line_index_t [MSHRS-1:0]     head_line;
-  logic        [MSHRS-1:0]     tail_found;
-  line_index_t [MSHRS-1:0]     tail_line;
-  logic                        join_valid;
-  logic                        join_group;
-  read_index_t                 join_read;
-  logic                        join_new;
-  run_t                        join_lines;
-  logic                        beat_tag_known;
-  read_index_t                 beat_read;
-  logic                        row_valid;
-  line_index_t                 row_line;
-  logic                        row_pair;
-  logic                        luma_due;
-  line_index_t                 luma_due_line;
-  logic                        chroma_due;
-  line_index_t                 chroma_due_line;
+  logic        [MSHRS-1:0]                head_found;
+  line_index_t [MSHRS-1:0]                head_line;
+  logic        [MSHRS-1:0]                tail_found;
+  line_index_t [MSHRS-1:0]                tail_line;
+  logic                                   join_valid;
+  logic                                   join_group;
+  read_index_t                            join_read;
+  logic                                   join_new;
+  run_t                                   join_lines;
+  logic                                   beat_tag_known;
+  read_index_t                            beat_read;
+  logic                                   row_valid;
+  line_index_t                            row_line;
+  logic                                   row_pair;
+  logic                                   luma_due;
+  line_index_t                            luma_due_line;
+  logic                                   chroma_due;
+  line_index_t                            chroma_due_line;
 
   assign ar_fire = fill.ar_valid && fill.ar_ready;
 
@@ -398,9 +398,10 @@ module tsh_cache_mshr_formal
   for (genvar line = 0; line < LINES; line++) begin : g_line
     always_comb begin
       if (rst_n) begin
-        ownership_1: assert (line_busy[line] == (held[line] || issuing[line]));
-        ownership_2: assert (!owned[line] || (read_busy[owner[line]] && read_open[owner[line]]));
-        ownership_3: assert (!(owned[line] && next_found[line]) || line_next[line] == next_line[line]);
+        ownership_1 : assert (line_busy[line] == (held[line] || issuing[line]));
+        ownership_2 : assert (!owned[line] || (read_busy[owner[line]] && read_open[owner[line]]));
+        ownership_3 :
+        assert (!(owned[line] && next_found[line]) || line_next[line] == next_line[line]);
       end
     end
   end
@@ -408,31 +409,34 @@ module tsh_cache_mshr_formal
   for (genvar read = 0; read < MSHRS; read++) begin : g_read
     always_comb begin
       if (rst_n) begin
-        ownership_4: assert (read_busy[read] == read_open[read] || (join_valid && join_new &&
+        ownership_4 :
+        assert (read_busy[read] == read_open[read] || (join_valid && join_new &&
                 join_read == read_index_t'(read)));
-        ownership_5: assert (!(read_open[read] && head_found[read]) ||
+        ownership_5 :
+        assert (!(read_open[read] && head_found[read]) ||
                 (read_current[read] == head_line[read] &&
                  read_phase[read] == expected_phase[read]));
-        ownership_6: assert (!read_sent[read] || head_found[read]);
+        ownership_6 : assert (!read_sent[read] || head_found[read]);
       end
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      watch_1: assert (!watch_shared && |watch_held == watch_pending);
-      watch_2: assert (!watch_completed || watch_pending);
+      watch_1 : assert (!watch_shared && |watch_held == watch_pending);
+      watch_2 : assert (!watch_completed || watch_pending);
     end
   end
 
   // reads take a free MSHR or join an open read that has not been sent
   always_comb begin
     if (rst_n && join_valid) begin
-      join_1: assert (read_busy[join_read]);
+      join_1 : assert (read_busy[join_read]);
       if (join_new) begin
-        join_2: assert (!read_open[join_read]);
+        join_2 : assert (!read_open[join_read]);
       end else begin
-        join_3: assert (read_open[join_read] && !read_sent[join_read] &&
+        join_3 :
+        assert (read_open[join_read] && !read_sent[join_read] &&
                 read_chroma[join_read] == join_group &&
                 read_lines[join_read] + join_lines <= run_t'(REF_READ_LINES));
       end
@@ -442,34 +446,38 @@ module tsh_cache_mshr_formal
   // a read request covers exactly the lines of its MSHR
   always_comb begin
     if (rst_n && ar_fire) begin
-      request_1: assert (32'(fill.ar_tag) < MSHRS);
-      request_2: assert (read_open[read_index_t'(fill.ar_tag)] && !read_sent[read_index_t'(fill.ar_tag)] &&
+      request_1 : assert (32'(fill.ar_tag) < MSHRS);
+      request_2 :
+      assert (read_open[read_index_t'(fill.ar_tag)] && !read_sent[read_index_t'(fill.ar_tag)] &&
               !read_issued[read_index_t'(fill.ar_tag)]);
-      request_3: assert (32'(fill.ar_len) + 1 == 3 * 32'(read_lines[read_index_t'(fill.ar_tag)]));
+      request_3 : assert (32'(fill.ar_len) + 1 == 3 * 32'(read_lines[read_index_t'(fill.ar_tag)]));
     end
   end
 
   // fill placement
   always_comb begin
     if (rst_n && r_valid) begin
-      beat_1: assert (read_busy[beat_read] && read_issued[beat_read]);
-      beat_2: assert (head_found[beat_read] && read_current[beat_read] == head_line[beat_read] &&
+      beat_1 : assert (read_busy[beat_read] && read_issued[beat_read]);
+      beat_2 :
+      assert (head_found[beat_read] && read_current[beat_read] == head_line[beat_read] &&
               read_phase[beat_read] == expected_phase[beat_read]);
-      beat_3: assert (!r_last || (expected_phase[beat_read] == 2'd2 &&
+      beat_3 :
+      assert (!r_last || (expected_phase[beat_read] == 2'd2 &&
                           read_done[beat_read] + 1'b1 == read_lines[beat_read]));
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      row_1: assert (luma_push == (row_valid && !expected_chroma[row_line]));
-      row_2: assert (chroma_push == (row_valid && expected_chroma[row_line]));
+      row_1 : assert (luma_push == (row_valid && !expected_chroma[row_line]));
+      row_2 : assert (chroma_push == (row_valid && expected_chroma[row_line]));
       if (row_valid) begin
-        row_3: assert (push_row.mshr == mshr_index_t'(row_line) && push_row.pair == row_pair &&
+        row_3 :
+        assert (push_row.mshr == mshr_index_t'(row_line) && push_row.pair == row_pair &&
                 push_row.set == expected_set[row_line] && push_row.way == expected_way[row_line] &&
                 push_row.hr_odd == expected_address[row_line].hr[0] &&
                 push_row.tc_odd == expected_address[row_line].tc[0]);
-        row_4: assert (!pushed[row_line][row_pair]);
+        row_4 : assert (!pushed[row_line][row_pair]);
       end
     end
   end
@@ -477,16 +485,18 @@ module tsh_cache_mshr_formal
   // completions
   always_comb begin
     if (rst_n) begin
-      completion_1: assert (luma_complete.valid == luma_due);
-      completion_2: assert (chroma_complete.valid == chroma_due);
+      completion_1 : assert (luma_complete.valid == luma_due);
+      completion_2 : assert (chroma_complete.valid == chroma_due);
       if (luma_due) begin
-        completion_3: assert (luma_complete.set == expected_set[luma_due_line] &&
+        completion_3 :
+        assert (luma_complete.set == expected_set[luma_due_line] &&
                 luma_complete.way == expected_way[luma_due_line] &&
                 luma_complete.line == expected_address[luma_due_line] &&
                 luma_complete.errored == expected_errored[luma_due_line]);
       end
       if (chroma_due) begin
-        completion_4: assert (chroma_complete.set == expected_set[chroma_due_line] &&
+        completion_4 :
+        assert (chroma_complete.set == expected_set[chroma_due_line] &&
                 chroma_complete.way == expected_way[chroma_due_line] &&
                 chroma_complete.line == expected_address[chroma_due_line] &&
                 chroma_complete.errored == expected_errored[chroma_due_line]);
@@ -494,26 +504,25 @@ module tsh_cache_mshr_formal
     end
   end
 
-  // The invariants below tie the state of the unit to the reference, so that
-  // the properties above hold by induction from any state that meets them.
+  // invariants of the unit against the reference
   localparam int unsigned REQUEST_BITS = AXI_ADDR_BITS + AXI_LEN_BITS + RD_TAG_BITS;
   localparam int unsigned QUEUE_COUNT_BITS = $clog2(MSHRS + 1);
 
-  logic        [          1:0]                     open_valid;
-  line_index_t [          1:0]                     open_last;
-  run_t        [          1:0]                     open_lines;
-  logic        [      MSHRS-1:0][REQUEST_BITS-1:0] queue_entry;
-  read_index_t                                     queue_read;
-  read_index_t                                     queue_write;
-  logic        [QUEUE_COUNT_BITS-1:0]              queue_count;
-  logic                                            queue_empty;
-  logic                                            queue_full;
-  logic                                            stage_valid;
-  line_index_t                                     stage_line;
-  logic        [          1:0]                     stage_phase;
-  logic        [      LINES-1:0][1:0]              line_written;
-  logic        [      LINES-1:0]                   line_errored;
-  line_t       [      LINES-1:0]                   line_address;
+  logic        [                 1:0]                   open_valid;
+  line_index_t [                 1:0]                   open_last;
+  run_t        [                 1:0]                   open_lines;
+  logic        [           MSHRS-1:0][REQUEST_BITS-1:0] queue_entry;
+  read_index_t                                          queue_read;
+  read_index_t                                          queue_write;
+  logic        [QUEUE_COUNT_BITS-1:0]                   queue_count;
+  logic                                                 queue_empty;
+  logic                                                 queue_full;
+  logic                                                 stage_valid;
+  line_index_t                                          stage_line;
+  logic        [                 1:0]                   stage_phase;
+  logic        [           LINES-1:0][             1:0] line_written;
+  logic        [           LINES-1:0]                   line_errored;
+  line_t       [           LINES-1:0]                   line_address;
 
   assign open_valid   = u_mshr.open_valid;
   assign open_last    = u_mshr.open_last;
@@ -543,8 +552,8 @@ module tsh_cache_mshr_formal
     return queue_entry[slot][RD_TAG_BITS+:AXI_LEN_BITS];
   endfunction
 
-  // Counting the queued reads keeps the proof that the queue never overflows
-  // from turning into a pigeonhole problem for the solver.
+  // Count the queued reads, so that the queue bound needs no pigeonhole
+  // argument from the solver.
   logic [MSHRS-1:0] queued;
   logic [QUEUE_COUNT_BITS-1:0] queued_count;
 
@@ -562,30 +571,42 @@ module tsh_cache_mshr_formal
   // request queue
   always_comb begin
     if (rst_n) begin
-      queue_1: assert (queue_count == queued_count);
-      queue_2: assert (queue_empty == (queue_count == '0));
-      queue_3: assert (queue_full == (queue_count == QUEUE_COUNT_BITS'(MSHRS)));
-      queue_4: assert (queue_count <= QUEUE_COUNT_BITS'(MSHRS));
-      queue_5: assert (queue_write == read_index_t'(queue_read + queue_count));
+      queue_1 : assert (queue_count == queued_count);
+      queue_2 : assert (queue_empty == (queue_count == '0));
+      queue_3 : assert (queue_full == (queue_count == QUEUE_COUNT_BITS'(MSHRS)));
+      queue_4 : assert (queue_count <= QUEUE_COUNT_BITS'(MSHRS));
+      queue_5 : assert (queue_write == read_index_t'(queue_read + queue_count));
     end
   end
 
   for (genvar slot = 0; slot < MSHRS; slot++) begin : g_queue
     always_comb begin
       if (rst_n && in_queue(slot)) begin
-        queue_6: assert (queue_entry[slot][RD_TAG_BITS-1:RB] == '0);
-        queue_7: assert (read_open[queue_tag(slot)] && !read_sent[queue_tag(slot)] &&
-                !read_issued[queue_tag(slot)] && read_busy[queue_tag(slot)]);
-        queue_8: assert (32'(queue_len(slot)) + 1 == 3 * 32'(read_lines[queue_tag(slot)]));
-        queue_9: assert (!(open_valid[0] && open_read[0] == queue_tag(slot)) &&
-                !(open_valid[1] && open_read[1] == queue_tag(slot)));
+        queue_6 : assert (queue_entry[slot][RD_TAG_BITS-1:RB] == '0);
+        queue_7 :
+        assert (read_open[queue_tag(
+            slot
+        )] && !read_sent[queue_tag(
+            slot
+        )] && !read_issued[queue_tag(
+            slot
+        )] && read_busy[queue_tag(
+            slot
+        )]);
+        queue_8 : assert (32'(queue_len(slot)) + 1 == 3 * 32'(read_lines[queue_tag(slot)]));
+        queue_9 :
+        assert (!(open_valid[0] && open_read[0] == queue_tag(
+            slot
+        )) && !(open_valid[1] && open_read[1] == queue_tag(
+            slot
+        )));
       end
     end
 
     for (genvar other = slot + 1; other < MSHRS; other++) begin : g_other
       always_comb begin
         if (rst_n && in_queue(slot) && in_queue(other)) begin
-          queue_10: assert (queue_tag(slot) != queue_tag(other));
+          queue_10 : assert (queue_tag(slot) != queue_tag(other));
         end
       end
     end
@@ -603,19 +624,22 @@ module tsh_cache_mshr_formal
 
     always_comb begin
       if (rst_n && lag) begin
-        open_1: assert (open_valid[group]);
+        open_1 : assert (open_valid[group]);
         if (join_new) begin
-          open_2: assert (read_busy[read] && !read_issued[read] && open_lines[group] == join_lines &&
+          open_2 :
+          assert (read_busy[read] && !read_issued[read] && open_lines[group] == join_lines &&
                   open_last[group] == last && read_current[read] == u_ghost.pending_first &&
                   read_phase[read] == 2'd0);
         end else begin
-          open_3: assert (read_open[read] && !read_sent[read] && read_chroma[read] == 1'(group) &&
+          open_3 :
+          assert (read_open[read] && !read_sent[read] && read_chroma[read] == 1'(group) &&
                   tail_found[read] && line_next[tail_line[read]] == u_ghost.pending_first &&
                   open_lines[group] == read_lines[read] + join_lines && open_last[group] == last);
         end
       end
       if (rst_n && !lag && open_valid[group]) begin
-        open_4: assert (read_open[read] && !read_sent[read] && read_chroma[read] == 1'(group) &&
+        open_4 :
+        assert (read_open[read] && !read_sent[read] && read_chroma[read] == 1'(group) &&
                 open_lines[group] == read_lines[read] && tail_found[read] &&
                 open_last[group] == tail_line[read] && read_done[read] == '0 &&
                 expected_phase[read] == 2'd0);
@@ -625,23 +649,25 @@ module tsh_cache_mshr_formal
 
   always_comb begin
     if (rst_n) begin
-      open_5: assert (!(open_valid[0] && open_valid[1]) || open_read[0] != open_read[1]);
-      open_6: assert (!issue_valid || !(&read_busy));
+      open_5 : assert (!(open_valid[0] && open_valid[1]) || open_read[0] != open_read[1]);
+      open_6 : assert (!issue_valid || !(&read_busy));
     end
   end
 
   // issue stage and the clock after it
   always_comb begin
     if (rst_n && issue_valid) begin
-      issue_1: assert (32'(issue_first) < LINES && (!issue_pair || 32'(issue_last) < LINES));
-      issue_2: assert (issue_pair || issue_last == issue_first);
-      issue_3: assert (!held[issue_first] && line_chroma[issue_first] == issue_chroma &&
+      issue_1 : assert (32'(issue_first) < LINES && (!issue_pair || 32'(issue_last) < LINES));
+      issue_2 : assert (issue_pair || issue_last == issue_first);
+      issue_3 :
+      assert (!held[issue_first] && line_chroma[issue_first] == issue_chroma &&
               line_set[issue_first] == u_ghost.first_set &&
               line_way[issue_first] == u_ghost.first_way &&
               line_address[issue_first] == u_ghost.first_line && !line_errored[issue_first] &&
               line_written[issue_first] == '0);
       if (issue_pair) begin
-        issue_4: assert (issue_first != issue_last && !held[issue_last] &&
+        issue_4 :
+        assert (issue_first != issue_last && !held[issue_last] &&
                 line_chroma[issue_last] == issue_chroma &&
                 line_set[issue_last] == u_ghost.second_set &&
                 line_way[issue_last] == u_ghost.second_way &&
@@ -650,14 +676,17 @@ module tsh_cache_mshr_formal
       end
     end
     if (rst_n && join_valid) begin
-      issue_5: assert (32'(u_ghost.pending_first) < LINES &&
+      issue_5 :
+      assert (32'(u_ghost.pending_first) < LINES &&
               (!u_ghost.pending_pair || 32'(u_ghost.pending_last) < LINES));
-      issue_6: assert (u_ghost.pending_pair || u_ghost.pending_last == u_ghost.pending_first);
-      issue_7: assert (held[u_ghost.pending_first] && !owned[u_ghost.pending_first] &&
+      issue_6 : assert (u_ghost.pending_pair || u_ghost.pending_last == u_ghost.pending_first);
+      issue_7 :
+      assert (held[u_ghost.pending_first] && !owned[u_ghost.pending_first] &&
               !received[u_ghost.pending_first] && pushed[u_ghost.pending_first] == '0 &&
               drained[u_ghost.pending_first] == '0);
       if (u_ghost.pending_pair) begin
-        issue_8: assert (u_ghost.pending_first != u_ghost.pending_last && held[u_ghost.pending_last] &&
+        issue_8 :
+        assert (u_ghost.pending_first != u_ghost.pending_last && held[u_ghost.pending_last] &&
                 !owned[u_ghost.pending_last] && !received[u_ghost.pending_last] &&
                 pushed[u_ghost.pending_last] == '0 && drained[u_ghost.pending_last] == '0 &&
                 line_next[u_ghost.pending_first] == u_ghost.pending_last);
@@ -676,21 +705,24 @@ module tsh_cache_mshr_formal
 
     always_comb begin
       if (rst_n && held[line]) begin
-        record_1: assert (line_chroma[line] == expected_chroma[line] &&
+        record_1 :
+        assert (line_chroma[line] == expected_chroma[line] &&
                 line_set[line] == expected_set[line] && line_way[line] == expected_way[line] &&
                 line_address[line] == expected_address[line] &&
                 line_errored[line] == expected_errored[line]);
-        record_2: assert (owned[line] || received[line] || lag);
+        record_2 : assert (owned[line] || received[line] || lag);
       end
       if (rst_n) begin
-        record_3: assert (!owned[line] || (held[line] && !received[line]));
-        record_4: assert (!received[line] || held[line]);
-        record_5: assert (!owned[line] || (run_t'(position[line]) < read_lines[owner[line]] &&
+        record_3 : assert (!owned[line] || (held[line] && !received[line]));
+        record_4 : assert (!received[line] || held[line]);
+        record_5 :
+        assert (!owned[line] || (run_t'(position[line]) < read_lines[owner[line]] &&
                                  run_t'(position[line]) >= read_done[owner[line]]));
-        record_6: assert ((drained[line] & ~pushed[line]) == '0);
-        record_7: assert (pushed[line] == '0 || held[line]);
-        record_8: assert (!pushed[line][1] || received[line]);
-        record_9: assert (!pushed[line][0] || received[line] ||
+        record_6 : assert ((drained[line] & ~pushed[line]) == '0);
+        record_7 : assert (pushed[line] == '0 || held[line]);
+        record_8 : assert (!pushed[line][1] || received[line]);
+        record_9 :
+        assert (!pushed[line][0] || received[line] ||
                 (owned[line] && head_line[owner[line]] == line_index_t'(line) &&
                  expected_phase[owner[line]] == 2'd2));
       end
@@ -699,7 +731,8 @@ module tsh_cache_mshr_formal
     for (genvar pair = 0; pair < 2; pair++) begin : g_pair
       always_comb begin
         if (rst_n && held[line]) begin
-          record_10: assert (line_written[line][pair] == (drained[line][pair] &&
+          record_10 :
+          assert (line_written[line][pair] == (drained[line][pair] &&
                   !(u_ghost.luma_written && u_ghost.luma_written_line == line_index_t'(line) &&
                     u_ghost.luma_written_pair == 1'(pair)) &&
                   !(u_ghost.chroma_written && u_ghost.chroma_written_line == line_index_t'(line) &&
@@ -711,7 +744,7 @@ module tsh_cache_mshr_formal
     for (genvar other = line + 1; other < LINES; other++) begin : g_other
       always_comb begin
         if (rst_n && owned[line] && owned[other]) begin
-          record_11: assert (owner[line] != owner[other] || position[line] != position[other]);
+          record_11 : assert (owner[line] != owner[other] || position[line] != position[other]);
         end
       end
     end
@@ -734,7 +767,8 @@ module tsh_cache_mshr_formal
 
       always_comb begin
         if (rst_n) begin
-          chain_1: assert (present == (read_open[read] && run_t'(slot) >= read_done[read] &&
+          chain_1 :
+          assert (present == (read_open[read] && run_t'(slot) >= read_done[read] &&
                               run_t'(slot) < read_lines[read]));
         end
       end
@@ -742,22 +776,24 @@ module tsh_cache_mshr_formal
 
     always_comb begin
       if (rst_n) begin
-        chain_2: assert (read_issued[read] == read_sent[read]);
-        chain_3: assert (!read_sent[read] || read_open[read]);
-        chain_4: assert (expected_phase[read] != 2'd3);
+        chain_2 : assert (read_issued[read] == read_sent[read]);
+        chain_3 : assert (!read_sent[read] || read_open[read]);
+        chain_4 : assert (expected_phase[read] != 2'd3);
         if (read_open[read]) begin
-          chain_5: assert (read_lines[read] != '0 && read_lines[read] <= run_t'(REF_READ_LINES) &&
+          chain_5 :
+          assert (read_lines[read] != '0 && read_lines[read] <= run_t'(REF_READ_LINES) &&
                   read_done[read] < read_lines[read]);
         end else begin
-          chain_6: assert (read_lines[read] == '0 && read_done[read] == '0 &&
-                  expected_phase[read] == 2'd0);
+          chain_6 :
+          assert (read_lines[read] == '0 && read_done[read] == '0 && expected_phase[read] == 2'd0);
         end
         if (read_sent[read]) begin
-          chain_7: assert (32'(beats_left[read]) == 3 * (32'(read_lines[read]) - 32'(read_done[read])) -
+          chain_7 :
+          assert (32'(beats_left[read]) == 3 * (32'(read_lines[read]) - 32'(read_done[read])) -
                   32'(expected_phase[read]));
         end else begin
-          chain_8: assert (beats_left[read] == '0 && read_done[read] == '0 &&
-                  expected_phase[read] == 2'd0);
+          chain_8 :
+          assert (beats_left[read] == '0 && read_done[read] == '0 && expected_phase[read] == 2'd0);
         end
       end
     end
@@ -766,28 +802,32 @@ module tsh_cache_mshr_formal
   // beat assembly and rows written back
   always_comb begin
     if (rst_n) begin
-      stage_1: assert ((stage_valid && stage_phase != 2'd0) == row_valid);
-      stage_2: assert (!stage_valid || stage_phase != 2'd3);
+      stage_1 : assert ((stage_valid && stage_phase != 2'd0) == row_valid);
+      stage_2 : assert (!stage_valid || stage_phase != 2'd3);
       if (row_valid) begin
-        stage_3: assert (32'(row_line) < LINES);
-        stage_4: assert (stage_line == row_line && (stage_phase == 2'd2) == row_pair &&
-                held[row_line]);
-        stage_5: assert (row_pair ? received[row_line] :
+        stage_3 : assert (32'(row_line) < LINES);
+        stage_4 :
+        assert (stage_line == row_line && (stage_phase == 2'd2) == row_pair && held[row_line]);
+        stage_5 :
+        assert (row_pair ? received[row_line] :
                 (owned[row_line] && head_line[owner[row_line]] == row_line &&
                  expected_phase[owner[row_line]] == 2'd2));
       end
-      stage_6: assert (u_mshr.luma_written == u_ghost.luma_written &&
+      stage_6 :
+      assert (u_mshr.luma_written == u_ghost.luma_written &&
               u_mshr.chroma_written == u_ghost.chroma_written);
       if (u_ghost.luma_written) begin
-        stage_7: assert (32'(u_ghost.luma_written_line) < LINES);
-        stage_8: assert (u_mshr.luma_written_line == u_ghost.luma_written_line &&
+        stage_7 : assert (32'(u_ghost.luma_written_line) < LINES);
+        stage_8 :
+        assert (u_mshr.luma_written_line == u_ghost.luma_written_line &&
                 u_mshr.luma_written_pair == u_ghost.luma_written_pair &&
                 held[u_ghost.luma_written_line] && !expected_chroma[u_ghost.luma_written_line] &&
                 drained[u_ghost.luma_written_line][u_ghost.luma_written_pair]);
       end
       if (u_ghost.chroma_written) begin
-        stage_9: assert (32'(u_ghost.chroma_written_line) < LINES);
-        stage_10: assert (u_mshr.chroma_written_line == u_ghost.chroma_written_line &&
+        stage_9 : assert (32'(u_ghost.chroma_written_line) < LINES);
+        stage_10 :
+        assert (u_mshr.chroma_written_line == u_ghost.chroma_written_line &&
                 u_mshr.chroma_written_pair == u_ghost.chroma_written_pair &&
                 held[u_ghost.chroma_written_line] &&
                 expected_chroma[u_ghost.chroma_written_line] &&
