@@ -397,8 +397,10 @@ Runs
        and the wait limit within 16 steps, that of ``tsh_stats.sby`` fills
        the histogram queue, that of ``tsh_axi_wr_arb.sby`` fills the order
        queue and both skid buffers, that of ``tsh_raster_out.sby`` reaches
-       the first beat of a second frame, and that of ``tsh_linebuf.sby``
-       reaches an ingress write on the bank of a held line.
+       the first beat of a second frame, that of ``tsh_linebuf.sby``
+       reaches an ingress write on the bank of a held line, and that of
+       ``tsh_cache_mshr.sby`` reaches every MSHR busy, a chain of 8 fill
+       lines and beats of two reads interleaved.
    * - ``make test-long``
      - no
      - The lines of ``dv/tests/long.list``, the 2160p120 engine load
@@ -955,46 +957,46 @@ in one run of ``make formal`` on a machine shared with other builds.
      - Time
    * - ``tsh_axi_arb.sby prove``
      - Proved, k-induction at depth 4
-     - 4 s
+     - 2 s
    * - ``tsh_axi_arb.sby cover``
      - All three points reached
      - 1 s
    * - ``tsh_stats.sby prove``
      - Proved, k-induction at depth 24
-     - 2 s
+     - 1 s
    * - ``tsh_stats.sby cover``
      - Reached
-     - 3 s
+     - 4 s
    * - ``tsh_filter_lane.sby prove``
      - Proved, k-induction at depth 11
-     - 15 s
+     - 9 s
    * - ``tsh_axi_wr_arb.sby prove``
      - Proved by PDR
-     - 25 s
+     - 40 s
    * - ``tsh_axi_wr_arb.sby cover``
      - Both points reached, the order queue full at step 5
      - 0 s
    * - ``tsh_raster_out.sby prove``
      - Passed, bounded at 20 clocks
-     - 28 s
+     - 27 s
    * - ``tsh_raster_out.sby cover``
      - Second frame reached at step 16
-     - 2 s
+     - 1 s
    * - ``tsh_linebuf.sby prove``
      - Passed, bounded at 24 clocks
-     - 192 s
+     - 182 s
    * - ``tsh_linebuf.sby cover``
      - Ingress on the bank of a held line at step 21
-     - 12 s
+     - 11 s
    * - ``tsh_cache_mshr.sby prove``
      - Passed, bounded at 8 clocks
-     - 79 s
+     - 78 s
    * - ``tsh_cache_mshr.sby cover``
      - All three points reached, every MSHR busy at step 10
-     - 31 s
+     - 18 s
    * - All of ``make formal``
      - Passed
-     - 4 min 51 s
+     - 6 min 22 s
 
 Not proved
 ~~~~~~~~~~
