@@ -633,21 +633,22 @@ covers a full set of pinned ways in either group, all fill lines busy, a
 six-beat read, a 24-beat read, a merge into a pending line, the error table overflowing, a rotation
 requested with fills in flight, a fallback and a full luma fill buffer.
 
-``tsh_cache_mshr_chk`` is bound to every ``tsh_cache_mshr`` by the same file.
-It keeps a reference of the allocations (``tsh_cache_mshr_ghost``) that
-records, for every fill line, the line it was allocated for and, until its
-last beat, the MSHR and place in the read that own it. Against it the checker
-states the MSHR properties in the structure above, where one MSHR serves a
-read of up to 8 lines and each line has a fill line of its own. Every busy
-fill line is on the chain of exactly one busy MSHR, every read request
-covers exactly the lines of its MSHR, and no cache line is held by two busy
-fill lines. Every R beat is steered to the current fill line of the MSHR
-named by its tag, and every row pair pushed to a fill buffer and every
-completion carries the group, set, way and address of the line that its fill
-line was allocated for. The rules that the tags, the arbiter and the fill
-buffers keep towards the MSHRs are checked there as well. The same
-properties are proved to a bound of 8 clocks by the SymbiYosys harness
-``tsh_cache_mshr`` (see the verification document, section Formal proofs).
+``tsh_cache_mshr_chk`` is bound to every ``tsh_cache_mshr`` by
+``tsh_cache_binds`` as well. It keeps a reference of the allocations
+(``tsh_cache_mshr_ghost``) that records, for every fill line, the line it was
+allocated for and, until its last beat, the MSHR and place in the read that
+own it. Against it the checker states the MSHR properties in the structure
+above, where one MSHR serves a read of up to 8 lines and each line has a fill
+line of its own. Until its last beat every busy fill line is on the chain of
+exactly one busy MSHR, every read request covers exactly the lines of its
+MSHR, and no cache line is held by two busy fill lines. Every R beat is
+steered to the current fill line of the MSHR named by its tag, and every row
+pair pushed to a fill buffer and every completion carries the group, set, way
+and address of the line that its fill line was allocated for. The rules that
+the tags, the arbiter and the fill buffers keep towards the MSHRs are checked
+there as well. The same properties are proved to a bound of 8 clocks by the
+SymbiYosys harness ``tsh_cache_mshr`` (see the verification document, section
+Formal proofs).
 
 Protocol models
 ---------------
