@@ -65,6 +65,8 @@ formal:
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cover tsh_cache_tags.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_prove tsh_cache_tags.sby prove_cache
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_cover tsh_cache_tags.sby cover_cache
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_prove tsh_cache_mshr.sby prove
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_cover tsh_cache_mshr.sby cover
 
 # every row of the mutant table against its own test
 mutants:
