@@ -1,15 +1,19 @@
 [tasks]
 prove
 cover
+bmc
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
+bmc: mode bmc
+bmc: depth 32
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 read_slang --top tsh_axi_arb_formal -G MAX_OUTSTANDING_READS=8 tsh_pkg.sv tsh_axi_rd_if.sv tsh_axi_wr_if.sv tsh_fifo.sv tsh_skid.sv tsh_axi_grant.sv tsh_axi_rd_arb.sv tsh_axi_wr_arb.sv tsh_axi_arb.sv tsh_axi_arb_formal.sv

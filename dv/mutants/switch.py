@@ -46,7 +46,7 @@ def balanced(text):
 
 
 def simple(text):
-    """A primary with an optional unary prefix: no binary operator at depth 0."""
+    """A primary with an optional unary prefix: no binary operator or comma at depth 0."""
     text = text.strip()
     if not text or not balanced(text):
         return False
@@ -59,7 +59,7 @@ def simple(text):
             depth += 1
         elif char in ")]}":
             depth -= 1
-        elif depth == 0 and char != "'" and BINARY.match(body, index):
+        elif depth == 0 and (char == "," or (char != "'" and BINARY.match(body, index))):
             return False
         index += 1
     return True
