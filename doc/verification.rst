@@ -2103,7 +2103,7 @@ Not verified yet
   proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. Of
-  the 35 mutants, 29 are killed, 3 proved equivalent and 2 waived, and
+  the 38 mutants, 32 are killed, 3 proved equivalent and 2 waived, and
   mutant 32 survives (see Test mutants, section Survivors). There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does
   not exist yet.

@@ -1,7 +1,7 @@
 Test mutants
 ============
 
-The tests are measured against 35 deliberate faults. A mutant is a one-line
+The tests are measured against 38 deliberate faults. A mutant is a one-line
 change to the RTL of one unit. It is applied only to a copy of the tree under
 ``build/mutants``, and the RTL itself is left unchanged. ``make mutants``
 runs every mutant against the test named for it in ``dv/mutants/mutants.tsv``
@@ -10,9 +10,9 @@ line, the old and new text of the line, the test and the outcome of each
 mutant. The mutants are deliberate test bugs and are never part of the
 design.
 
-Rows 1 to 30 come from a draw by unit shares. Rows 31 to 35 are survivors
-of an earlier table, which that draw replaced without killing or proving
-them, and which have been put back with their original faults.
+Rows 1 to 30 come from a draw by unit shares. Rows 31 to 38 are the eight
+survivors of an earlier table, which that draw replaced without killing or
+proving them, and which have been put back with their original faults.
 
 Drawing the lines
 -----------------
@@ -139,12 +139,16 @@ The table has been drawn twice, and one row has been redrawn since.
      - none
      - Rows 7, 13, 22, 28 and 30 of the first table, added back with their
        original faults. Every row of the draw by unit shares is kept.
+   * - Rows 36 to 38
+     - none
+     - Rows 11, 18 and 26 of the first table, the read arbiter's ID pool and
+       tag routing, added back in the same way.
 
-Each returned row carries the old and new text of the first table. The lines
-still read as they did there, at the same line numbers, and still do the
-same job, so none had to be moved. Rows 11, 18 and 26 of the first table
-(the read arbiter's ID pool and tag routing) were not put back and have not
-been run since the draw by unit shares.
+No fault of the first table has been rewritten. Each returned row carries
+the old and new text of the first table, and each line still does the job
+it did there. Rows 32, 33 and 38 stand at their old line numbers. The lines
+of the other five read as before and have moved up by one or two lines with
+edits to the comments above them, so they take their new numbers.
 
 .. list-table::
    :header-rows: 1
@@ -156,7 +160,7 @@ been run since the draw by unit shares.
      - Fault
    * - 31
      - 7
-     - ``tsh_ram_sp.sv`` 88
+     - ``tsh_ram_sp.sv`` 87
      - Inverted generate condition of the macro tiling, so that large
        single-port RAMs are flip-flop arrays and small ones are tiled
    * - 32
@@ -171,12 +175,26 @@ been run since the draw by unit shares.
        OKAY and DECERR as EXOKAY
    * - 34
      - 28
-     - ``tsh_ram_1r1w.sv`` 138
+     - ``tsh_ram_1r1w.sv`` 136
      - The padding bits above the folded words written as ones
    * - 35
      - 30
-     - ``tsh_ram_1r1w.sv`` 62
+     - ``tsh_ram_1r1w.sv`` 60
      - The charge of 512 bits per macro dropped from the cost of a tiling
+   * - 36
+     - 11
+     - ``tsh_axi_rd_arb.sv`` 239
+     - The owner entry of the lowest free ID written in every clock, without
+       ``take``
+   * - 37
+     - 18
+     - ``tsh_axi_rd_arb.sv`` 200
+     - ``beat_in_pool`` stuck low in the branch built when the pool fills
+       the ID space
+   * - 38
+     - 26
+     - ``tsh_axi_rd_arb.sv`` 64
+     - The request tags of the vector and spectrum clients swapped
 
 Redrawn lines
 -------------
@@ -216,8 +234,9 @@ test runs. The matcher order below was printed by::
      - The replaced line set ``frame_searched`` in ``tsh_matcher_gather.sv``
        and now also reads the restart mark. The first matcher line in the
        order (``tsh_search_sad.sv`` 133, a vector magnitude) is datapath
-       and was passed over. The second (``tsh_matcher_vec.sv`` 158, the
-       reset of the beat counter of a row's second burst) was taken.
+       and was passed over. The second (``tsh_matcher_vec.sv`` 158 at that
+       draw, the reset of the beat counter of a row's second burst) was
+       taken.
 
 Running
 -------
@@ -356,20 +375,20 @@ a survivor that a later test kills names that test.
      - Waived
      - Survived
    * - Control
-     - 16
-     - 13
+     - 18
+     - 15
      - 1
      - 1
      - 1
    * - Datapath
-     - 19
-     - 16
+     - 20
+     - 17
      - 2
      - 1
      - 0
    * - Total
-     - 35
-     - 29
+     - 38
+     - 32
      - 3
      - 2
      - 1
@@ -399,7 +418,7 @@ four entries of its limit, because its entries come only from filtered
 blocks, which arrive at most about one in ten clocks, so only the unit
 proof with free inputs reaches it.
 
-Of the returned rows, three are killed. Rows 31 and 35 change only the
+Of rows 31 to 35, three are killed. Rows 31 and 35 change only the
 macros a RAM is built from, and row 31 passes the ``macros`` run, which
 checks the data of 24 shapes. The ``tiling`` run of ``make test-ram`` kills
 both, because the Memories document fixes the macros of every shape. With row 31 every
@@ -412,6 +431,25 @@ SLVERR on tile and vector writes reaches the writers as OKAY, and the write
 arbiter's order checker (``b_to_issuer``) fails on the first refused burst,
 because the response code routed to the client differs from the one on
 ``m_axi_bresp``.
+
+Rows 36 to 38 are killed as well. Row 38 fails the base case of the read
+arbiter's proof (``tsh_axi_arb.sby prove``) at step 2 on
+``slice_out_held``, because a granted vector read is stored with the
+spectrum client's tag. Row 36 passes that base case, which is 4 clocks
+deep, and fails its induction step, which is no result. The ``bmc`` task of
+the same harness checks every property of the proof from reset for 32
+clocks with abc bmc3, and it kills the row at step 10 on ``issued_owned``
+of ID 7. The fault needs a full pool. The tree then gives its highest leaf,
+which at 8 and at 32 IDs is a busy ID, so in a clock without a grant the
+owner entry of a read in flight is overwritten with the cache client and
+its tag. At 24 IDs the highest leaf is 31, outside the pool, so no entry
+is written and the default build cannot show the fault. The first table
+argued that only ``r_tag`` could differ, and only while ``r_valid`` is
+low, which misses the full pool. Row 37 is built only at 32 IDs, which the
+proof at 8 IDs cannot reach. It is killed by ``wide_objects`` 302 of the
+max build. Every read beat is then taken as outside the pool and dropped,
+and the arbiter checker (``r_to_issuer``) fails on the first one, a beat of
+the decimated-luma client.
 
 Survivors
 ---------
@@ -432,7 +470,7 @@ Survivors
        and nothing reads ``row_open`` until the next frame's first line
        writes it.
    * - 3
-     - ``tsh_cache.sv`` 137
+     - ``tsh_cache.sv`` 136
      - Waived. The fault sets ``forced_valid`` at reset instead of clearing
        it, so a lookup of the block in ``forced_block`` would be skipped. The
        cache document leaves lookups and reads before the first rotation
@@ -441,7 +479,7 @@ Survivors
        would have to use the cache outside its specification, and the cache
        is too large for the miter.
    * - 11
-     - ``tsh_matcher_rows.sv`` 77
+     - ``tsh_matcher_rows.sv`` 76
      - Proved equivalent. The line only sets the default of the row
        descriptor, and every field of the descriptor is assigned after it.
        eqy (abc pdr) has closed it before, but in the recorded run it ran
@@ -471,7 +509,7 @@ Survivors
        proved, because the tag reaches the correlation unit's bank order,
        so a proof would need the ingress and the correlation unit together.
    * - 34
-     - ``tsh_ram_1r1w.sv`` 138
+     - ``tsh_ram_1r1w.sv`` 136
      - Waived. The fault writes the padding bits above the folded words as
        ones instead of zeros. The register-file macros have a bit write
        mask, and the mask of every padding bit is tied low, so no macro

@@ -112,7 +112,7 @@ what it needs and calls it.
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
 | `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue and the clearing of every cache line at rotation, with their cover runs (see the Verification plan, section Formal proofs) |
-| `mutants` | The 35 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and five returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows and on a row that could not run. A row listed as survived is a known issue and does not fail it |
+| `mutants` | The 38 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and the eight returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows and on a row that could not run. A row listed as survived is a known issue and does not fail it |
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
@@ -155,7 +155,7 @@ default parameters without coverage instrumentation.
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +742.3 ps over 65 logic levels, from the cache's luma tag decision to the matcher's chroma lookup request, on the RTL before the stepped lookup and the run reads (see the known issues) | `make synth-top` |
 | Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
-| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 29 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 35 | `make mutants` |
+| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
 | `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
@@ -401,14 +401,12 @@ run in every `make test` and are reported as failures without failing it.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
-- Mutant 32 of the 35 test mutants survives and is listed as survived:
+- Mutant 32 of the 38 test mutants survives and is listed as survived:
   the decimated-luma writer's window fields load on every write response.
   The 63 default-build top-level tests that pass without it pass with it,
   and it was not proved, because a `frame_end` without a response can carry
   an older tag into the correlation unit's bank order, so a proof needs the
-  ingress and the correlation unit together. Rows 11, 18 and 26 of the first mutant table
-  (the read arbiter's ID pool and tag routing), which also survived there,
-  were dropped by the draw by unit shares and have not been run since.
+  ingress and the correlation unit together.
 - Two of the test mutants are waived: the reset value of the cache's
   `forced_valid`, because lookups before the first rotation after reset
   are not defined, and the register-file padding written as ones (row 34),
@@ -425,4 +423,8 @@ run in every `make test` and are reported as failures without failing it.
   queue within four entries of its limit. The equivalence proofs compare
   the module's outputs, not the bound checkers' view of its internal state.
   The arbiter proof runs at 8 IDs, so the branch that only a 32-ID pool
-  builds is checked in simulation only.
+  builds is checked in simulation only (mutant 37 is killed there by
+  `wide_objects` 302 of the max build). Mutant 36, an owner entry
+  overwritten while the pool is full, is caught only by the bounded run of
+  the arbiter harness from reset (`tsh_axi_arb.sby bmc`, 32 clocks), which
+  `make formal` does not run, and cannot show at 24 IDs.
