@@ -393,11 +393,12 @@ a survivor that a later test kills names that test.
      - 2
      - 1
 
-These are the counts that ``make mutants`` printed on the current RTL with
-``TSH_MUTANT_JOBS=2``, in 37 minutes on a machine shared with other builds.
-Every named test passed without a mutant, the three
-proofs closed and every result matched the table, so the target passed with
-mutant 32 listed as survived.
+These are the counts that ``make mutants`` printed for the whole table on
+the current RTL with ``TSH_MUTANT_JOBS=2``, in 6 minutes on a machine shared
+with other builds (a load average of about 6 on 8 cores). An earlier whole
+run of rows 1 to 35 took 37 minutes under a heavier load. Every named test
+passed without a mutant, the three proofs closed and every result matched
+the table, so the target passed with mutant 32 listed as survived.
 
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
