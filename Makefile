@@ -51,6 +51,7 @@ formal:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/prove tsh_axi_arb.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/bmc tsh_axi_arb.sby bmc
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_prove tsh_stats.sby prove
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_cover tsh_stats.sby cover
 	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/lane_prove tsh_filter_lane.sby prove

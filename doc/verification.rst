@@ -697,7 +697,9 @@ undecided fails the target.
      - IDs are taken from the pool and returned once, and every R beat reaches
        the client that took its ID with the tag of that request. The proof
        also passes with the longer cache read bursts merged, which leave the
-       arbiter unchanged.
+       arbiter unchanged. The ``bmc`` task checks the same
+       properties from reset for 32 clocks with abc bmc3, which reaches a
+       full pool within the bound.
    * - ``tsh_axi_wr_arb``
      - ``tsh_axi_wr_arb``, order queue of 4 bursts
      - PDR
@@ -2203,7 +2205,7 @@ Not verified yet
   proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. Of
-  the 35 mutants, 29 are killed, 3 proved equivalent and 2 waived, and
+  the 38 mutants, 32 are killed, 3 proved equivalent and 2 waived, and
   mutant 32 survives (see Test mutants, section Survivors). There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does
   not exist yet.
