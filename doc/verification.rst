@@ -1095,11 +1095,11 @@ in one run of ``make formal`` on a machine shared with other builds.
      - 18 s
    * - All of ``make formal``
      - Passed
-     - 6 min 22 s
+     - 8 min 41 s
 
-The ``tsh_cache_tags`` tasks were timed in a later run on a more heavily
-loaded machine, in which every proof passed, ``tsh_linebuf.sby prove`` took
-457 s and the whole target 15 min 1 s.
+The task times are those of separate runs on a loaded machine. One run of
+the whole target with every harness above, except the arbiter's ``bmc``
+task (about 5 s), passed in 8 min 41 s at a load average of about 12.
 
 Not proved
 ~~~~~~~~~~
