@@ -59,7 +59,8 @@ Ports
      - Clock and synchronous reset, active low
    * - ``window``
      - ``tsh_window_if.correlation``
-     - Window-row events and short-frame ends from the ingress
+     - Window-row events and short-frame ends from the ingress, and
+       ``retire`` back to it when an event leaves the queue
    * - ``ctx``
      - ``tsh_ctx_if.unit``
      - Frame contexts, read when an event arrives
@@ -84,7 +85,7 @@ Ports
 Window jobs
 -----------
 
-An event enters a four-entry queue together with the fields of its frame
+An event enters a six-entry queue together with the fields of its frame
 context (RESTART, PEAK_FRAC and the DEC, SPEC read and SPEC write bases),
 because the context may retire before the frame's last window is done. The
 scheduler turns a window-row event into one job per window, left to right,
@@ -93,6 +94,23 @@ A job carries the tag, the window row and column, whether the window is
 correlated (the frame is not restarted), the table bank and the error-mark
 parity of its frame. Bank and parity flip with every new tag. A
 ``frame_end`` event only takes part in that change of frame.
+
+An event leaves the queue when the last job of its row is dispatched, or as
+soon as a ``frame_end`` event may take part in its change of frame, and
+``window.retire`` pulses in the next clock. The ingress counts the events it
+has started and not yet seen retire, and holds its input off before the
+queue can fill (see the section "Correlation hold-off" of the ingress
+document). The queue therefore never
+holds more than four events, and no event is ever overwritten.
+
+The first job of a new frame, or the ``frame_end`` event of a frame that has
+no window, is dispatched only when no job is in flight, that is, when the
+fit has taken the last job of the frames before. The frame two back used the
+same table bank and error-mark parity, so its late table writes would
+otherwise be dropped, and with one-window frames the new frame's DEC reads
+could overwrite the mark that the frame before still has to read at its fit.
+The wait costs nothing at the 1080p480 raster, where the last window of a
+frame is done about 100 lines before the next frame's first row event.
 
 .. list-table::
    :header-rows: 1
@@ -245,12 +263,14 @@ Requests that meet
      - Outcome
    * - A request for a window in the clock its entry is written
      - Not ready. The next request sees the entry.
-   * - Frame *N* + 2 claims its bank while a window of frame *N* is still
-       waiting for its fit
-     - The late entry is dropped and frame *N* + 1 sees that window not
-       ready. This needs frames of one or two windows arriving faster than
-       the engine, which the 128-line minimum height makes all but
-       impossible.
+   * - The first job of frame *N* + 2 is ready while a window of frame *N*
+       is still waiting for its fit
+     - The job waits until the fit has written that window, so the entry is
+       kept and frame *N* + 1 sees it
+   * - The ``frame_end`` event of frame *N* + 2, which has no window, while
+       the matcher of frame *N* + 1 still asks for the peaks of frame *N*
+     - The bank is emptied for frame *N* + 2 once no job is in flight, and
+       the later requests of frame *N* + 1 find their windows not ready
    * - A SPEC write error arrives for a window whose mark was just cleared
      - The mark is set, because the clear of a window always precedes its
        write-out
@@ -263,6 +283,18 @@ windows takes about 66,000 clocks against the 75,900 clocks of 128 lines at
 the 1080p480 raster. The DEC and SPEC reads of a window need two IDs each at
 most, and with the two IDs reserved for the other class they are spread over
 more of the window time without slowing the engine much.
+
+The engine's rate does not depend on the frame width. A window column covers
+128 pixels, so at the 1080p480 ratio of line time to width (592.6 clocks for
+1,920 pixels) a window row brings 128 × 592.6 / 15 = 5,057 clocks of input
+for each window, against at most about 4,470 clocks of engine time (``make
+test``, test ``fft_busy``). A restarted frame costs the same, because its
+product is cleared rather than skipped. An input without blanking is faster
+than the engine. A 1920 × 1080 frame at one beat a clock lasts 518,400
+clocks against 120 × 4,472 = 536,640 clocks of windows, and a 1920 × 256
+frame lasts 122,880 clocks against 131,600 to 134,200. The backlog then grows
+with every frame until the ingress holds the input off, and from then on
+the input runs at the rate of the engine.
 
 The unit keeps working after the frame has left the block. A window row
 event arrives once the DEC writes of the row have their responses, which for
@@ -309,8 +341,14 @@ Checker
    * - Property
      - Assertion
    * - Window events
-     - ``row_ready`` and ``frame_end`` never coincide, and a window row has
-       1 to 32 columns
+     - ``row_ready`` and ``frame_end`` never coincide, a window row has 1 to
+       32 columns, the event queue is never pushed while full and
+       ``retire`` pulses exactly in the clock after an event leaves it
+   * - Frame change
+     - The first job of a frame and the ``frame_end`` event of a frame
+       without windows are dispatched only with no job in flight, so a
+       table bank or mark parity is never reused while a job of its
+       previous frame is in flight
    * - Reads and writes
      - Every DEC read, SPEC read and SPEC write lies inside the window of
        its job, with its burst length, and crosses no 4 KiB boundary

@@ -51,7 +51,8 @@ Ports
      - Decimated luma writes towards the AXI arbiter
    * - ``window``
      - ``tsh_window_if.ingress``
-     - Window-row events towards the correlation unit
+     - Window-row events towards the correlation unit, and ``retire`` from
+       it when an event has left its queue
    * - ``events``
      - out, ``events_t``
      - ``short_line``, ``long_line``, ``short_frame`` and ``long_frame``
@@ -298,7 +299,8 @@ and one frame end for each frame context, so it cannot fill before the
 sample queue does.
 
 Room is registered and falls once more than 126 beats are queued (RAM, read
-in flight and stage). The margin of two covers the beat that can still leave
+in flight and stage), or while the correlation is owed three events (see
+Correlation hold-off). The margin of two covers the beat that can still leave
 the decimator after the framer sees room fall. While room is low the framer
 emits no beat. No sample is dropped, and the hold-off lowers
 ``s_axis_tready`` like any other stall.
@@ -323,6 +325,74 @@ writer read each block column as soon as it is final, and a stall of 4,520
 clocks is now absorbed as well. A longer stall holds the input off until
 the line buffer has a free slot again. The queue held at most 90 beats
 in the stalls measured, up to 9,560 clocks long, so room stayed high.
+
+Correlation hold-off
+--------------------
+
+The correlation unit takes window events without a handshake, into a queue
+of six entries, and keeps each row event until the last window of the row is
+dispatched to the FFT engine. The DEC writer therefore counts the events it
+owes the correlation. The count goes up when a burst that ends a window row,
+or the end of a short frame, enters the burst queue, and down with every
+``window.retire`` pulse. Bursts and frame ends that wait in the burst queue,
+writes without a response, the row-event queue and the ``window`` pulse
+itself are all inside the count. Room is low in every clock in which three
+or more events are owed. The room register is loaded from the next value of
+the count, so it follows the count without a clock of delay, and
+``s_axis_tready`` still comes from registers only.
+
+While room is low the framer emits nothing, so the hold-off stops padding and
+the start of a frame as well as the input. Frames with EN clear are held
+too. An event can still appear only from a beat that was emitted before the
+hold, because a burst or a frame end enters the burst queue exactly three
+clocks after the beat that decides it (the decimator's three stages, or the
+framer's end register and the writer's two delay clocks). Any 32 consecutive
+emitted beats decide at most two events, the last row of a frame and the end
+of that frame, because window rows are 128 lines apart and a frame always has
+a line of at least 32 beats before it can end. At most two events are owed
+when the last beat is emitted, so at most four are ever owed, and the
+correlation's queue of six is never full. The count and the bound do not
+depend on the number of window columns, so they hold for every
+``MAX_LINE_WIDTH`` from 640 to 4096.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Events owed at most
+     - Held off
+   * - 1080p480 raster, within a frame
+     - 1
+     - never
+   * - 1080p480 raster, at the start of a frame
+     - 1
+     - never
+   * - 640-pixel frames at the 1080p480 ratio
+     - 1
+     - never
+   * - A frame cut short at the raster timing
+     - 2, its last row and its end
+     - never
+   * - Input faster than the engine (no blanking, any size)
+     - 4
+     - yes, until the oldest row event retires
+
+At the raster a row event is retired when the last of its 15 windows is
+dispatched, at most 14 window times (62,600 clocks) plus the write latency of
+the row after its last burst enters the queue, while the next row's last
+burst comes 75,852 clocks later. The last row of a frame (its last burst at
+line 1023) is retired about 110 lines later, and the next frame's first row
+follows 229 lines after it. At 640 pixels a row has five windows, retired
+within about 18,000 clocks against 25,284 clocks of input a row. A restarted
+frame has the same events and costs the engine the same time. The engine may
+therefore fall more than one window row behind the raster before the input
+is held, and at any input rate the correlation stays within three window
+rows of the input.
+
+No queue depth alone is enough, because an input without blanking gains
+about 18,240 clocks on the engine with every 1080-line frame for as long as
+it runs. The hold-off is therefore the mechanism, and the queue depth only
+has to cover its bound.
 
 Checker
 -------
@@ -363,5 +433,8 @@ bound to the flip-flop queues as well.
    * - Responses
      - The response count never passes the address count, and
        ``row_ready`` and ``dec_write_error`` follow a response
+   * - Owed events
+     - The count never passes four, never goes below zero, room is low
+       whenever three or more events are owed, and no beat is emitted then
    * - Events
      - Only the four input events are driven, each for one clock

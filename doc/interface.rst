@@ -292,6 +292,22 @@ lost, the hold-off sets no ERROR bit, and the output is the same as at any
 other rate. Frames wider than 1920 pixels have the same budget per block but
 their rate has not been measured.
 
+The correlation sets a rate of its own. The FFT engine takes up to about
+4,470 clocks a window (``make test``, test ``fft_busy``), and at the line
+period and blanking above a window row brings 5,057 clocks of input for each
+of its windows, whatever the width. An input faster than the engine, such as
+1920 × 1080 frames at one beat a clock without blanking (518,400 clocks a
+frame against 536,640 clocks of windows) or back-to-back frames of 256 lines
+(122,880 clocks against about 131,600), is held off with ``s_axis_tready``
+low once three window events are waiting for the correlation, in mid-frame
+if need be, until the oldest window row has been handed to the engine. An
+event is a window row whose decimated luma has been written, or the end of a
+short frame with EN set. From then on the input runs at the rate of the
+engine. Every window of every frame is correlated, the hold-off sets no
+ERROR bit, and this holds for every ``MAX_LINE_WIDTH`` from 640 to 4096. At
+the 1080p480 raster, and at 640 pixels with the blanking above, no more than
+one event waits, so the input is never held off by the correlation.
+
 The rule above does not cover the peaks. The last window row of a frame is
 correlated after the frame ends, and it is asked for again only by the
 blocks of that window row in the next frame. In a frame of one window row
@@ -299,7 +315,10 @@ blocks of that window row in the next frame. In a frame of one window row
 when the blanking and the next frame's first seven lines last longer than
 the correlation of the row, about 4,400 clocks per window (see Memory
 traffic). A frame that follows sooner finds its windows late and sets
-PEAK_LATE, as the rules of Correlation peaks give.
+PEAK_LATE, as the rules of Correlation peaks give. The same holds for an
+input held off by the correlation. The correlation then runs up to three
+window rows behind the input, so a frame of few window rows (about five or
+fewer, HEIGHT below 768) can find windows of the frame before late.
 
 Pass-through arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
