@@ -95,22 +95,39 @@ correlated (the frame is not restarted), the table bank and the error-mark
 parity of its frame. Bank and parity flip with every new tag. A
 ``frame_end`` event only takes part in that change of frame.
 
-An event leaves the queue when the last job of its row is dispatched, or as
-soon as a ``frame_end`` event may take part in its change of frame, and
-``window.retire`` pulses in the next clock. The ingress counts the events it
-has started and not yet seen retire, and holds its input off before the
-queue can fill (see the section "Correlation hold-off" of the ingress
-document). The queue therefore never
-holds more than four events, and no event is ever overwritten.
+An event leaves the queue when the last job of its row is dispatched. A
+``frame_end`` event leaves in the clock in which it reaches the head when its
+frame already has a dispatched job, and otherwise at the change of frame
+described below. Events are retired in the order in which they arrived, at
+most one a clock, and ``window.retire`` pulses once for each: a row event
+once the DEC reads of its last window have ended, a ``frame_end`` event once
+it has left the queue, and neither before every earlier event has retired.
+The ingress counts the events it has started and not yet seen retire, and
+holds its input off before the queue can fill (see the section "Correlation
+hold-off" of the ingress document). The queue therefore never holds more
+than four events, and no event is ever overwritten.
 
-The first job of a new frame, or the ``frame_end`` event of a frame that has
-no window, is dispatched only when no job is in flight, that is, when the
-fit has taken the last job of the frames before. The frame two back used the
-same table bank and error-mark parity, so its late table writes would
-otherwise be dropped, and with one-window frames the new frame's DEC reads
-could overwrite the mark that the frame before still has to read at its fit.
-The wait costs nothing at the 1080p480 raster, where the last window of a
-frame is done about 100 lines before the next frame's first row event.
+Bank and parity flip once for every frame that the scheduler starts, at its
+first job or at the ``frame_end`` event of a frame without a window, whatever
+the tag. A job is in flight from its dispatch until its fit has written the
+table. The change of frame waits until all of the following hold:
+
+* No job of the frame two back is in flight. That frame used the same bank,
+  and the claim would drop its late table writes.
+* If the frame before had exactly one job, that job is no longer in flight.
+  The new frame's DEC reads set the marks of the parity that the fit of that
+  job still has to read.
+* The write-out queue is empty and every SPEC write has its response. The
+  new frame's SPEC loads read the spectra of the frame before, and AXI does
+  not order a read after a write without its response.
+
+The write-out of a window ends soon after its product, while the engine still
+has both inverse passes of that window to run, so the last condition delays
+the first DEC reads of a frame by little. The first two only bind after a
+frame of at most one window, whose successor then waits for the whole
+latency of that window. Frames of one window therefore run below the engine
+rate. At the 1080p480 raster the last window of a frame is done about 100
+lines before the next frame's first row event, and no condition binds.
 
 .. list-table::
    :header-rows: 1
@@ -263,14 +280,22 @@ Requests that meet
      - Outcome
    * - A request for a window in the clock its entry is written
      - Not ready. The next request sees the entry.
-   * - The first job of frame *N* + 2 is ready while a window of frame *N*
-       is still waiting for its fit
-     - The job waits until the fit has written that window, so the entry is
-       kept and frame *N* + 1 sees it
+   * - Frame *N* + 1 sends no event (EN clear), and frame *N* + 2 follows
+       frame *N*
+     - Frame *N* + 2 takes the bank and parity that frame *N* did not use,
+       and its first job waits for no job of frame *N*
    * - The ``frame_end`` event of frame *N* + 2, which has no window, while
        the matcher of frame *N* + 1 still asks for the peaks of frame *N*
-     - The bank is emptied for frame *N* + 2 once no job is in flight, and
-       the later requests of frame *N* + 1 find their windows not ready
+     - The bank is emptied for frame *N* + 2 at its change of frame, and the
+       later requests of frame *N* + 1 find their windows not ready
+   * - The ``frame_end`` event of a frame that has a dispatched job reaches
+       the head
+     - It leaves the queue and retires in that clock, or as soon as the
+       events before it have retired
+   * - The SPEC load of window *w* of a frame while the write of window *w*
+       of the frame before waits for its response
+     - Cannot occur. The frame's first job waits for every SPEC write
+       response of the frames before.
    * - A SPEC write error arrives for a window whose mark was just cleared
      - The mark is set, because the clear of a window always precedes its
        write-out
@@ -278,7 +303,7 @@ Requests that meet
 Throughput
 ----------
 
-A window occupies the engine for about 4,400 clocks, so a window row of 15
+A window occupies the engine for 4,387 to 4,472 clocks, so a window row of 15
 windows takes about 66,000 clocks against the 75,900 clocks of 128 lines at
 the 1080p480 raster. The DEC and SPEC reads of a window need two IDs each at
 most, and with the two IDs reserved for the other class they are spread over
@@ -287,14 +312,15 @@ more of the window time without slowing the engine much.
 The engine's rate does not depend on the frame width. A window column covers
 128 pixels, so at the 1080p480 ratio of line time to width (592.6 clocks for
 1,920 pixels) a window row brings 128 × 592.6 / 15 = 5,057 clocks of input
-for each window, against at most about 4,470 clocks of engine time (``make
-test``, test ``fft_busy``). A restarted frame costs the same, because its
-product is cleared rather than skipped. An input without blanking is faster
-than the engine. A 1920 × 1080 frame at one beat a clock lasts 518,400
-clocks against 120 × 4,472 = 536,640 clocks of windows, and a 1920 × 256
-frame lasts 122,880 clocks against 131,600 to 134,200. The backlog then grows
-with every frame until the ingress holds the input off, and from then on
-the input runs at the rate of the engine.
+for each window. The engine takes 4,387 to 4,472 clocks a window when windows
+follow each other, which is 80.5% of the 1080p480 frame (``make test``, test
+``fft_busy``). A restarted frame costs the same, because its product is
+cleared rather than skipped. An input without blanking is faster than the
+engine. A 1920 × 1080 frame at one beat a clock lasts 518,400 clocks against
+526,440 to 536,640 clocks of windows, and a 1920 × 256 frame lasts 122,880
+clocks against 131,610 to 134,160. The backlog then grows with every frame
+until the ingress holds the input off, and from then on the input runs at
+the rate of the engine.
 
 The unit keeps working after the frame has left the block. A window row
 event arrives once the DEC writes of the row have their responses, which for
@@ -342,13 +368,14 @@ Checker
      - Assertion
    * - Window events
      - ``row_ready`` and ``frame_end`` never coincide, a window row has 1 to
-       32 columns, the event queue is never pushed while full and
-       ``retire`` pulses exactly in the clock after an event leaves it
+       32 columns, the event queue is never pushed while full, at most one
+       event retires a clock, and the events taken less those retired equal
+       the events queued or waiting to retire
    * - Frame change
-     - The first job of a frame and the ``frame_end`` event of a frame
-       without windows are dispatched only with no job in flight, so a
-       table bank or mark parity is never reused while a job of its
-       previous frame is in flight
+     - A claim and the first job of a frame come only with no job of the
+       claimed bank in flight, with the write-out queue empty and no SPEC
+       write without its response, and every table write is owned by its
+       bank
    * - Reads and writes
      - Every DEC read, SPEC read and SPEC write lies inside the window of
        its job, with its burst length, and crosses no 4 KiB boundary

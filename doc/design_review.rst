@@ -444,3 +444,82 @@ the design.
      - ``narrow`` seeds 70, 71 and 79, ten searched frames at 640 pixels
        with the input never held off, and runs below it with every pixel
        checked and no ERROR bit.
+
+Correlation flow control
+------------------------
+
+The change that bounds the correlation's backlog and holds the input off
+before its event queue can fill was reviewed in the same way, and every row
+below was fixed in the specification before its RTL was written. The
+covering runs are those of the ingress and correlation checkers in the
+top-level tests named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1920 × 128 or 128 × 128 frames back to back. With one window row a
+       frame, three owed events allow frame *k* to write its decimated luma
+       into the DEC slot of frame *k* − 2, whose windows the correlation has
+       not read yet.
+     - high
+     - A row event retires when the DEC reads of its last window end, the
+       ingress keeps the owed events of each DEC slot apart, and a start of
+       frame waits while the slot it will write owes an event.
+     - ``short_frames``, ``narrow`` seed 79 and the back-to-back test of
+       the correlation backlog, with the slot assertion of the ingress
+       checker
+   * - 128 × 128 frames back to back with SPEC writes stalled for 2,000
+       clocks. The fit of frame *N* ends first, the next frame's only job is
+       dispatched and its SPEC load reads the window that frame *N* is still
+       writing.
+     - high
+     - The change of frame also waits for an empty write-out queue and for
+       every SPEC write response.
+     - Frame change assertion of the correlation checker in ``narrow`` seed
+       79 and ``write_stall``
+   * - Waiting for every fit at each change of frame drains the engine, so
+       one-window frames take about 1,200 clocks more than the stated
+       engine rate.
+     - medium
+     - The wait is narrowed to what each hazard needs, the frame two back
+       for the bank and a one-job frame before for the marks, and the rate
+       of one-window frames is stated as below the engine rate.
+     - ``narrow`` seeds 70, 71 and 79
+   * - A frame cut in mid window row. When its ``frame_end`` event leaves
+       the queue was open to three readings with different retire times.
+     - medium
+     - It leaves in the clock in which it reaches the head when its frame
+       has a dispatched job, and a row of Requests that meet says so.
+     - ``truncated_long``
+   * - Frame *N* + 1 with EN clear between two frames with EN set. The
+       bank that frame *N* + 2 takes was given three ways.
+     - medium
+     - Bank and parity flip once for every frame the scheduler starts,
+       whatever the tag.
+     - ``en_clear``
+   * - A one-window row event and the ``frame_end`` of its frame leaving
+       in one clock would give one retire for two events, and the count
+       would stay high until the input stopped for good.
+     - low
+     - Events retire in order, at most one a clock, and the checker
+       compares the events taken less those retired with the events still
+       held.
+     - Event assertions of the correlation checker in every top-level test
+   * - The bound of four owed events rested on a premise about 32 beats
+       that was not tied to the format.
+     - low
+     - The argument is made over the last four beats emitted, with every
+       line at least 32 beats (WIDTH of 128 or more).
+     - Owed-event assertions of the ingress checker
+   * - The release point, the engine time per window and the lag behind the
+       input were given differently in different places.
+     - low
+     - One release point (the end of the last DEC reads), one range of
+       4,387 to 4,472 clocks a window, and a lag of four window rows and
+       three windows.
+     - None needed

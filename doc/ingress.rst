@@ -330,29 +330,41 @@ Correlation hold-off
 --------------------
 
 The correlation unit takes window events without a handshake, into a queue
-of six entries, and keeps each row event until the last window of the row is
-dispatched to the FFT engine. The DEC writer therefore counts the events it
-owes the correlation. The count goes up when a burst that ends a window row,
-or the end of a short frame, enters the burst queue, and down with every
-``window.retire`` pulse. Bursts and frame ends that wait in the burst queue,
-writes without a response, the row-event queue and the ``window`` pulse
-itself are all inside the count. Room is low in every clock in which three
-or more events are owed. The room register is loaded from the next value of
-the count, so it follows the count without a clock of delay, and
-``s_axis_tready`` still comes from registers only.
+of six entries, and reads the DEC slot of a window row only after its event.
+The DEC writer therefore counts the events it owes the correlation, for each
+of the two DEC slots. A slot bit is kept for every context tag, taken at the
+start of each frame from a parity that inverts at every start with EN set,
+as the slot parity of control does. A count goes up when a burst that ends a
+window row, or the end of a short frame, enters the burst queue, and down
+with every ``window.retire`` pulse. Retires come in the order of the events,
+so the slot of each is taken from a small queue filled as the events start.
+Bursts and frame ends that wait in the burst queue, writes without a
+response, the row-event queue and the ``window`` pulse itself are all inside
+the counts. Two rules hold the input off:
 
-While room is low the framer emits nothing, so the hold-off stops padding and
-the start of a frame as well as the input. Frames with EN clear are held
-too. An event can still appear only from a beat that was emitted before the
-hold, because a burst or a frame end enters the burst queue exactly three
-clocks after the beat that decides it (the decimator's three stages, or the
-framer's end register and the writer's two delay clocks). Any 32 consecutive
-emitted beats decide at most two events, the last row of a frame and the end
-of that frame, because window rows are 128 lines apart and a frame always has
-a line of at least 32 beats before it can end. At most two events are owed
-when the last beat is emitted, so at most four are ever owed, and the
-correlation's queue of six is never full. The count and the bound do not
-depend on the number of window columns, so they hold for every
+* Room is low in every clock in which three or more events are owed in the
+  two slots together. While room is low the framer emits nothing, so the
+  hold-off stops padding and the start of a frame as well as the input.
+* A start of frame is held while the slot that the next frame with EN set
+  will write still owes an event. Those events belong to the frame before
+  the previous one, whose window rows the correlation has not read yet.
+
+Both registers are loaded from the next values of the counts, so they follow
+the counts without a clock of delay, and ``s_axis_tready`` still comes from
+registers only. Frames with EN clear are held too.
+
+An event decided by a beat enters the burst queue exactly three clocks after
+that beat (the decimator's three stages, or the framer's end register and the
+writer's two delay clocks). Once the framer stops emitting, events can still
+come from the last four beats emitted and from a start of frame that reaches
+the port while the input is held, which ends the current frame at once. That
+is at most two events: the window row ended by one of those beats and the end
+of the frame, either the one the last start ended or the current one. Every
+line has at least 32 beats and a frame ends only at a line boundary, and
+window rows are 128 lines apart, so four beats cannot decide more. At most
+two events are owed when the last beat is emitted, so at most four are ever
+owed, and the correlation's queue of six is never full. The counts and the
+bound do not depend on the number of window columns, so they hold for every
 ``MAX_LINE_WIDTH`` from 640 to 4096.
 
 .. list-table::
@@ -365,7 +377,7 @@ depend on the number of window columns, so they hold for every
      - 1
      - never
    * - 1080p480 raster, at the start of a frame
-     - 1
+     - 1, of the other slot
      - never
    * - 640-pixel frames at the 1080p480 ratio
      - 1
@@ -375,23 +387,23 @@ depend on the number of window columns, so they hold for every
      - never
    * - Input faster than the engine (no blanking, any size)
      - 4
-     - yes, until the oldest row event retires
+     - yes, until the oldest row event retires, and at a start until the
+       slot is free
 
-At the raster a row event is retired when the last of its 15 windows is
-dispatched, at most 14 window times (62,600 clocks) plus the write latency of
-the row after its last burst enters the queue, while the next row's last
-burst comes 75,852 clocks later. The last row of a frame (its last burst at
-line 1023) is retired about 110 lines later, and the next frame's first row
-follows 229 lines after it. At 640 pixels a row has five windows, retired
-within about 18,000 clocks against 25,284 clocks of input a row. A restarted
-frame has the same events and costs the engine the same time. The engine may
-therefore fall more than one window row behind the raster before the input
-is held, and at any input rate the correlation stays within three window
-rows of the input.
+At the raster the DEC reads of a row's last window end at most 15 window
+times (67,080 clocks) plus the write latency of the row after its last burst
+enters the queue, while the next row's last burst comes 75,852 clocks later.
+The last row of a frame (its last burst at line 1023) retires about 115 lines
+later, and the next frame's first row follows 229 lines after it. The slot of
+a new frame last owed an event in the frame before the previous one. At 640
+pixels a row has five windows, which retire within about 23,400 clocks
+against 25,284 clocks of input a row. A restarted frame has the same events
+and costs the engine the same time. At any input rate the correlation stays
+within four window rows and three windows of the input.
 
 No queue depth alone is enough, because an input without blanking gains
-about 18,240 clocks on the engine with every 1080-line frame for as long as
-it runs. The hold-off is therefore the mechanism, and the queue depth only
+8,000 to 18,200 clocks on the engine with every 1080-line frame for as long
+as it runs. The hold-off is therefore the mechanism, and the queue depth only
 has to cover its bound.
 
 Checker
@@ -434,7 +446,8 @@ bound to the flip-flop queues as well.
      - The response count never passes the address count, and
        ``row_ready`` and ``dec_write_error`` follow a response
    * - Owed events
-     - The count never passes four, never goes below zero, room is low
-       whenever three or more events are owed, and no beat is emitted then
+     - The counts never pass four together and never go below zero, room is
+       low whenever three or more events are owed, no beat is emitted then,
+       and no start is taken while the slot of the next frame owes an event
    * - Events
      - Only the four input events are driven, each for one clock

@@ -292,18 +292,21 @@ lost, the hold-off sets no ERROR bit, and the output is the same as at any
 other rate. Frames wider than 1920 pixels have the same budget per block but
 their rate has not been measured.
 
-The correlation sets a rate of its own. The FFT engine takes up to about
-4,470 clocks a window (``make test``, test ``fft_busy``), and at the line
-period and blanking above a window row brings 5,057 clocks of input for each
-of its windows, whatever the width. An input faster than the engine, such as
-1920 × 1080 frames at one beat a clock without blanking (518,400 clocks a
-frame against 536,640 clocks of windows) or back-to-back frames of 256 lines
-(122,880 clocks against about 131,600), is held off with ``s_axis_tready``
-low once three window events are waiting for the correlation, in mid-frame
-if need be, until the oldest window row has been handed to the engine. An
-event is a window row whose decimated luma has been written, or the end of a
-short frame with EN set. From then on the input runs at the rate of the
-engine. Every window of every frame is correlated, the hold-off sets no
+The correlation sets a rate of its own. The FFT engine takes 4,387 to 4,472
+clocks a window (``make test``, test ``fft_busy``), and at the line period
+and blanking above a window row brings 5,057 clocks of input for each of its
+windows, whatever the width. An input faster than the engine, such as 1920 ×
+1080 frames at one beat a clock without blanking (518,400 clocks a frame
+against 526,440 to 536,640 clocks of windows) or back-to-back frames of 256
+lines (122,880 clocks against 131,610 to 134,160), is held off with
+``s_axis_tready`` low once three window events are waiting for the
+correlation, in mid-frame if need be, until the DEC reads of the oldest
+window row have ended. An event is a window row whose decimated luma has been
+written, or the end of a short frame with EN set. A start of frame is also
+held while the DEC slot that it will write still holds a window row that the
+correlation has not read. From then on the input runs at the rate of the
+engine, and frames of one window somewhat below it. Every window of every
+frame is correlated against its own decimated luma, the hold-off sets no
 ERROR bit, and this holds for every ``MAX_LINE_WIDTH`` from 640 to 4096. At
 the 1080p480 raster, and at 640 pixels with the blanking above, no more than
 one event waits, so the input is never held off by the correlation.
@@ -316,7 +319,7 @@ when the blanking and the next frame's first seven lines last longer than
 the correlation of the row, about 4,400 clocks per window (see Memory
 traffic). A frame that follows sooner finds its windows late and sets
 PEAK_LATE, as the rules of Correlation peaks give. The same holds for an
-input held off by the correlation. The correlation then runs up to three
+input held off by the correlation. The correlation then runs up to four
 window rows behind the input, so a frame of few window rows (about five or
 fewer, HEIGHT below 768) can find windows of the frame before late.
 
