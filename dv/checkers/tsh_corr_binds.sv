@@ -48,5 +48,16 @@ bind tsh_corr tsh_corr_chk u_corr_chk (
     .dec_error_full   (dec_error_full),
     .load_error_push  (load_job_done),
     .load_error_full  (load_error_full),
-    .events           (events)
+    .events           (events),
+    .event_push       (u_sched.event_push),
+    .event_full       (u_sched.event_full),
+    .event_count      (u_sched.event_count),
+    .retire_count     (u_sched.retire_count),
+    .retire           (window.retire),
+    .dispatch         (u_sched.dispatch),
+    .dispatch_bank    (u_sched.job_bank),
+    .fit_done         (result_job_done),
+    .fit_bank         (result_job.job.bank),
+    .write_empty      (u_sched.write_empty),
+    .b_valid          (spec_wr.b_valid)
 );

@@ -50,11 +50,24 @@ module tsh_corr_chk
     input logic                              dec_error_full,
     input logic                              load_error_push,
     input logic                              load_error_full,
-    input events_t                           events
+    input events_t                           events,
+    input logic                              event_push,
+    input logic                              event_full,
+    input logic      [                  2:0] event_count,
+    input logic      [                  2:0] retire_count,
+    input logic                              retire,
+    input logic                              dispatch,
+    input logic                              dispatch_bank,
+    input logic                              fit_done,
+    input logic                              fit_bank,
+    input logic                              write_empty,
+    input logic                              b_valid
 );
 
   localparam int unsigned WINDOWS = 2 ** WINDOW_INDEX_BITS;
   localparam int unsigned PAGE_BITS = 12;
+  localparam int unsigned EVENT_DEPTH = 6;
+  localparam int unsigned OWED_MAX = 4;
 
   default clocking @(posedge clk);
   endclocking
@@ -106,6 +119,58 @@ module tsh_corr_chk
       answer_ready_expected <= wanted_match && written[wanted_bank][req_window];
     end
   end
+
+  // events held, jobs in flight and SPEC writes open, counted again here
+  logic [3:0] held;
+  logic [2:0] flight[2];
+  logic [4:0] open_writes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      flight[0] <= '0;
+      flight[1] <= '0;
+      open_writes <= '0;
+    end else begin
+      held <= held + 4'(event_push) - 4'(retire);
+      for (int b = 0; b < 2; b++) begin
+        flight[b] <= flight[b] + 3'(dispatch && dispatch_bank == 1'(b)) -
+            3'(fit_done && fit_bank == 1'(b));
+      end
+      open_writes <= open_writes + 5'(aw_valid && aw_ready) - 5'(b_valid);
+    end
+  end
+
+  event_queue_room :
+  assert property (!(event_push && event_full))
+  else $error("window event pushed into a full queue");
+
+  events_held_match :
+  assert property (32'(held) == 32'(event_count) + 32'(retire_count) + 32'(retire))
+  else
+    $error(
+        "%0d events taken and not retired, %0d queued and %0d waiting to retire",
+        held,
+        event_count,
+        32'(retire_count) + 32'(retire)
+    );
+
+  events_within_bound :
+  assert property (32'(held) <= OWED_MAX)
+  else $error("%0d window events held", held);
+
+  claim_bank_idle :
+  assert property (claim |-> flight[claim_bank] == '0 && write_empty && open_writes == '0)
+  else
+    $error(
+        "table bank %0d claimed with %0d jobs of its frame in flight",
+        claim_bank,
+        flight[claim_bank]
+    );
+
+  table_write_owned :
+  assert property (table_write |-> table_owned)
+  else $error("table entry of window %0d dropped", table_window);
 
   // window events
   event_kinds :

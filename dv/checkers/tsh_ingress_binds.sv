@@ -40,7 +40,12 @@ bind tsh_ingress tsh_ingress_chk #(
     .row_last(window.last_row),
     .events(events),
     .dec_write_error(dec_write_error),
-    .input_active(input_active)
+    .input_active(input_active),
+    .beat_valid(beat_valid),
+    .beat_first(beat_first),
+    .owed_0(u_dec_writer.owed[0]),
+    .owed_1(u_dec_writer.owed[1]),
+    .next_slot(u_dec_writer.slot_parity)
 );
 
 bind tsh_dec_writer tsh_ingress_queue_chk #(
@@ -57,5 +62,13 @@ bind tsh_dec_writer tsh_ingress_queue_chk #(
     .stored      (stored),
     .read_pending(read_pending),
     .ram_read    (ram_read),
-    .room        (room)
+    .room        (room),
+    .start_room  (start_room),
+    .started     (started),
+    .started_slot(started_slot),
+    .retire      (window.retire),
+    .retired_slot(retired_slot),
+    .slot_parity (slot_parity),
+    .owed_0      (owed[0]),
+    .owed_1      (owed[1])
 );

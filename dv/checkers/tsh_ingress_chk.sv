@@ -42,7 +42,12 @@ module tsh_ingress_chk
     input logic                             row_last,
     input events_t                          events,
     input logic                             dec_write_error,
-    input logic                             input_active
+    input logic                             input_active,
+    input logic                             beat_valid,
+    input logic                             beat_first,
+    input logic       [                3:0] owed_0,
+    input logic       [                3:0] owed_1,
+    input logic                             next_slot
 );
 
   localparam int unsigned WORD_COUNT_BITS = LB_COL_BITS + 1;
@@ -131,6 +136,15 @@ module tsh_ingress_chk
       end
     end
   end
+
+  // correlation hold-off
+  no_beat_at_hold :
+  assert property (beat_valid |-> 32'(owed_0) + 32'(owed_1) < 3)
+  else $error("beat emitted with %0d events owed", 32'(owed_0) + 32'(owed_1));
+
+  no_start_into_owed_slot :
+  assert property (beat_first |-> (next_slot ? owed_1 : owed_0) == '0)
+  else $error("frame started into a DEC slot that still owes an event");
 
   // video input
   input_held :

@@ -15,10 +15,19 @@ module tsh_ingress_queue_chk
     input logic      [SAMPLE_COUNT_BITS-1:0] stored,
     input logic                              read_pending,
     input logic                              ram_read,
-    input logic                              room
+    input logic                              room,
+    input logic                              start_room,
+    input logic                              started,
+    input logic                              started_slot,
+    input logic                              retire,
+    input logic                              retired_slot,
+    input logic                              slot_parity,
+    input logic      [                  3:0] owed_0,
+    input logic      [                  3:0] owed_1
 );
 
   localparam int unsigned MODEL_DEPTH = SAMPLE_DEPTH + 4;
+  localparam int unsigned HOLD_EVENTS = 3;
   localparam int unsigned MODEL_COUNT_BITS = $clog2(MODEL_DEPTH + 1);
 
   default clocking @(posedge clk);
@@ -44,8 +53,44 @@ module tsh_ingress_queue_chk
   else $error("sample count %0d below the %0d beats in the RAM", sample_count, stored);
 
   room_follows_count :
-  assert property (##1 room == ($past(32'(sample_count)) <= SAMPLE_DEPTH - 2))
-  else $error("room disagrees with the sample count");
+  assert property (##1 room == ($past(
+      32'(sample_count)
+  ) <= SAMPLE_DEPTH - 2 && 32'(owed_0) + 32'(owed_1) < HOLD_EVENTS))
+  else $error("room disagrees with the sample count or the owed events");
+
+  // events owed to the correlation, counted again here
+  logic [3:0] model_owed[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_owed[0] <= '0;
+      model_owed[1] <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        model_owed[s] <= model_owed[s] + 4'(started && started_slot == 1'(s)) -
+            4'(retire && retired_slot == 1'(s));
+      end
+    end
+  end
+
+  owed_matches_model :
+  assert property (owed_0 == model_owed[0] && owed_1 == model_owed[1])
+  else
+    $error(
+        "owed events %0d and %0d, counted %0d and %0d", owed_0, owed_1, model_owed[0], model_owed[1]
+    );
+
+  owed_within_bound :
+  assert property (32'(owed_0) + 32'(owed_1) <= HOLD_EVENTS + 1)
+  else $error("%0d events owed to the correlation", 32'(owed_0) + 32'(owed_1));
+
+  retire_of_owed :
+  assert property (retire |-> (retired_slot ? owed_1 : owed_0) != '0)
+  else $error("retire for a slot that owes no event");
+
+  start_room_follows_slot :
+  assert property (start_room == ((slot_parity ? owed_1 : owed_0) == '0))
+  else $error("start room disagrees with the owed events of the next slot");
 
   // reference queue, so that every beat leaves once and in order
   logic      [MODEL_COUNT_BITS-1:0] model_count;
@@ -78,5 +123,11 @@ module tsh_ingress_queue_chk
 
   queue_at_room_limit :
   cover property (!room);
+
+  events_at_hold :
+  cover property (32'(owed_0) + 32'(owed_1) == HOLD_EVENTS);
+
+  start_held_for_slot :
+  cover property (!start_room);
 
 endmodule

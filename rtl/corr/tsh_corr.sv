@@ -19,6 +19,7 @@ module tsh_corr
   localparam int unsigned MAX_COLUMNS = MAX_LINE_WIDTH / WINDOW_PIXELS;
   localparam int unsigned MAX_WINDOWS = (2 ** WINDOW_ROW_BITS) * MAX_COLUMNS;
   localparam int unsigned ERROR_DEPTH = 4;
+  localparam int unsigned OPEN_WRITE_BITS = 4;
 
   corr_read_job_t                               dec_job;
   logic                                         dec_job_valid;
@@ -71,6 +72,8 @@ module tsh_corr
   logic                                         load_error_head;
   logic                                         previous_bad;
   logic             [          MAX_WINDOWS-1:0] bad                     [2];
+  logic             [      OPEN_WRITE_BITS-1:0] open_writes;
+  logic                                         spec_write_idle;
 
   // queue flags, and the job fields that the table does not need
   // verilator lint_off UNUSEDSIGNAL
@@ -112,8 +115,22 @@ module tsh_corr
       .result_job_done  (result_job_done),
       .claim            (claim),
       .claim_bank       (claim_bank),
-      .claim_tag        (claim_tag)
+      .claim_tag        (claim_tag),
+      .spec_write_idle  (spec_write_idle)
   );
+
+  // SPEC writes without their response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_writes <= '0;
+    end else if (spec_wr.aw_valid && spec_wr.aw_ready && !spec_wr.b_valid) begin
+      open_writes <= open_writes + 1'b1;
+    end else if (!(spec_wr.aw_valid && spec_wr.aw_ready) && spec_wr.b_valid) begin
+      open_writes <= open_writes - 1'b1;
+    end
+  end
+
+  assign spec_write_idle = open_writes == '0;
 
   // decimated samples into the engine
   tsh_corr_dec u_dec (

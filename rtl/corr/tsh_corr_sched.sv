@@ -23,12 +23,15 @@ module tsh_corr_sched
     input  logic                     result_job_done,
     output logic                     claim,
     output logic                     claim_bank,
-    output ctx_tag_t                 claim_tag
+    output ctx_tag_t                 claim_tag,
+    input  logic                     spec_write_idle
 );
 
-  localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned EVENT_DEPTH = 6;
   localparam int unsigned STAGE_DEPTH = 2;
   localparam int unsigned RESULT_DEPTH = 3;
+  localparam int unsigned FLIGHT_BITS = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned READ_BITS = $clog2(EVENT_DEPTH + 1);
 
   typedef struct packed {
     logic                         end_only;
@@ -69,6 +72,16 @@ module tsh_corr_sched
   logic                                       product_empty;
   logic                                       write_empty;
   logic                                       result_empty;
+  logic                                       change_ok;
+  logic                                       frame_single;
+  logic          [           FLIGHT_BITS-1:0] in_flight       [2];
+  logic                                       dec_last;
+  logic                                       row_read;
+  logic          [             READ_BITS-1:0] rows_read;
+  logic                                       retire_push;
+  logic                                       retire_end;
+  logic                                       retire_empty;
+  logic                                       retire_now;
 
   // only the flags are used from the stage queues
   // verilator lint_off UNUSEDSIGNAL
@@ -79,6 +92,11 @@ module tsh_corr_sched
   logic          [ $clog2(STAGE_DEPTH+1)-1:0] product_count;
   logic          [ $clog2(STAGE_DEPTH+1)-1:0] write_count;
   logic          [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  logic                                       dec_last_full;
+  logic                                       dec_last_empty;
+  logic          [ $clog2(STAGE_DEPTH+1)-1:0] dec_last_count;
+  logic                                       retire_full;
+  logic          [ $clog2(EVENT_DEPTH+1)-1:0] retire_count;
   logic                                       last_row_unused;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -116,12 +134,20 @@ module tsh_corr_sched
   assign job_bank = new_frame ? !frame_bank : frame_bank;
   assign job_parity = new_frame ? !frame_parity : frame_parity;
 
+  // A new frame waits for the frame two back to leave its bank, for the fit of
+  // a lone window before it, whose marks the new frame's DEC reads would set,
+  // and for every SPEC write that its loads may read back.
+  assign change_ok = in_flight[job_bank] == '0 &&
+      !(frame_single && in_flight[frame_bank] != '0) &&
+      write_empty && spec_write_idle;
+
   assign room = !dec_full && !load_full && !product_full && !write_full && !result_full;
   assign last_column = {1'b0, column} + 1'b1 == event_head.columns;
-  assign dispatch = !event_empty && !event_head.end_only && room;
-  assign event_pop = !event_empty && (event_head.end_only || (dispatch && last_column));
+  assign dispatch = !event_empty && !event_head.end_only && room && (!new_frame || change_ok);
+  assign event_pop = !event_empty &&
+      (event_head.end_only ? !new_frame || change_ok : dispatch && last_column);
 
-  assign claim = new_frame && (event_head.end_only || dispatch);
+  assign claim = new_frame && change_ok && (event_head.end_only || dispatch);
   assign claim_bank = job_bank;
   assign claim_tag = event_head.tag;
 
@@ -132,6 +158,7 @@ module tsh_corr_sched
       frame_tag <= '0;
       frame_bank <= 1'b1;
       frame_parity <= 1'b1;
+      frame_single <= 1'b0;
     end else begin
       if (dispatch) begin
         column <= last_column ? '0 : column + 1'b1;
@@ -141,7 +168,78 @@ module tsh_corr_sched
         frame_tag <= event_head.tag;
         frame_bank <= job_bank;
         frame_parity <= job_parity;
+        frame_single <= dispatch;
+      end else if (dispatch) begin
+        frame_single <= 1'b0;
       end
+    end
+  end
+
+  // jobs between dispatch and fit, for each bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight[0] <= '0;
+      in_flight[1] <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (dispatch && job_bank == 1'(b) && !(result_job_done && result_job.job.bank == 1'(b))) begin
+          in_flight[b] <= in_flight[b] + 1'b1;
+        end else if (!(dispatch && job_bank == 1'(b)) &&
+                     result_job_done && result_job.job.bank == 1'(b)) begin
+          in_flight[b] <= in_flight[b] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Events retire in order, one a clock. A row event waits for the DEC reads
+  // of its last window, because the ingress may write its slot again then.
+  tsh_fifo #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(1)
+  ) u_dec_last (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data(last_column),
+      .full     (dec_last_full),
+      .pop      (dec_job_done),
+      .pop_data (dec_last),
+      .empty    (dec_last_empty),
+      .count    (dec_last_count)
+  );
+
+  assign row_read = dec_job_done && dec_last;
+  assign retire_push = event_pop;
+
+  tsh_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH(1)
+  ) u_retires (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (retire_push),
+      .push_data(event_head.end_only),
+      .full     (retire_full),
+      .pop      (retire_now),
+      .pop_data (retire_end),
+      .empty    (retire_empty),
+      .count    (retire_count)
+  );
+
+  assign retire_now = !retire_empty && (retire_end || rows_read != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_read <= '0;
+      window.retire <= 1'b0;
+    end else begin
+      if (row_read && !(retire_now && !retire_end)) begin
+        rows_read <= rows_read + 1'b1;
+      end else if (!row_read && retire_now && !retire_end) begin
+        rows_read <= rows_read - 1'b1;
+      end
+      window.retire <= retire_now;
     end
   end
 

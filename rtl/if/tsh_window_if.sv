@@ -7,6 +7,7 @@ interface tsh_window_if;
   logic [WINDOW_ROW_BITS-1:0] row;
   logic [WINDOW_COUNT_BITS-1:0] columns;
   logic last_row;
+  logic retire;
 
   modport ingress(
       output row_ready,
@@ -14,7 +15,8 @@ interface tsh_window_if;
       output tag,
       output row,
       output columns,
-      output last_row
+      output last_row,
+      input retire
   );
   modport correlation(
       input row_ready,
@@ -22,6 +24,7 @@ interface tsh_window_if;
       input tag,
       input row,
       input columns,
-      input last_row
+      input last_row,
+      output retire
   );
 endinterface

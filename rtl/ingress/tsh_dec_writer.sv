@@ -17,7 +17,11 @@ module tsh_dec_writer
     input  logic                                         burst_last_row,
     input  logic                                         frame_end,
     input  ctx_tag_t                                     frame_end_tag,
+    input  logic                                         frame_start,
+    input  ctx_tag_t                                     frame_start_tag,
+    input  logic                                         frame_start_en,
     output logic                                         room,
+    output logic                                         start_room,
            tsh_axi_wr_if.client                          dec_wr,
            tsh_window_if.ingress                         window,
     output logic                                         write_error
@@ -37,6 +41,10 @@ module tsh_dec_writer
   localparam logic [SAMPLE_COUNT_BITS-1:0] ROOM_LIMIT = SAMPLE_COUNT_BITS'(SAMPLE_DEPTH - 2);
   localparam logic [SAMPLE_ADDR_BITS-1:0] LAST_SAMPLE = SAMPLE_ADDR_BITS'(SAMPLE_DEPTH - 1);
   localparam axi_len_t BURST_LEN = axi_len_t'(BURST_BEATS - 1);
+  localparam int unsigned HOLD_EVENTS = 3;
+  localparam int unsigned OWED_DEPTH = 8;
+  localparam int unsigned OWED_BITS = $clog2(OWED_DEPTH + 1);
+  localparam int unsigned SLOTS = 2;
 
   typedef logic [WRITE_COUNT_BITS-1:0] write_count_t;
 
@@ -104,6 +112,25 @@ module tsh_dec_writer
   logic                                 aw_fire;
   logic                                 w_fire;
   logic                                 w_done;
+
+  logic                                 started;
+  ctx_tag_t                             started_tag;
+  logic                                 started_slot;
+  logic                                 retired_slot;
+  logic         [        CTX_DEPTH-1:0] slot_of_tag;
+  logic                                 slot_parity;
+  logic                                 slot_parity_next;
+  logic         [        OWED_BITS-1:0] owed             [SLOTS];
+  logic         [        OWED_BITS-1:0] owed_next        [SLOTS];
+  logic         [          OWED_BITS:0] owed_total_next;
+
+  // the owed-slot queue is never full, because the owed events stay within
+  // the bound of the hold-off
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 owed_full;
+  logic                                 owed_empty;
+  logic         [        OWED_BITS-1:0] owed_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // sample queue
   // Samples wait in the RAM and move to a three-entry stage that feeds the
@@ -218,13 +245,66 @@ module tsh_dec_writer
       .count    (burst_count)
   );
 
-  // The margin covers the one beat that can still be on its way from the
-  // decimator after the framer has seen room go low.
+  // events owed to the correlation, for each DEC slot
+  assign started = (burst_push && burst_row_final) || end_push;
+  assign started_tag = end_push ? end_push_tag : burst_tag;
+  assign started_slot = slot_of_tag[started_tag];
+  assign slot_parity_next = (frame_start && frame_start_en) ? !slot_parity : slot_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_of_tag <= '0;
+      slot_parity <= 1'b0;
+    end else begin
+      if (frame_start) begin
+        slot_of_tag[frame_start_tag] <= slot_parity;
+      end
+      slot_parity <= slot_parity_next;
+    end
+  end
+
+  tsh_fifo #(
+      .DEPTH(OWED_DEPTH),
+      .WIDTH(1)
+  ) u_owed_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (started),
+      .push_data(started_slot),
+      .full     (owed_full),
+      .pop      (window.retire),
+      .pop_data (retired_slot),
+      .empty    (owed_empty),
+      .count    (owed_count)
+  );
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      owed_next[s] = owed[s];
+      if (started && started_slot == 1'(s) && !(window.retire && retired_slot == 1'(s))) begin
+        owed_next[s] = owed[s] + 1'b1;
+      end else if (!(started && started_slot == 1'(s)) && window.retire &&
+                   retired_slot == 1'(s)) begin
+        owed_next[s] = owed[s] - 1'b1;
+      end
+    end
+    owed_total_next = {1'b0, owed_next[0]} + {1'b0, owed_next[1]};
+  end
+
+  // The sample margin covers the one beat that can still be on its way from
+  // the decimator after the framer has seen room go low. Both flags are loaded
+  // from the next counts, so they never lag the counts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room <= 1'b0;
+      start_room <= 1'b0;
+      owed[0] <= '0;
+      owed[1] <= '0;
     end else begin
-      room <= sample_count <= ROOM_LIMIT;
+      room <= (sample_count <= ROOM_LIMIT) && (owed_total_next < (OWED_BITS + 1)'(HOLD_EVENTS));
+      start_room <= owed_next[slot_parity_next] == '0;
+      owed[0] <= owed_next[0];
+      owed[1] <= owed_next[1];
     end
   end
 

@@ -22,6 +22,7 @@ module tsh_ingress
   localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS);
 
   logic                              dec_ready;
+  logic                              start_room;
 
   logic                              beat_valid;
   logic                              beat_first;
@@ -61,6 +62,7 @@ module tsh_ingress
       .ctx           (ctx),
       .lb            (lb),
       .dec_ready     (dec_ready),
+      .start_room    (start_room),
       .beat_valid    (beat_valid),
       .beat_first    (beat_first),
       .beat_data     (beat_data),
@@ -118,7 +120,11 @@ module tsh_ingress
       .burst_last_row (burst_last_row),
       .frame_end      (frame_end),
       .frame_end_tag  (frame_end_tag),
+      .frame_start    (beat_first),
+      .frame_start_tag(ctx.start_tag),
+      .frame_start_en (ctx.next.en),
       .room           (dec_ready),
+      .start_room     (start_room),
       .dec_wr         (dec_wr),
       .window         (window),
       .write_error    (dec_write_error)

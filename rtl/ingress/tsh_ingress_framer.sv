@@ -14,6 +14,7 @@ module tsh_ingress_framer
            tsh_ctx_if.ingress                           ctx,
            tsh_lb_wr_if.ingress                         lb,
     input  logic                                        dec_ready,
+    input  logic                                        start_room,
     output logic                                        beat_valid,
     output logic                                        beat_first,
     output logic                [        BEAT_BITS-1:0] beat_data,
@@ -99,7 +100,7 @@ module tsh_ingress_framer
 
   assign start_allowed = state == FRAMER_IDLE || state == FRAMER_DROP || state == FRAMER_TAIL ||
       (state == FRAMER_LINE && at_boundary);
-  assign start_ready = start_allowed && !ctx.full && can_emit;
+  assign start_ready = start_allowed && !ctx.full && can_emit && start_room;
   assign take_ready = state == FRAMER_LINE && can_emit;
   assign drop_ready = state == FRAMER_IDLE || state == FRAMER_TAIL || state == FRAMER_DROP;
   assign start = head_sof && start_ready;
