@@ -1080,6 +1080,40 @@ width by height in pixels.
        are reported (``measure narrow``).
      - Four pixels per clock on the narrowest sustained lines, input held
        off below them without a lost pixel or an error flag
+   * - ``back_to_back``
+     - raster 401 (1920 x 256, 30 frames), and 402 (1920 x 1080, 12
+       frames, ``+HEIGHT=1080 +FRAMES=12``)
+     - Frames back to back at one beat a clock with no blanking, a textured
+       scene with noise of sigma 32 codes whose pan changes every frame,
+       (−4, 3), (8, −1), (−2, −3) and (6, 2) pixels in turn, so that only
+       the peaks give the right vector. Read latency 128, output always
+       ready.
+     - Every output frame has all its beats. ERROR holds no bit other than
+       PEAK_LATE, which is set exactly when a frame had a late window, and
+       the model's late windows of every published frame equal the
+       monitor's count. The model takes the readiness of each peak answer
+       from the monitor, as in every test, so the output is compared under
+       the late windows that the block reported, and the time at which a
+       window becomes ready is not checked. Every window of every frame
+       writes its spectrum,
+       counted per SPEC slot and window at the AXI port. Clocks held off,
+       late windows and the time from the end of each input frame to its
+       last spectrum write are reported (``measure frame``, ``measure peaks
+       frame``, ``measure spectra frame``, ``measure back to back``).
+     - Input faster than the rate rule held off without a lost pixel, an
+       error flag or a lost window, with the correlation behind the input
+   * - ``pan_reads``
+     - min 403
+     - 640 x 1080 at the 1080p480 line period scaled to the width and 45
+       blank lines, three frames of a (+8, +4) pixel pan with noise of sigma
+       32 codes, read latency 128, output always ready
+     - Every output frame has all its beats. The input may be held off,
+       because the specification gives the 1080p480 rate for 24
+       outstanding reads only. Clocks held off per frame, reference bytes
+       read per searched frame in frame sizes and reads in flight are
+       reported (``measure frame``, ``measure pan reads``).
+     - Reference fills with 8 outstanding reads at the per-block rate of
+       the 1080p480 raster
    * - ``write_stall``
      - default 60 (``+STALL_CYCLES=4480``), 61
        (``+STALL_CYCLES=4520 +OVER``)

@@ -1939,6 +1939,8 @@ task automatic run_test(input string name);
     "status_random": test_status_random();
     "stats_pan": test_stats_pan();
     "hist_lut": test_hist_lut();
+    "back_to_back": test_back_to_back();
+    "pan_reads": test_pan_reads();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -1971,6 +1973,8 @@ task automatic check_test(input string name);
     "status_random": check_status_random();
     "stats_pan": check_stats_pan();
     "hist_lut": check_hist_lut();
+    "back_to_back": check_back_to_back();
+    "pan_reads": check_pan_reads();
     default: ;
   endcase
 endtask
@@ -2053,4 +2057,372 @@ task automatic check_hist_lut();
   read(REG_HIST + 12'(4 * expected_entry), seen);
   if (seen != tsh_model_published(last, int'(REG_HIST) + 4 * expected_entry))
     tb_fail($sformatf("HIST entry %0d reads %0d", expected_entry, seen));
+endtask
+
+// Input faster than the rate rule. The pan velocity changes every frame, so neither the zero
+// vector nor the previous frame's vector is right and the blocks depend on their peaks.
+localparam int SWING_STEPS = 4;
+localparam int SWING_X[SWING_STEPS] = '{12, -8, 16, -4};
+localparam int SWING_Y[SWING_STEPS] = '{4, 6, -2, -6};
+
+int rate_frames;
+
+function automatic int swing_velocity_x(input int index);
+  return SWING_X[index%SWING_STEPS];
+endfunction
+
+function automatic int swing_velocity_y(input int index);
+  return SWING_Y[index%SWING_STEPS];
+endfunction
+
+// frame k has moved by the sum of the velocities of frames 1 to k, in half pixels
+function automatic tsh_frame swung(input int index, input int noise = 32);
+  tsh_frame frame;
+  int x2;
+  int y2;
+  x2 = 0;
+  y2 = 0;
+  for (int k = 1; k <= index; k++) begin
+    x2 += swing_velocity_x(k);
+    y2 += swing_velocity_y(k);
+  end
+  frame = new(frame_width, frame_height);
+  frame.offset_x = x2 >>> 1;
+  frame.offset_y = y2 >>> 1;
+  frame.half_x = 1'(x2 & 1);
+  frame.half_y = 1'(y2 & 1);
+  frame.noise = noise;
+  frame.noise_seed = hash32(seed, index, 17);
+  return frame;
+endfunction
+
+// held-off clocks printed as each input frame ends, so a run that fails later still shows them
+task automatic report_frames();
+  fork
+    begin
+      for (int k = 0;; k++) begin
+        while (tsh_tb_top.u_src.frame_end_cycle.size() <= k) tick();
+        $display(
+            "measure frame %0d: input %0d clocks, %0d clocks held off with a beat offered, tready low %0d clocks",
+            k, tsh_tb_top.u_src.frame_end_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k],
+            tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
+      end
+    end
+  join_none
+endtask
+
+// spectrum writes at the AXI port, counted in whole windows per slot and window
+localparam int SPECTRUM_WINDOW_BYTES = 4096;
+localparam int SPECTRUM_ROW_BYTES = 131072;
+localparam int SPECTRUM_ROWS = 1 << WINDOW_ROW_BITS;
+localparam int SPECTRUM_COLUMNS = 1 << WINDOW_COL_BITS;
+localparam int SPECTRUM_KEYS = 2 * SPECTRUM_ROWS * SPECTRUM_COLUMNS;
+
+bit spectrum_watch = 1'b0;
+longint spectrum_bytes[SPECTRUM_KEYS];
+longint spectrum_done[SPECTRUM_KEYS][$];
+
+function automatic int spectrum_key(input int slot, input int wx, input int wy);
+  return (slot * SPECTRUM_ROWS + wy) * SPECTRUM_COLUMNS + wx;
+endfunction
+
+always @(posedge clk) begin
+  if (spectrum_watch && rst_n && tsh_tb_top.m_axi_awvalid && tsh_tb_top.m_axi_awready &&
+      longint'(tsh_tb_top.m_axi_awaddr) >= SPEC_AREA &&
+      longint'(tsh_tb_top.m_axi_awaddr) < SPEC_AREA + 2 * longint'(SPEC_SLOT_BYTES)) begin
+    longint offset;
+    int slot;
+    int key;
+    longint earlier;
+    offset = longint'(tsh_tb_top.m_axi_awaddr) - SPEC_AREA;
+    slot = int'(offset / longint'(SPEC_SLOT_BYTES));
+    offset = offset % longint'(SPEC_SLOT_BYTES);
+    key = spectrum_key(slot, int'((offset % SPECTRUM_ROW_BYTES) / SPECTRUM_WINDOW_BYTES),
+                       int'(offset / SPECTRUM_ROW_BYTES));
+    earlier = spectrum_bytes[key];
+    spectrum_bytes[key] += (longint'(tsh_tb_top.m_axi_awlen) + 1) * AXI_BEAT_BYTES;
+    if (spectrum_bytes[key] / SPECTRUM_WINDOW_BYTES != earlier / SPECTRUM_WINDOW_BYTES)
+      spectrum_done[key].push_back(longint'(cycle));
+  end
+end
+
+// Decimated luma at the AXI port, per 32-byte beat. A frame's correlation must read its windows
+// before the frame two later writes the same slot, or it would correlate the newer luma.
+localparam int DEC_WATCH_BEATS = 2 * int'(DEC_SLOT_BYTES) / AXI_BEAT_BYTES;
+
+bit dec_watch = 1'b0;
+int dec_beat_writes[DEC_WATCH_BEATS];
+int dec_beat_read_at[DEC_WATCH_BEATS];
+
+function automatic bit dec_address(input logic [AXI_ADDR_BITS-1:0] addr);
+  return longint'(addr) >= DEC_AREA && longint'(addr) < DEC_AREA + 2 * longint'(DEC_SLOT_BYTES);
+endfunction
+
+function automatic string dec_place(input int beat);
+  longint offset;
+  offset = longint'(beat) * AXI_BEAT_BYTES % longint'(DEC_SLOT_BYTES);
+  return $sformatf("DEC slot %0d window (%0d, %0d) row %0d", beat * AXI_BEAT_BYTES / int'(DEC_SLOT_BYTES),
+                   (offset % DEC_WINDOW_ROW_PITCH) / DEC_WINDOW_BYTES, offset / DEC_WINDOW_ROW_PITCH,
+                   (offset % DEC_WINDOW_BYTES) / DEC_ROW_BYTES);
+endfunction
+
+always @(posedge clk) begin
+  if (dec_watch && rst_n && tsh_tb_top.m_axi_awvalid && tsh_tb_top.m_axi_awready &&
+      dec_address(tsh_tb_top.m_axi_awaddr)) begin
+    int first;
+    first = int'((longint'(tsh_tb_top.m_axi_awaddr) - DEC_AREA) / AXI_BEAT_BYTES);
+    for (int beat = first; beat <= first + int'(tsh_tb_top.m_axi_awlen); beat++) begin
+      if (dec_beat_writes[beat] != dec_beat_read_at[beat]) begin
+        tb_fail($sformatf(
+                "input frame %0d writes %s at clock %0d before any read of what frame %0d wrote there",
+                tsh_tb_top.u_sb.frames_in - 1,
+                dec_place(
+                    beat
+                ),
+                cycle,
+                tsh_tb_top.u_sb.frames_in - 3
+                ));
+      end
+      dec_beat_writes[beat]++;
+    end
+  end
+  if (dec_watch && rst_n && tsh_tb_top.m_axi_arvalid && tsh_tb_top.m_axi_arready &&
+      dec_address(tsh_tb_top.m_axi_araddr)) begin
+    int first;
+    first = int'((longint'(tsh_tb_top.m_axi_araddr) - DEC_AREA) / AXI_BEAT_BYTES);
+    for (int beat = first; beat <= first + int'(tsh_tb_top.m_axi_arlen); beat++)
+      dec_beat_read_at[beat] = dec_beat_writes[beat];
+  end
+end
+
+// Every frame with EN set stores the spectrum of each of its windows, and a slot is written by
+// every second frame, so the n-th window written in slot s belongs to frame 2n + s.
+function automatic void report_spectra(input int frames, output int short_total,
+                                       output int first_short);
+  int windows_x;
+  int windows_y;
+  windows_x   = frame_width / WINDOW_PIXELS;
+  windows_y   = frame_height / WINDOW_PIXELS;
+  first_short = -1;
+  short_total = 0;
+  for (int f = 0; f < frames; f++) begin
+    int written;
+    longint last_done;
+    written   = 0;
+    last_done = 0;
+    for (int wy = 0; wy < windows_y; wy++) begin
+      for (int wx = 0; wx < windows_x; wx++) begin
+        int key;
+        key = spectrum_key(f % 2, wx, wy);
+        if (spectrum_done[key].size() > f / 2) begin
+          written++;
+          if (spectrum_done[key][f/2] > last_done) last_done = spectrum_done[key][f/2];
+        end
+      end
+    end
+    $display(
+        "measure spectra frame %0d: %0d of %0d windows written, the last %0d clocks after the input frame ended",
+        f, written, windows_x * windows_y, last_done - tsh_tb_top.u_src.frame_end_cycle[f]);
+    if (written < windows_x * windows_y) begin
+      short_total += windows_x * windows_y - written;
+      if (first_short < 0) first_short = f;
+    end
+  end
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int wy = 0; wy < windows_y; wy++) begin
+      for (int wx = 0; wx < windows_x; wx++) begin
+        int expected;
+        int key;
+        expected = (frames - slot + 1) / 2;
+        key = spectrum_key(slot, wx, wy);
+        if (spectrum_done[key].size() != expected) begin
+          $display("measure spectra slot %0d window (%0d, %0d): %0d writes for %0d frames", slot,
+                   wx, wy, spectrum_done[key].size(), expected);
+        end
+      end
+    end
+  end
+endfunction
+
+task automatic check_spectra(input int frames);
+  int first_short;
+  int short_total;
+  report_spectra(frames, short_total, first_short);
+
+  // counts alone place a missing window at the last frame of its slot, so the frame named is
+  // the first that the counts can blame
+  if (short_total > 0) begin
+    tb_fail($sformatf(
+            "%0d window spectra of %0d frames were never written, the first missing from frame %0d by the counts per slot",
+            short_total,
+            frames,
+            first_short
+            ));
+  end
+endtask
+
+// a run that fails before its checks still shows how far the spectra and the searches got
+final begin
+  if (spectrum_watch && test_failed) begin
+    int short_total;
+    int first_short;
+    string kinds;
+    kinds = "";
+    for (int k = 0; k < tsh_tb_top.u_src.frame_end_cycle.size(); k++)
+      kinds = {kinds, tsh_model_commit_searched(k) == 1 ? "s" : "r"};
+    $display("measure searched frames: %s (s searched, r restarted or not committed)", kinds);
+    report_spectra(tsh_tb_top.u_src.frame_end_cycle.size(), short_total, first_short);
+  end
+end
+
+// every frame leaves whole, exactly once
+task automatic check_frames_whole(input int frames);
+  longint beats;
+  beats = longint'(frame_width / BEAT_PIXELS) * frame_height;
+  if (tsh_tb_top.u_sink.frames_received != frames) begin
+    tb_fail($sformatf(
+            "%0d frames left m_axis, %0d were sent", tsh_tb_top.u_sink.frames_received, frames));
+  end
+  for (int k = 0; k < frames; k++) begin
+    if (tsh_tb_top.u_sink.frame_beats[k] != beats) begin
+      tb_fail($sformatf(
+              "output frame %0d has %0d beats, the input frame %0d",
+              k,
+              tsh_tb_top.u_sink.frame_beats[k],
+              beats
+              ));
+    end
+  end
+endtask
+
+// frames of 1920 pixels back to back at one beat a clock, no output backpressure
+task automatic test_back_to_back();
+  int width;
+  int height;
+  require_correlation();
+  if (!$value$plusargs("WIDTH=%d", width)) width = 1920;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
+  if (!$value$plusargs("FRAMES=%d", rate_frames)) rate_frames = 30;
+  configure(width, height, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_BACK_TO_BACK;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  tsh_tb_top.u_ddr.measuring = 1'b1;
+  drain_cycles = 1_000_000;
+  foreach (spectrum_bytes[k]) spectrum_bytes[k] = 0;
+  foreach (dec_beat_writes[k]) begin
+    dec_beat_writes[k]  = 0;
+    dec_beat_read_at[k] = 0;
+  end
+  spectrum_watch = 1'b1;
+  dec_watch = 1'b1;
+  report_frames();
+  for (int k = 0; k < rate_frames; k++) send(swung(k));
+endtask
+
+task automatic check_back_to_back();
+  logic [31:0] seen;
+  logic [31:0] cuts;
+  longint held;
+  int searched;
+  int late;
+  held = 0;
+  searched = 0;
+  late = 0;
+  for (int k = 0; k < rate_frames; k++) begin
+    held += tsh_tb_top.u_src.frame_stall[k];
+    searched += int'(tsh_model_commit_searched(k) == 1);
+  end
+  check_frames_whole(rate_frames);
+  check_spectra(rate_frames);
+
+  // the model's late windows of each frame against the monitor's own count
+  for (int p = 0; p < tsh_model_publications(); p++) begin
+    int frame;
+    int model_late;
+    int seen_late;
+    frame = tsh_model_published_frame(p);
+    if (frame < 0) continue;
+    model_late = int'(tsh_model_published(p, int'(REG_PEAK_LATE)));
+`ifdef TSH_TB_CORRELATION
+    seen_late = tsh_tb_top.u_peaks.late_of(frame);
+    $display(
+        "measure peaks frame %0d: %0d requests, %0d not ready, %0d windows late, model PEAK_LATE %0d",
+        frame, tsh_tb_top.u_peaks.requests_of(frame), tsh_tb_top.u_peaks.not_ready_of(frame),
+        seen_late, model_late);
+`else
+    seen_late = 0;
+`endif
+    late += model_late;
+    if (model_late != seen_late) begin
+      tb_fail($sformatf(
+              "frame %0d: the model counts %0d late windows, the peak table answers give %0d",
+              frame,
+              model_late,
+              seen_late
+              ));
+    end
+  end
+
+  read(REG_ERROR, seen);
+  read(REG_SCENE_CUTS, cuts);
+  $display(
+      "measure back to back: %0d x %0d, %0d frames, %0d searched, %0d scene cuts, input held off %0d clocks, %0d late windows, ERROR 0x%03h",
+      frame_width, frame_height, rate_frames, searched, cuts, held, late, seen);
+  $display("measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (%0d, %0d)",
+           vector_share(vec_slot(rate_frames), swing_velocity_x(rate_frames - 1),
+                        swing_velocity_y(rate_frames - 1)), rate_frames - 1,
+           swing_velocity_x(rate_frames - 1), swing_velocity_y(rate_frames - 1));
+  $display("measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average",
+           tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
+           real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+
+  // the hold-off sets no ERROR bit, and late windows set PEAK_LATE by the rules of the peaks
+  if ((seen & ~(32'(1) << ERROR_PEAK_LATE)) != 0)
+    tb_fail($sformatf("ERROR reads 0x%03h with frames back to back", seen));
+  if (seen[ERROR_PEAK_LATE] != (late != 0)) begin
+    tb_fail($sformatf("ERROR reads 0x%03h with %0d late windows", seen, late));
+  end
+endtask
+
+// A (+8, +4) pixel pan at the 1080p480 line period and blanking scaled to the width. The min
+// build takes lines of at most 640 pixels, which have the same 39.5 clocks per block.
+int pan_reads_frames;
+
+task automatic test_pan_reads();
+  int width;
+  int height;
+  if (!$value$plusargs("WIDTH=%d", width)) width = MAX_LINE_WIDTH < 1920 ? MAX_LINE_WIDTH : 1920;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
+  if (!$value$plusargs("FRAMES=%d", pan_reads_frames)) pan_reads_frames = 3;
+  configure(width, height, 1'b1);
+  scaled_raster(width, (height * 45) / 1080);
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  tsh_tb_top.u_ddr.measuring = 1'b1;
+  drain_cycles = 1_000_000;
+  report_frames();
+  for (int k = 0; k < pan_reads_frames; k++) send(panned(k, 16, 8, 32));
+endtask
+
+task automatic check_pan_reads();
+  logic [31:0] seen;
+  longint held;
+  held = 0;
+  for (int k = 0; k < pan_reads_frames; k++) held += tsh_tb_top.u_src.frame_stall[k];
+  check_frames_whole(pan_reads_frames);
+  read(REG_ERROR, seen);
+  $display(
+      "measure pan reads: %0d x %0d at %0d reads, %0.3f frame sizes per searched frame, input held off %0d clocks, ERROR 0x%03h",
+      frame_width, frame_height, MAX_OUTSTANDING_READS, reference_traffic(pan_reads_frames - 1),
+      held, seen);
+  $display(
+      "measure reads: %0d bursts, %0d reference reads of %0.2f beats on average, at most %0d and on average %0.2f in flight",
+      tsh_tb_top.u_ddr.reads_accepted, reference_reads,
+      reference_reads == 0 ? 0.0 : real'(reference_read_beats) / real'(reference_reads),
+      tsh_tb_top.u_ddr.reads_in_flight_max,
+      real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  if (reference_reads == 0) tb_fail("no reference read was measured");
 endtask

@@ -214,6 +214,12 @@ run in every `make test` and are reported as failures without failing it.
   with the integer pans kept, and still misses seeds 72 and 74, so the
   filter is unchanged. With bilinear interpolation a band limit of about
   1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
+- Frames back to back at one beat a clock (`back_to_back` seed 401, a known
+  failure, 1920 x 256) hold the input off only at the matcher's pace, about
+  5,000 clocks a frame, and the correlation falls about 5,400 clocks further
+  behind each frame. Every window is late from frame 11, and in frame 26 the
+  ingress rewrites decimated luma that the correlation of frame 24 has not
+  yet read, with no error flag.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
@@ -342,6 +348,11 @@ run in every `make test` and are reported as failures without failing it.
 - The fill lines bound the fill rate at about 140 clocks a line. The
   8-read build has 24 of them and sustains about 1.4 frame sizes at 39.5
   clocks per block, which is computed, not measured.
+- With 8 outstanding reads a (+8, +4) pan of 640 x 1080 at the 1080p480
+  line period and blanking scaled to the width holds the input off for
+  454,713 and 276,103 clocks in its two searched frames of 213,233 clocks, at
+  1.294 frame sizes and 3.48 beats per reference read (`pan_reads` seed 403
+  on the min build). The specification gives that rate for 24 reads only.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`). The drain at a layout change is exercised only
