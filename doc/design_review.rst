@@ -470,9 +470,8 @@ top-level tests named.
      - A row event retires when the DEC reads of its last window end, the
        ingress keeps the owed events of each DEC slot apart, and a start of
        frame waits while the slot it will write owes an event.
-     - ``short_frames``, ``narrow`` seed 79 and the back-to-back test of
-       the correlation backlog, with the slot assertion of the ingress
-       checker
+     - ``back_to_back`` seeds 401 and 402, ``narrow`` seed 79 and
+       ``short_frames``, with the slot assertion of the ingress checker
    * - 128 × 128 frames back to back with SPEC writes stalled for 2,000
        clocks. The fit of frame *N* ends first, the next frame's only job is
        dispatched and its SPEC load reads the window that frame *N* is still
@@ -481,7 +480,7 @@ top-level tests named.
      - The change of frame also waits for an empty write-out queue and for
        every SPEC write response.
      - Frame change assertion of the correlation checker in ``narrow`` seed
-       79 and ``write_stall``
+       79, ``back_to_back`` and ``write_stall``
    * - Waiting for every fit at each change of frame drains the engine, so
        one-window frames take about 1,200 clocks more than the stated
        engine rate.

@@ -297,7 +297,7 @@ module tsh_dec_writer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room <= 1'b0;
-      start_room <= 1'b0;
+      start_room <= 1'b1;
       owed[0] <= '0;
       owed[1] <= '0;
     end else begin
