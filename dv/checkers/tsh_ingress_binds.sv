@@ -45,6 +45,7 @@ bind tsh_ingress tsh_ingress_chk #(
     .beat_first(beat_first),
     .owed_0(u_dec_writer.owed[0]),
     .owed_1(u_dec_writer.owed[1]),
+    .owed_ends(u_dec_writer.owed_ends),
     .next_slot(u_dec_writer.slot_parity)
 );
 
@@ -66,9 +67,12 @@ bind tsh_dec_writer tsh_ingress_queue_chk #(
     .start_room  (start_room),
     .started     (started),
     .started_slot(started_slot),
+    .started_end (started_end),
     .retire      (window.retire),
     .retired_slot(retired_slot),
+    .retired_end (retired_end),
     .slot_parity (slot_parity),
     .owed_0      (owed[0]),
-    .owed_1      (owed[1])
+    .owed_1      (owed[1]),
+    .owed_ends   (owed_ends)
 );

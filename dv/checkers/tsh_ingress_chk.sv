@@ -47,6 +47,7 @@ module tsh_ingress_chk
     input logic                             beat_first,
     input logic       [                3:0] owed_0,
     input logic       [                3:0] owed_1,
+    input logic       [                3:0] owed_ends,
     input logic                             next_slot
 );
 
@@ -139,8 +140,8 @@ module tsh_ingress_chk
 
   // correlation hold-off
   no_beat_at_hold :
-  assert property (beat_valid |-> 32'(owed_0) + 32'(owed_1) < 3)
-  else $error("beat emitted with %0d events owed", 32'(owed_0) + 32'(owed_1));
+  assert property (beat_valid |-> 32'(owed_0) + 32'(owed_1) + 32'(owed_ends) < 3)
+  else $error("beat emitted with %0d events owed", 32'(owed_0) + 32'(owed_1) + 32'(owed_ends));
 
   no_start_into_owed_slot :
   assert property (beat_first |-> (next_slot ? owed_1 : owed_0) == '0)

@@ -19,11 +19,14 @@ module tsh_ingress_queue_chk
     input logic                              start_room,
     input logic                              started,
     input logic                              started_slot,
+    input logic                              started_end,
     input logic                              retire,
     input logic                              retired_slot,
+    input logic                              retired_end,
     input logic                              slot_parity,
     input logic      [                  3:0] owed_0,
-    input logic      [                  3:0] owed_1
+    input logic      [                  3:0] owed_1,
+    input logic      [                  3:0] owed_ends
 );
 
   localparam int unsigned MODEL_DEPTH = SAMPLE_DEPTH + 4;
@@ -55,37 +58,40 @@ module tsh_ingress_queue_chk
   room_follows_count :
   assert property (##1 room == ($past(
       32'(sample_count)
-  ) <= SAMPLE_DEPTH - 2 && 32'(owed_0) + 32'(owed_1) < HOLD_EVENTS))
+  ) <= SAMPLE_DEPTH - 2 && 32'(owed_0) + 32'(owed_1) + 32'(owed_ends) < HOLD_EVENTS))
   else $error("room disagrees with the sample count or the owed events");
 
   // events owed to the correlation, counted again here
-  logic [3:0] model_owed[2];
+  logic [3:0] model_owed [2];
+  logic [3:0] model_ends;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_owed[0] <= '0;
       model_owed[1] <= '0;
+      model_ends <= '0;
     end else begin
+      model_ends <= model_ends + 4'(started && started_end) - 4'(retire && retired_end);
       for (int s = 0; s < 2; s++) begin
-        model_owed[s] <= model_owed[s] + 4'(started && started_slot == 1'(s)) -
-            4'(retire && retired_slot == 1'(s));
+        model_owed[s] <= model_owed[s] + 4'(started && !started_end && started_slot == 1'(s)) -
+            4'(retire && !retired_end && retired_slot == 1'(s));
       end
     end
   end
 
   owed_matches_model :
-  assert property (owed_0 == model_owed[0] && owed_1 == model_owed[1])
+  assert property (owed_0 == model_owed[0] && owed_1 == model_owed[1] && owed_ends == model_ends)
   else
     $error(
         "owed events %0d and %0d, counted %0d and %0d", owed_0, owed_1, model_owed[0], model_owed[1]
     );
 
   owed_within_bound :
-  assert property (32'(owed_0) + 32'(owed_1) <= HOLD_EVENTS + 1)
-  else $error("%0d events owed to the correlation", 32'(owed_0) + 32'(owed_1));
+  assert property (32'(owed_0) + 32'(owed_1) + 32'(owed_ends) <= HOLD_EVENTS + 1)
+  else $error("%0d events owed to the correlation", 32'(owed_0) + 32'(owed_1) + 32'(owed_ends));
 
   retire_of_owed :
-  assert property (retire |-> (retired_slot ? owed_1 : owed_0) != '0)
+  assert property (retire |-> (retired_end ? owed_ends : retired_slot ? owed_1 : owed_0) != '0)
   else $error("retire for a slot that owes no event");
 
   start_room_follows_slot :

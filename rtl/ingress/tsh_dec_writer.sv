@@ -117,6 +117,10 @@ module tsh_dec_writer
   ctx_tag_t                             started_tag;
   logic                                 started_slot;
   logic                                 retired_slot;
+  logic                                 started_end;
+  logic                                 retired_end;
+  logic         [        OWED_BITS-1:0] owed_ends;
+  logic         [        OWED_BITS-1:0] owed_ends_next;
   logic         [        CTX_DEPTH-1:0] slot_of_tag;
   logic                                 slot_parity;
   logic                                 slot_parity_next;
@@ -245,8 +249,9 @@ module tsh_dec_writer
       .count    (burst_count)
   );
 
-  // events owed to the correlation, for each DEC slot
+  // events owed to the correlation, window rows for each DEC slot
   assign started = (burst_push && burst_row_final) || end_push;
+  assign started_end = end_push;
   assign started_tag = end_push ? end_push_tag : burst_tag;
   assign started_slot = slot_of_tag[started_tag];
   assign slot_parity_next = (frame_start && frame_start_en) ? !slot_parity : slot_parity;
@@ -265,30 +270,39 @@ module tsh_dec_writer
 
   tsh_fifo #(
       .DEPTH(OWED_DEPTH),
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_owed_slots (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (started),
-      .push_data(started_slot),
+      .push_data({started_end, started_slot}),
       .full     (owed_full),
       .pop      (window.retire),
-      .pop_data (retired_slot),
+      .pop_data ({retired_end, retired_slot}),
       .empty    (owed_empty),
       .count    (owed_count)
   );
 
+  // A frame end has no DEC data, so it counts towards the queue bound but
+  // never holds a start.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       owed_next[s] = owed[s];
-      if (started && started_slot == 1'(s) && !(window.retire && retired_slot == 1'(s))) begin
+      if (started && !started_end && started_slot == 1'(s) &&
+          !(window.retire && !retired_end && retired_slot == 1'(s))) begin
         owed_next[s] = owed[s] + 1'b1;
-      end else if (!(started && started_slot == 1'(s)) && window.retire &&
-                   retired_slot == 1'(s)) begin
+      end else if (!(started && !started_end && started_slot == 1'(s)) && window.retire &&
+                   !retired_end && retired_slot == 1'(s)) begin
         owed_next[s] = owed[s] - 1'b1;
       end
     end
-    owed_total_next = {1'b0, owed_next[0]} + {1'b0, owed_next[1]};
+    owed_ends_next = owed_ends;
+    if (started && started_end && !(window.retire && retired_end)) begin
+      owed_ends_next = owed_ends + 1'b1;
+    end else if (!(started && started_end) && window.retire && retired_end) begin
+      owed_ends_next = owed_ends - 1'b1;
+    end
+    owed_total_next = {1'b0, owed_next[0]} + {1'b0, owed_next[1]} + {1'b0, owed_ends_next};
   end
 
   // The sample margin covers the one beat that can still be on its way from
@@ -300,11 +314,13 @@ module tsh_dec_writer
       start_room <= 1'b1;
       owed[0] <= '0;
       owed[1] <= '0;
+      owed_ends <= '0;
     end else begin
       room <= (sample_count <= ROOM_LIMIT) && (owed_total_next < (OWED_BITS + 1)'(HOLD_EVENTS));
       start_room <= owed_next[slot_parity_next] == '0;
       owed[0] <= owed_next[0];
       owed[1] <= owed_next[1];
+      owed_ends <= owed_ends_next;
     end
   end
 
