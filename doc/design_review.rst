@@ -450,7 +450,8 @@ Correlation flow control
 
 The change that bounds the correlation's backlog and holds the input off
 before its event queue can fill was reviewed in the same way, and every row
-below was fixed in the specification before its RTL was written. The
+below but the last was fixed in the specification before its RTL was
+written. The last row was found by a top-level test of the first RTL. The
 covering runs are those of the ingress and correlation checkers in the
 top-level tests named.
 
@@ -522,3 +523,11 @@ top-level tests named.
        4,387 to 4,472 clocks a window, and a lag of four window rows and
        three windows.
      - None needed
+   * - A 128 × 128 frame, then frames cut at 40 and 60 lines without
+       blanking. The end of the first cut frame waits at its change of frame
+       for the window before it, and the start of the next frame of its slot
+       was held for that end, 1,431 clocks.
+     - medium
+     - Window rows are counted for each slot and frame ends on their own.
+       Only a window row of its slot holds a start.
+     - ``truncated_long``

@@ -331,23 +331,25 @@ Correlation hold-off
 
 The correlation unit takes window events without a handshake, into a queue
 of six entries, and reads the DEC slot of a window row only after its event.
-The DEC writer therefore counts the events it owes the correlation, for each
-of the two DEC slots. A slot bit is kept for every context tag, taken at the
-start of each frame from a parity that inverts at every start with EN set,
-as the slot parity of control does. A count goes up when a burst that ends a
-window row, or the end of a short frame, enters the burst queue, and down
-with every ``window.retire`` pulse. Retires come in the order of the events,
-so the slot of each is taken from a small queue filled as the events start.
+The DEC writer therefore counts the events it owes the correlation, the
+window rows for each of the two DEC slots and the frame ends on their own. A
+slot bit is kept for every context tag, taken at the start of each frame from
+a parity that inverts at every start with EN set, as the slot parity of
+control does. A count goes up when a burst that ends a window row, or the end
+of a short frame, enters the burst queue, and down with every
+``window.retire`` pulse. Retires come in the order of the events, so the kind
+and slot of each are taken from a small queue filled as the events start.
 Bursts and frame ends that wait in the burst queue, writes without a
 response, the row-event queue and the ``window`` pulse itself are all inside
 the counts. Two rules hold the input off:
 
-* Room is low in every clock in which three or more events are owed in the
-  two slots together. While room is low the framer emits nothing, so the
+* Room is low in every clock in which three or more events are owed in
+  all. While room is low the framer emits nothing, so the
   hold-off stops padding and the start of a frame as well as the input.
 * A start of frame is held while the slot that the next frame with EN set
-  will write still owes an event. Those events belong to the frame before
-  the previous one, whose window rows the correlation has not read yet.
+  will write still owes a window row. Such a row belongs to the frame before
+  the previous one, and the correlation has not read it yet. A frame end has
+  no DEC data and never holds a start.
 
 Both registers are loaded from the next values of the counts, so they follow
 the counts without a clock of delay, and ``s_axis_tready`` still comes from
@@ -377,7 +379,7 @@ bound do not depend on the number of window columns, so they hold for every
      - 1
      - never
    * - 1080p480 raster, at the start of a frame
-     - 1, of the other slot
+     - 1, a window row of the other slot
      - never
    * - 640-pixel frames at the 1080p480 ratio
      - 1
@@ -448,6 +450,7 @@ bound to the flip-flop queues as well.
    * - Owed events
      - The counts never pass four together and never go below zero, room is
        low whenever three or more events are owed, no beat is emitted then,
-       and no start is taken while the slot of the next frame owes an event
+       and no start is taken while the slot of the next frame owes a window
+       row
    * - Events
      - Only the four input events are driven, each for one clock
