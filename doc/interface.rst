@@ -305,7 +305,9 @@ window row have ended. An event is a window row whose decimated luma has been
 written, or the end of a short frame with EN set. A start of frame is also
 held while the DEC slot that it will write still holds a window row that the
 correlation has not read. From then on the input runs at the rate of the
-engine, and frames of one window somewhat below it. Every window of every
+engine, and frames of one window somewhat below it. Frames of 1920 × 256
+back to back take about 132,300 clocks each once the hold-off has set in
+(``make test``, test ``back_to_back`` seed 401). Every window of every
 frame is correlated against its own decimated luma, the hold-off sets no
 ERROR bit, and this holds for every ``MAX_LINE_WIDTH`` from 640 to 4096. At
 the 1080p480 raster, and at 640 pixels with the blanking above, no more than
