@@ -59,7 +59,8 @@ Ports
      - Clock and synchronous reset, active low
    * - ``window``
      - ``tsh_window_if.correlation``
-     - Window-row events and short-frame ends from the ingress
+     - Window-row events and short-frame ends from the ingress, and
+       ``retire`` back to it when an event leaves the queue
    * - ``ctx``
      - ``tsh_ctx_if.unit``
      - Frame contexts, read when an event arrives
@@ -84,7 +85,7 @@ Ports
 Window jobs
 -----------
 
-An event enters a four-entry queue together with the fields of its frame
+An event enters a six-entry queue together with the fields of its frame
 context (RESTART, PEAK_FRAC and the DEC, SPEC read and SPEC write bases),
 because the context may retire before the frame's last window is done. The
 scheduler turns a window-row event into one job per window, left to right,
@@ -93,6 +94,40 @@ A job carries the tag, the window row and column, whether the window is
 correlated (the frame is not restarted), the table bank and the error-mark
 parity of its frame. Bank and parity flip with every new tag. A
 ``frame_end`` event only takes part in that change of frame.
+
+An event leaves the queue when the last job of its row is dispatched. A
+``frame_end`` event leaves in the clock in which it reaches the head when its
+frame already has a dispatched job, and otherwise at the change of frame
+described below. Events are retired in the order in which they arrived, at
+most one a clock, and ``window.retire`` pulses once for each: a row event
+once the DEC reads of its last window have ended, a ``frame_end`` event once
+it has left the queue, and neither before every earlier event has retired.
+The ingress counts the events it has started and not yet seen retire, and
+holds its input off before the queue can fill (see the section "Correlation
+hold-off" of the ingress document). The queue therefore never holds more
+than four events, and no event is ever overwritten.
+
+Bank and parity flip once for every frame that the scheduler starts, at its
+first job or at the ``frame_end`` event of a frame without a window, whatever
+the tag. A job is in flight from its dispatch until its fit has written the
+table. The change of frame waits until all of the following hold:
+
+* No job of the frame two back is in flight. That frame used the same bank,
+  and the claim would drop its late table writes.
+* If the frame before had exactly one job, that job is no longer in flight.
+  The new frame's DEC reads set the marks of the parity that the fit of that
+  job still has to read.
+* The write-out queue is empty and every SPEC write has its response. The
+  new frame's SPEC loads read the spectra of the frame before, and AXI does
+  not order a read after a write without its response.
+
+The write-out of a window ends soon after its product, while the engine still
+has both inverse passes of that window to run, so the last condition delays
+the first DEC reads of a frame by little. The first two only bind after a
+frame of at most one window, whose successor then waits for the whole
+latency of that window. Frames of one window therefore run below the engine
+rate. At the 1080p480 raster the last window of a frame is done about 100
+lines before the next frame's first row event, and no condition binds.
 
 .. list-table::
    :header-rows: 1
@@ -245,12 +280,22 @@ Requests that meet
      - Outcome
    * - A request for a window in the clock its entry is written
      - Not ready. The next request sees the entry.
-   * - Frame *N* + 2 claims its bank while a window of frame *N* is still
-       waiting for its fit
-     - The late entry is dropped and frame *N* + 1 sees that window not
-       ready. This needs frames of one or two windows arriving faster than
-       the engine, which the 128-line minimum height makes all but
-       impossible.
+   * - Frame *N* + 1 sends no event (EN clear), and frame *N* + 2 follows
+       frame *N*
+     - Frame *N* + 2 takes the bank and parity that frame *N* did not use,
+       and its first job waits for no job of frame *N*
+   * - The ``frame_end`` event of frame *N* + 2, which has no window, while
+       the matcher of frame *N* + 1 still asks for the peaks of frame *N*
+     - The bank is emptied for frame *N* + 2 at its change of frame, and the
+       later requests of frame *N* + 1 find their windows not ready
+   * - The ``frame_end`` event of a frame that has a dispatched job reaches
+       the head
+     - It leaves the queue and retires in that clock, or as soon as the
+       events before it have retired
+   * - The SPEC load of window *w* of a frame while the write of window *w*
+       of the frame before waits for its response
+     - Cannot occur. The frame's first job waits for every SPEC write
+       response of the frames before.
    * - A SPEC write error arrives for a window whose mark was just cleared
      - The mark is set, because the clear of a window always precedes its
        write-out
@@ -258,11 +303,24 @@ Requests that meet
 Throughput
 ----------
 
-A window occupies the engine for about 4,400 clocks, so a window row of 15
+A window occupies the engine for 4,387 to 4,472 clocks, so a window row of 15
 windows takes about 66,000 clocks against the 75,900 clocks of 128 lines at
 the 1080p480 raster. The DEC and SPEC reads of a window need two IDs each at
 most, and with the two IDs reserved for the other class they are spread over
 more of the window time without slowing the engine much.
+
+The engine's rate does not depend on the frame width. A window column covers
+128 pixels, so at the 1080p480 ratio of line time to width (592.6 clocks for
+1,920 pixels) a window row brings 128 × 592.6 / 15 = 5,057 clocks of input
+for each window. The engine takes 4,387 to 4,472 clocks a window when windows
+follow each other, which is 80.5% of the 1080p480 frame (``make test``, test
+``fft_busy``). A restarted frame costs the same, because its product is
+cleared rather than skipped. An input without blanking is faster than the
+engine. A 1920 × 1080 frame at one beat a clock lasts 518,400 clocks against
+526,440 to 536,640 clocks of windows, and a 1920 × 256 frame lasts 122,880
+clocks against 131,610 to 134,160. The backlog then grows with every frame
+until the ingress holds the input off, and from then on the input runs at
+the rate of the engine.
 
 The unit keeps working after the frame has left the block. A window row
 event arrives once the DEC writes of the row have their responses, which for
@@ -309,8 +367,15 @@ Checker
    * - Property
      - Assertion
    * - Window events
-     - ``row_ready`` and ``frame_end`` never coincide, and a window row has
-       1 to 32 columns
+     - ``row_ready`` and ``frame_end`` never coincide, a window row has 1 to
+       32 columns, the event queue is never pushed while full, at most one
+       event retires a clock, and the events taken less those retired equal
+       the events queued or waiting to retire
+   * - Frame change
+     - A claim and the first job of a frame come only with no job of the
+       claimed bank in flight, with the write-out queue empty and no SPEC
+       write without its response, and every table write is owned by its
+       bank
    * - Reads and writes
      - Every DEC read, SPEC read and SPEC write lies inside the window of
        its job, with its burst length, and crosses no 4 KiB boundary

@@ -51,7 +51,8 @@ Ports
      - Decimated luma writes towards the AXI arbiter
    * - ``window``
      - ``tsh_window_if.ingress``
-     - Window-row events towards the correlation unit
+     - Window-row events towards the correlation unit, and ``retire`` from
+       it when an event has left its queue
    * - ``events``
      - out, ``events_t``
      - ``short_line``, ``long_line``, ``short_frame`` and ``long_frame``
@@ -298,7 +299,8 @@ and one frame end for each frame context, so it cannot fill before the
 sample queue does.
 
 Room is registered and falls once more than 126 beats are queued (RAM, read
-in flight and stage). The margin of two covers the beat that can still leave
+in flight and stage), or while the correlation is owed three events (see
+Correlation hold-off). The margin of two covers the beat that can still leave
 the decimator after the framer sees room fall. While room is low the framer
 emits no beat. No sample is dropped, and the hold-off lowers
 ``s_axis_tready`` like any other stall.
@@ -323,6 +325,88 @@ writer read each block column as soon as it is final, and a stall of 4,520
 clocks is now absorbed as well. A longer stall holds the input off until
 the line buffer has a free slot again. The queue held at most 90 beats
 in the stalls measured, up to 9,560 clocks long, so room stayed high.
+
+Correlation hold-off
+--------------------
+
+The correlation unit takes window events without a handshake, into a queue
+of six entries, and reads the DEC slot of a window row only after its event.
+The DEC writer therefore counts the events it owes the correlation, the
+window rows for each of the two DEC slots and the frame ends on their own. A
+slot bit is kept for every context tag, taken at the start of each frame from
+a parity that inverts at every start with EN set, as the slot parity of
+control does. A count goes up when a burst that ends a window row, or the end
+of a short frame, enters the burst queue, and down with every
+``window.retire`` pulse. Retires come in the order of the events, so the kind
+and slot of each are taken from a small queue filled as the events start.
+Bursts and frame ends that wait in the burst queue, writes without a
+response, the row-event queue and the ``window`` pulse itself are all inside
+the counts. Two rules hold the input off:
+
+* Room is low in every clock in which three or more events are owed in
+  all. While room is low the framer emits nothing, so the
+  hold-off stops padding and the start of a frame as well as the input.
+* A start of frame is held while the slot that the next frame with EN set
+  will write still owes a window row. Such a row belongs to the frame before
+  the previous one, and the correlation has not read it yet. A frame end has
+  no DEC data and never holds a start.
+
+Both registers are loaded from the next values of the counts, so they follow
+the counts without a clock of delay, and ``s_axis_tready`` still comes from
+registers only. Frames with EN clear are held too.
+
+An event decided by a beat enters the burst queue exactly three clocks after
+that beat (the decimator's three stages, or the framer's end register and the
+writer's two delay clocks). Once the framer stops emitting, events can still
+come from the last four beats emitted and from a start of frame that reaches
+the port while the input is held, which ends the current frame at once. That
+is at most two events: the window row ended by one of those beats and the end
+of the frame, either the one the last start ended or the current one. Every
+line has at least 32 beats and a frame ends only at a line boundary, and
+window rows are 128 lines apart, so four beats cannot decide more. At most
+two events are owed when the last beat is emitted, so at most four are ever
+owed, and the correlation's queue of six is never full. The counts and the
+bound do not depend on the number of window columns, so they hold for every
+``MAX_LINE_WIDTH`` from 640 to 4096.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Events owed at most
+     - Held off
+   * - 1080p480 raster, within a frame
+     - 1
+     - never
+   * - 1080p480 raster, at the start of a frame
+     - 1, a window row of the other slot
+     - never
+   * - 640-pixel frames at the 1080p480 ratio
+     - 1
+     - never
+   * - A frame cut short at the raster timing
+     - 2, its last row and its end
+     - never
+   * - Input faster than the engine (no blanking, any size)
+     - 4
+     - yes, until the oldest row event retires, and at a start until the
+       slot is free
+
+At the raster the DEC reads of a row's last window end at most 15 window
+times (67,080 clocks) plus the write latency of the row after its last burst
+enters the queue, while the next row's last burst comes 75,852 clocks later.
+The last row of a frame (its last burst at line 1023) retires about 115 lines
+later, and the next frame's first row follows 229 lines after it. The slot of
+a new frame last owed an event in the frame before the previous one. At 640
+pixels a row has five windows, which retire within about 23,400 clocks
+against 25,284 clocks of input a row. A restarted frame has the same events
+and costs the engine the same time. At any input rate the correlation stays
+within four window rows and three windows of the input.
+
+No queue depth alone is enough, because an input without blanking gains
+8,000 to 18,200 clocks on the engine with every 1080-line frame for as long
+as it runs. The hold-off is therefore the mechanism, and the queue depth only
+has to cover its bound.
 
 Checker
 -------
@@ -363,5 +447,10 @@ bound to the flip-flop queues as well.
    * - Responses
      - The response count never passes the address count, and
        ``row_ready`` and ``dec_write_error`` follow a response
+   * - Owed events
+     - The counts never pass four together and never go below zero, room is
+       low whenever three or more events are owed, no beat is emitted then,
+       and no start is taken while the slot of the next frame owes a window
+       row
    * - Events
      - Only the four input events are driven, each for one clock

@@ -216,6 +216,13 @@ run in every `make test` and are reported as failures without failing it.
   with the integer pans kept, and still misses seeds 72 and 74, so the
   filter is unchanged. With bilinear interpolation a band limit of about
   1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
+- Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
+  seed 401) are held off by the correlation for about 9,400 clocks a frame
+  from frame 10, so a frame takes about 132,300 clocks. The correlation then
+  runs about one frame behind the input, and every window of a frame is late
+  from frame 11, so no peak is used. The specification allows this for
+  frames of few window rows (Sustained rate), but such a sequence is not
+  motion compensated from the peaks.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
@@ -373,10 +380,13 @@ run in every `make test` and are reported as failures without failing it.
   lines, and at the measured 1.4 to 1.5 lines a read the 22 reads of the
   default build allow about 2.2 frame sizes of 1920 x 1080 at 39.5 clocks
   per block, and the 8 reads of the min build (6 for the cache) about 0.6.
-  The range-limit objects need 2.29 (`traffic` 59, a known failure), and a
-  1080p480 pan needs 1.19 to 1.33, so the min build holds the input off on
-  every 1080p480 pan. The specification does not give the 1080p480 rate
-  for the 8-read build. Longer runs would raise both limits.
+  The range-limit objects need 2.29 (`traffic` 59, a known failure). With 8
+  outstanding reads a (+8, +4) pan of 640 x 1080 at the 1080p480 line
+  period and blanking scaled to the width holds the input off for 454,713
+  and 276,103 clocks in its two searched frames of 213,233 clocks, at 1.294
+  frame sizes and 3.48 beats per reference read (`pan_reads` seed 403 on
+  the min build). The specification gives the 1080p480 rate for 24 reads
+  only. Longer runs would raise both limits.
 - The line buffer's 40- and 80-line layouts cost 808 um^2 in the line
   buffer and 262 um^2 in the writer (`make synth-unit-tsh_linebuf` and
   `synth-unit-tsh_writer`). The drain at a layout change is exercised only
