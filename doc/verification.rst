@@ -69,9 +69,7 @@ apply every answer.
 ``confidence_mean``, ``confidence_low`` and ``peak_late_count`` outputs and
 the APB port in one process. A change of those outputs marks a publication,
 and every HIST read is recorded with its clock, so a test can find the reads
-that fell in the clock of a publication. The peak table monitor is built
-only when ``rtl/tsh.f`` lists the correlation unit (``TB_CORRELATION``),
-which it does.
+that fell in the clock of a publication.
 
 FFT engine monitor
 ~~~~~~~~~~~~~~~~~~
@@ -333,10 +331,6 @@ The testbench is built for three parameter sets.
      - 4096
      - 128
      - 32
-
-The monitor of the peak table is compiled in when ``rtl/tsh.f`` lists
-``rtl/corr/tsh_corr.sv`` (``TB_CORRELATION`` 1, which can also be set on the
-make command line).
 
 Each line of ``dv/tests/tests.list`` names a test, a build, a fixed seed and
 optional plusargs. The seed sets the SystemVerilog random generator, the

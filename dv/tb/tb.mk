@@ -17,10 +17,6 @@ TB_COVERAGE_BUILDS ?=
 TB_COVERAGE_VFLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 \
 	$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
 
-# the peak table monitor needs the correlation unit in the top, which its file list shows
-TB_CORRELATION ?= $(if $(shell grep -s -x 'rtl/corr/tsh_corr.sv' $(TB_RTL_F)),1,0)
-TB_DEFINES := $(if $(filter 1,$(TB_CORRELATION)),+define+TSH_TB_CORRELATION)
-
 # parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
 # The 1080p480 runs use the raster build, which has the default parameters
 # without the coverage instrumentation. Instrumented they run about three
@@ -90,7 +86,7 @@ $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_
 	cd $(TSH_ROOT) && $(VERILATOR) $(TB_VFLAGS) $(call tb_build_vflags,$*) -Mdir $(TB_BUILD_ROOT)/$*/obj \
 		+define+TSH_MAX_LINE_WIDTH=$(word 1,$(TB_PARAMS_$*)) \
 		+define+TSH_CACHE_KB=$(word 2,$(TB_PARAMS_$*)) \
-		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) $(TB_DEFINES) \
+		+define+TSH_MAX_OUTSTANDING_READS=$(word 3,$(TB_PARAMS_$*)) \
 		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SRCS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) \
 		-o Vtsh_tb_top > $(TB_BUILD_ROOT)/$*/build.log 2>&1 || \
 		{ tail -40 $(TB_BUILD_ROOT)/$*/build.log; exit 1; }

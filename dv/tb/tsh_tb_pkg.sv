@@ -2,13 +2,6 @@ package tsh_tb_pkg;
 
   import tsh_pkg::*;
 
-  // whether the build holds the correlation unit and its peak table interface
-`ifdef TSH_TB_CORRELATION
-  localparam bit CORRELATION_BUILT = 1'b1;
-`else
-  localparam bit CORRELATION_BUILT = 1'b0;
-`endif
-
   // reference model
   import "DPI-C" function void tsh_model_init(
     input int max_line_width,

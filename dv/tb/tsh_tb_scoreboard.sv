@@ -221,8 +221,8 @@ module tsh_tb_scoreboard #(
     out_line = 0;
     out_beat = 0;
     tsh_model_init(MAX_LINE_WIDTH, CACHE_KB, MAX_OUTSTANDING_READS);
-    tsh_model_correlation(int'(CORRELATION_BUILT));
-    tsh_model_peak_reporting(int'(CORRELATION_BUILT));
+    tsh_model_correlation(1);
+    tsh_model_peak_reporting(1);
   endfunction
 
   function automatic void make_beat(input logic [BEAT_BITS-1:0] data);

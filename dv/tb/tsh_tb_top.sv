@@ -260,7 +260,6 @@ module tsh_tb_top;
       .pready(pready)
   );
 
-`ifdef TSH_TB_CORRELATION
   // the one place where the testbench looks inside the block
   tsh_tb_peak_monitor u_peaks (
       .clk(clk),
@@ -271,7 +270,6 @@ module tsh_tb_top;
       .rsp_valid(u_dut.peaks.rsp_valid),
       .rsp_ready(u_dut.peaks.rsp_ready)
   );
-`endif
 
   tsh_tb_watchdog u_watchdog (
       .clk(clk),

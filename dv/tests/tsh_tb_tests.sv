@@ -372,12 +372,6 @@ module tsh_tb_tests #(
     end
   endtask
 
-  task automatic require_correlation();
-    if (!CORRELATION_BUILT) begin
-      tb_fail("the correlation unit is not in this build, so its peaks cannot be observed");
-    end
-  endtask
-
   // end of test
 
   task automatic drain();
@@ -526,7 +520,6 @@ module tsh_tb_tests #(
     logic [31:0] seen;
     int frame;
     int late;
-    if (!CORRELATION_BUILT) return;
     if (tsh_model_bad_peak_answers() != 0) begin
       tb_fail($sformatf(
               "%0d peak table answers do not follow the blocks that the model searched",
@@ -536,11 +529,7 @@ module tsh_tb_tests #(
     frame = tsh_model_published_frame(tsh_model_publications() - 1);
     if (frame < 0) return;
     read(REG_PEAK_LATE, seen);
-`ifdef TSH_TB_CORRELATION
     late = tsh_tb_top.u_peaks.late_of(frame);
-`else
-    late = 0;
-`endif
     if (seen != 32'(late)) begin
       tb_fail($sformatf(
               "PEAK_LATE reads %0d, the peak table answered %0d windows of frame %0d late",
@@ -552,19 +541,11 @@ module tsh_tb_tests #(
   endtask
 
   function automatic longint late_windows_seen();
-`ifdef TSH_TB_CORRELATION
     return tsh_tb_top.u_peaks.late_total();
-`else
-    return 0;
-`endif
   endfunction
 
   function automatic longint peak_requests_seen();
-`ifdef TSH_TB_CORRELATION
     return tsh_tb_top.u_peaks.requests_total;
-`else
-    return 0;
-`endif
   endfunction
 
   // tile, decimation and vector layouts read back independently of the model

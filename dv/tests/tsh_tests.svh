@@ -632,7 +632,6 @@ task automatic watch_scene_cut();
 endtask
 
 task automatic test_scene_cut();
-  require_correlation();
   if (!$value$plusargs("CUT_FRAC=%d", cut_frac)) cut_frac = 128;
   configure(256, 128, 1'b1);
   write(REG_SCENE, 32'(cut_frac));
@@ -727,7 +726,6 @@ function automatic tsh_frame restart_frame(input int index, input int noise);
 endfunction
 
 task automatic test_pan_restart();
-  require_correlation();
   configure(512, 256, 1'b1);
   peak_raster(512, 256);
   busy_memory();
@@ -888,7 +886,6 @@ longint cut_vec_lo;
 longint cut_ref_lo;
 
 task automatic test_cut_errors();
-  require_correlation();
   configure(256, 128, 1'b1);
   write(REG_SCENE, 32'd16);
   peak_raster(256, 128);
@@ -941,11 +938,7 @@ task automatic check_cut_errors();
     tb_fail("the frame after the cut wrote a record other than zero");
 
   // it reads no previous vector and asks for no peak
-`ifdef TSH_TB_CORRELATION
   requests = tsh_tb_top.u_peaks.requests_of(CUT_FRAME + 1);
-`else
-  requests = 0;
-`endif
   degraded = 0;
   for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
     for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
@@ -1089,7 +1082,6 @@ endtask
 
 // peaks in time for four frames, then frames back to back so that the correlation falls behind
 task automatic test_peak_late();
-  require_correlation();
   configure(256, 128, 1'b1);
   peak_raster(256, 128);
   busy_memory();
@@ -1120,7 +1112,6 @@ localparam int STATS_FRAMES = 8;
 task automatic test_stats_pan();
   int width;
   int height;
-  require_correlation();
   if (!$value$plusargs("WIDTH=%d", width)) width = 512;
   if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
   stats_late = $test$plusargs("LATE");
@@ -1155,11 +1146,7 @@ task automatic check_stats_pan();
              tsh_model_published(k, int'(REG_PEAK_LATE)));
   end
   foreach (status_reads[k]) reads += int'(statistics_register(status_reads[k].addr));
-`ifdef TSH_TB_CORRELATION
   early = tsh_tb_top.u_peaks.early_not_ready_total;
-`else
-  early = 0;
-`endif
   $display(
       "measure peaks: %0d requests, %0d late windows, %0d neighbours not ready before their first block, %0d statistics reads",
       peak_requests_seen(), late_windows_seen(), early, reads);
@@ -1186,7 +1173,6 @@ endtask
 longint aux_refused_lo;
 
 task automatic test_aux_errors();
-  require_correlation();
   configure(256, 128, 1'b1);
   peak_raster(256, 128);
   random_traffic();
@@ -1704,7 +1690,6 @@ int fft_blank;
 task automatic test_fft_busy();
   int width;
   int height;
-  require_correlation();
   if (!$value$plusargs("WIDTH=%d", width)) width = 1920;
   if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
   if (!$value$plusargs("FRAMES=%d", fft_frames)) fft_frames = 3;
@@ -2299,7 +2284,6 @@ endtask
 task automatic test_back_to_back();
   int width;
   int height;
-  require_correlation();
   if (!$value$plusargs("WIDTH=%d", width)) width = 1920;
   if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
   if (!$value$plusargs("FRAMES=%d", rate_frames)) rate_frames = 30;
@@ -2345,15 +2329,11 @@ task automatic check_back_to_back();
     frame = tsh_model_published_frame(p);
     if (frame < 0) continue;
     model_late = int'(tsh_model_published(p, int'(REG_PEAK_LATE)));
-`ifdef TSH_TB_CORRELATION
     seen_late = tsh_tb_top.u_peaks.late_of(frame);
     $display(
         "measure peaks frame %0d: %0d requests, %0d not ready, %0d windows late, model PEAK_LATE %0d",
         frame, tsh_tb_top.u_peaks.requests_of(frame), tsh_tb_top.u_peaks.not_ready_of(frame),
         seen_late, model_late);
-`else
-    seen_late = 0;
-`endif
     late += model_late;
     if (model_late != seen_late) begin
       tb_fail($sformatf(
