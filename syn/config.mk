@@ -50,3 +50,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+# The macro placer found no placement for the line buffer's 120 macros in the
+# whole design, so there the macros are placed by a script.
+export MACRO_PLACEMENT_TCL = $(if $(filter tsh_top,$(DESIGN_NAME)),$(TSH_ROOT)/syn/macro_place.tcl)

@@ -1,17 +1,19 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# the last stage whose result exists
+# the last stage whose result exists, with the constraints it was run with
 set stages {
-  6_final finish
-  5_route route
-  5_1_grt grt
-  4_cts cts
-  3_place place
-  2_floorplan floorplan
+  6_final 6_final finish
+  5_route 5_route route
+  5_1_grt 5_1_grt grt
+  4_cts 4_cts cts
+  3_place 3_place place
+  3_4_place_resized 2_floorplan resize
+  3_3_place_gp 2_floorplan gpl
+  2_floorplan 2_floorplan floorplan
 }
 set stage ""
-foreach {result name} $stages {
-  if {[file exists $::env(RESULTS_DIR)/$result.odb] && [file exists $::env(RESULTS_DIR)/$result.sdc]} {
+foreach {result constraints name} $stages {
+  if {[file exists $::env(RESULTS_DIR)/$result.odb] && [file exists $::env(RESULTS_DIR)/$constraints.sdc]} {
     set stage $name
     break
   }
@@ -19,11 +21,19 @@ foreach {result name} $stages {
 if {$stage == ""} {
   error "pnr report: no stage result in $::env(RESULTS_DIR)"
 }
-load_design $result.odb $result.sdc
+load_design $result.odb $constraints.sdc
 if {[lsearch {finish route grt cts} $stage] >= 0} {
   set_propagated_clock [all_clocks]
 }
-estimate_parasitics [expr {[lsearch {finish route grt} $stage] >= 0 ? "-global_routing" : "-placement"}]
+
+# Standard cells have no location before global placement, so the floorplan
+# is timed without wires and with the drivers of overloaded nets sized up in
+# this session only, as in the synthesis report.
+if {$stage == "floorplan"} {
+  repair_design
+} else {
+  estimate_parasitics [expr {[lsearch {finish route grt} $stage] >= 0 ? "-global_routing" : "-placement"}]
+}
 
 proc corner_slack {corner delay} {
   set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 -sort_by_slack]
