@@ -151,35 +151,34 @@ default parameters without coverage instrumentation.
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window. Not run again on the current RTL | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,001 line points and 97.2% of 1,970 branch points, every unit at 91.3% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
-| SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits | `make synth-top` |
-| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +742.3 ps over 65 logic levels, from the cache's luma tag decision to the matcher's chroma lookup request, on the RTL before the stepped lookup and the run reads (see the known issues) | `make synth-top` |
+| SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits in 285 macros | `make synth-top` |
+| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script | `make synth-top` |
 | Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
 | `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
-run of `make synth-top` (the whole design with the unit hierarchy kept,
-mapped with the ABC area script) on the RTL before the stepped cache lookup,
-the run reads and the new search rules. `make synth-unit-tsh_cache` on the
-current RTL gives the cache 50,366.7 um^2, 419,317 cells and 35,812
-flip-flops (see the known issues).
+run of `make synth-top`, which synthesizes the whole design with the unit
+hierarchy kept. It is mapped with the ABC area script. The speed script,
+which takes about 95 minutes on the cache alone, was not run on the whole
+design.
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits |
 | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 46,489.4 | 380,985 | 35,832 | 78 | 500,352 |
-| tsh_filter | 23,647.4 | 170,872 | 27,755 | 4 | 32,768 |
-| tsh_corr | 17,855.0 | 141,235 | 13,820 | 34 | 155,648 |
-| tsh_mcfetch | 12,555.1 | 97,035 | 13,528 | 7 | 28,672 |
-| tsh_matcher | 11,150.4 | 81,131 | 13,042 | 4 | 5,888 |
-| tsh_search | 8,695.3 | 75,275 | 5,561 | 0 | 0 |
-| tsh_linebuf | 8,538.5 | 86,412 | 2,961 | 120 | 983,040 |
+| tsh_cache | 52,105.9 | 433,551 | 37,704 | 78 | 500,352 |
+| tsh_filter | 23,617.0 | 170,608 | 27,755 | 4 | 32,768 |
+| tsh_corr | 17,665.0 | 141,054 | 13,820 | 34 | 155,648 |
+| tsh_mcfetch | 12,549.0 | 96,921 | 13,528 | 7 | 28,672 |
+| tsh_matcher | 11,154.1 | 81,083 | 13,052 | 4 | 5,888 |
+| tsh_search | 8,700.2 | 75,478 | 5,561 | 0 | 0 |
+| tsh_linebuf | 8,544.6 | 86,609 | 2,961 | 120 | 983,040 |
 | tsh_fft | 8,419.5 | 73,502 | 4,023 | 32 | 47,104 |
 | tsh_ingress | 4,386.0 | 30,723 | 5,698 | 5 | 40,960 |
 | tsh_ctrl | 4,077.0 | 29,500 | 4,279 | 0 | 0 |
-| tsh_writer | 3,658.9 | 28,083 | 4,044 | 0 | 0 |
-| tsh_stats | 1,903.8 | 15,107 | 1,713 | 1 | 8,192 |
-| tsh_axi_arb | 1,208.3 | 8,759 | 1,375 | 0 | 0 |
+| tsh_writer | 3,659.8 | 28,104 | 4,044 | 0 | 0 |
+| tsh_stats | 1,935.4 | 15,344 | 1,733 | 1 | 8,192 |
+| tsh_axi_arb | 1,215.0 | 8,837 | 1,375 | 0 | 0 |
 | top's own logic | 296.3 | 1,828 | 441 | 0 | 0 |
-| Total | 152,881.0 | 1,220,447 | 134,072 | 285 | 1,802,624 |
+| Total | 158,324.8 | 1,273,142 | 135,974 | 285 | 1,802,624 |
 
 ## Known issues
 
@@ -237,8 +236,10 @@ run in every `make test` and are reported as failures without failing it.
   those multiplexers map to more cells than the compare did. The worst path
   improved from +494.6 ps over 50 levels to +993.7 ps over 38 (`pin_luma.x`
   through the first lookup step), and the ABC speed script now finishes
-  (about 95 minutes, 50,516.9 um^2, +912.0 ps). The least-area goal of the
-  change is not met.
+  (about 95 minutes, 50,516.9 um^2, +912.0 ps). In the whole design the
+  cache grew from 46,489.4 to 52,105.9 um^2 and from 35,832 to 37,704
+  flip-flops (`make synth-top`, before and after the stepped lookup and
+  the run reads). The least-area goal of the change is not met.
 - On the 640-pixel build (MAX_LINE_WIDTH 640, CACHE_KB 64, 24 reads) a
   testbench built by hand held the input off for 252 clocks in the tenth
   frame of `narrow` seed 70, because the first block row of a frame, with
@@ -250,13 +251,6 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Not yet built or not yet measured
 
-- `make synth-top` was run on the RTL at the start of this work, before the
-  stepped lookup, the run reads, the page layout and the new search rules,
-  so the whole-design area and timing above are of that RTL. The worst
-  paths of that run cross from the cache's luma tag decision through
-  `pin_chroma.ready` into the matcher (+742 to +769 ps), a path the
-  stepped lookup rebuilt. A second run on the current RTL was started and
-  stopped unfinished to leave the machine to the final test run.
 - The whole design stops at macro placement in `make pnr-top`. After the
   initial floorplan (765 x 765 um die, 40% core utilization, 1,205,338
   cells and 285 macros), the macro placer found no valid placement for the
