@@ -153,7 +153,7 @@ default parameters without coverage instrumentation.
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,001 line points and 97.2% of 1,970 branch points, every unit at 91.3% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script | `make synth-top` |
-| Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
+| Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
@@ -179,6 +179,24 @@ design.
 | tsh_axi_arb | 1,215.0 | 8,837 | 1,375 | 0 | 0 |
 | top's own logic | 296.3 | 1,828 | 441 | 0 | 0 |
 | Total | 158,324.8 | 1,273,142 | 135,974 | 285 | 1,802,624 |
+
+Layout of the units as their own tops with `syn/config.mk` and
+`syn/constraint.sdc`, at 320 MHz with the WC and BC corners, each run by
+`make pnr-run-<unit>` of `make pnr`. The slacks are in ps and are taken at
+the last stage reached, after global routing with its parasitics or from
+the detailed route. DRC is the number of router violations left after
+detailed routing.
+
+| Unit | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| tsh_stats | routed to the end | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
+| tsh_axi_arb | routed to the end | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_ingress | global route, stopped in detailed routing | +948.1 / 0.0 | +1,683.8 / 0.0 | +92.9 / +11.9 | 14,132.7 | 41.9% | not routed |
+
+The arbiter was run on an earlier tree, whose arbiter sources differ from
+the current ones only in package constants that the arbiter does not read.
+Its die is set by its 3,376 pins, not by its cells, and the writer's and
+the statistics unit's core utilization is lowered for the same reason.
 
 ## Known issues
 
@@ -258,14 +276,14 @@ run in every `make test` and are reported as failures without failing it.
   whole design past its initial floorplan exists and no timing after
   placement was taken. One attempt was made. A lower core utilization or a
   macro placement by hand are the next steps.
-- Only the AXI arbiter has been taken through layout to the end. The
-  ingress was in detailed routing when the work stopped, with 4,465 router
-  violations left after 80% of the first iteration, and the statistics
-  unit was started and stopped. The writer, control, FFT engine and search
-  engine were not run. A run of about 30,000 cells took over two hours on
-  the loaded machine. The arbiter's die is set by its pins, not its cells.
-  The synthesized netlist has not been simulated, neither from X in Icarus
-  nor by a top-level test.
+- Of the units below 60,000 cells, only the statistics unit and the AXI
+  arbiter have been routed to the end (`make pnr`). The ingress reached
+  global routing with positive slack at both corners and was stopped in
+  detailed routing, to leave the machine's memory to the whole design and
+  to the search engine's detailed route, which took over 13 GB. The search
+  engine was in detailed routing and the FFT engine waited behind it. The
+  writer and control were not run. The synthesized netlist has not been
+  simulated, neither from X in Icarus nor by a top-level test.
 - The reference tile cache has no formal proof of its rotation, MSHR
   ownership or fill placement. The line buffer and raster output proofs
   of `make formal` are bounded, at 24 and 20 clocks from reset, because
