@@ -4,8 +4,9 @@ PNR_TIMEOUT ?= 4h
 
 # units below 60,000 cells, routed to the end as their own tops, largest first
 PNR_UNITS ?= tsh_search tsh_fft tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
+PNR_UNIT_STAGE ?= finish
 
-# The whole design is about 1.1 million cells, which this flow cannot route in
+# The whole design is about 1.3 million cells, which this flow cannot route in
 # the memory of one machine, so it stops after the global route.
 PNR_TOP_STAGE ?= grt
 
@@ -26,7 +27,7 @@ pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(
 pnr-run-%: synth-check-flow
 	@mkdir -p $(PNR_BUILD)/$*
 	@echo "pnr: $* started, log $(PNR_BUILD)/$*/pnr.log"
-	@$(call pnr_flow,$*) $(if $(filter tsh_top,$*),$(PNR_TOP_STAGE),finish) > $(PNR_BUILD)/$*/pnr.log 2>&1 || \
+	@$(call pnr_flow,$*) $(if $(filter tsh_top,$*),$(PNR_TOP_STAGE),$(PNR_UNIT_STAGE)) > $(PNR_BUILD)/$*/pnr.log 2>&1 || \
 	  echo "pnr: $* stopped before its last stage, see $(PNR_BUILD)/$*/pnr.log"
 	@$(call pnr_flow,$*) RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run \
 	  > $(PNR_BUILD)/$*/pnr_report.log 2>&1 || echo "pnr: $* report failed, see $(PNR_BUILD)/$*/pnr_report.log"
