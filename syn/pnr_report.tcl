@@ -10,6 +10,9 @@ set stages {
   3_4_place_resized 2_floorplan resize
   3_3_place_gp 2_floorplan gpl
   2_floorplan 2_floorplan floorplan
+  2_3_floorplan_tapcell 2_1_floorplan tapcell
+  2_2_floorplan_macro 2_1_floorplan macro
+  2_1_floorplan 2_1_floorplan init
 }
 set stage ""
 foreach {result constraints name} $stages {
@@ -29,7 +32,7 @@ if {[lsearch {finish route grt cts} $stage] >= 0} {
 # Standard cells have no location before global placement, so the floorplan
 # is timed without wires and with the drivers of overloaded nets sized up in
 # this session only, as in the synthesis report.
-if {$stage == "floorplan"} {
+if {[lsearch {floorplan tapcell macro init} $stage] >= 0} {
   repair_design
 } else {
   estimate_parasitics [expr {[lsearch {finish route grt} $stage] >= 0 ? "-global_routing" : "-placement"}]
