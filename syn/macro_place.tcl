@@ -12,7 +12,10 @@ set core_bottom [expr {double([$core yMin]) / $units_per_micron}]
 set core_right [expr {double([$core xMax]) / $units_per_micron}]
 set core_top [expr {double([$core yMax]) / $units_per_micron}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-set pin_channel [expr {max(8.0, 2 * $halo_x)}]
+
+# The power grid leaves the rails of a channel unconnected where no M5 strap
+# (5.4 um pitch) crosses it, so every channel between macros holds two.
+set pin_channel [expr {2 * $halo_x + 2 * 5.4}]
 
 # macros by unit, tallest first within a unit
 set groups [dict create]
@@ -41,7 +44,7 @@ foreach group $order {
   set macros [lsort -real -decreasing -index 2 $macros]
   foreach macro $macros {
     lassign $macro name width height
-    if {$x + $width + 2 * $halo_x > $core_right} {
+    if {$x + $width + $pin_channel > $core_right} {
       set x [expr {$core_left + $pin_channel}]
       set y [expr {$y + $shelf_height + 2 * $halo_y}]
       set shelf_height 0.0
