@@ -117,8 +117,8 @@ what it needs and calls it.
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
-| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
-| `pnr-top` | The same flow on the whole design, which at about 1.2 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI) |
+| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
+| `pnr-top` | The same flow on the whole design, which at about 1.3 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI). Its 285 macros are placed in shelves by unit by `syn/macro_place.tcl` |
 
 ## Measured results
 
@@ -153,6 +153,7 @@ default parameters without coverage instrumentation.
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,001 line points and 97.2% of 1,970 branch points, every unit at 91.3% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script | `make synth-top` |
+| Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
 
@@ -271,21 +272,40 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Not yet built or not yet measured
 
-- The whole design stops at macro placement in `make pnr-top`. After the
-  initial floorplan (765 x 765 um die, 40% core utilization, 1,205,338
-  cells and 285 macros), the macro placer found no valid placement for the
-  cluster of the line buffer's 120 macros (MPL-0040), so no stage of the
-  whole design past its initial floorplan exists and no timing after
-  placement was taken. One attempt was made. A lower core utilization or a
-  macro placement by hand are the next steps.
+- The whole design has not been placed (`make pnr-top`). Its floorplan is
+  complete: a 774.7 um square die at 40% core utilization, the 285 macros
+  placed by `syn/macro_place.tcl` in shelves by unit in the lower 331.5 um
+  of the core, the tap cells and the power grid. Global placement was not
+  started, because at about 1.3 million cells it could not end in the time
+  left beside the other layout runs, so there is no timing after placement
+  and no clock tree. The floorplan step alone took 38 minutes and about
+  6 GB. Three runs were made. In the first the macro placer found no
+  placement for the line buffer's 120 macros (MPL-0040). The second, with
+  the macros placed by the script, stopped in the power grid (PDN-0179) at
+  channels of about 4 um between macros that no M5 strap crossed. The third,
+  with 14.8 um channels, completed the floorplan.
+- At the floorplan the fast corner has a hold slack of -1.9 ps (384.5 ps in
+  all) with ideal clocks, from flip-flops that drive macro pins directly.
+  The worst is `u_stats/u_hist/update_index` to the write address of its
+  count macro, 48 ps against the macro's 50 ps hold time. The flow's hold
+  repair after clock tree synthesis has not run on the whole design. The
+  flow's own floorplan report, taken before the repair of slew and
+  capacitance limits, gives -153.3 ps of setup slack at the slow corner,
+  where one inverter of the matcher's `u_above/final_col` drives the 72
+  write-mask pins of one macro. The placement steps buffer such nets.
 - Of the units below 60,000 cells, only the statistics unit and the AXI
   arbiter have been routed to the end (`make pnr`). The ingress reached
-  global routing with positive slack at both corners and was stopped in
-  detailed routing, to leave the machine's memory to the whole design and
-  to the search engine's detailed route, which took over 13 GB. The search
-  engine was in detailed routing and the FFT engine waited behind it. The
-  writer and control were not run. The synthesized netlist has not been
-  simulated, neither from X in Icarus nor by a top-level test.
+  global routing with positive slack at both corners. Its detailed route had
+  7,691 violations after the first iteration and 5,802 at 40% of the second,
+  at 10.9 GB, when it was terminated from outside the run. The writer and
+  control were taken to global routing only (`PNR_UNIT_STAGE=grt`), because
+  a detailed route of either beside the whole design's floorplan and the
+  ingress route would have passed the memory left on the shared machine. The
+  search engine's run (75,478 cells) ended unfinished in the first
+  iteration of detailed routing, with 7,260 violations at 80% and 15.0 GB,
+  together with every other layout run then on the machine, and the FFT
+  engine, queued behind it, was not run. The synthesized netlist has not
+  been simulated, neither from X in Icarus nor by a top-level test.
 - The reference tile cache has no formal proof of its rotation, MSHR
   ownership or fill placement. The line buffer and raster output proofs
   of `make formal` are bounded, at 24 and 20 clocks from reset, because
