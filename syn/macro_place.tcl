@@ -1,8 +1,6 @@
-# The macro placer found no placement for the line buffer's 120 macros in the
-# whole design, so every macro is placed here and the placer then skips them.
-# Macros go in shelves from the lower left corner of the core, grouped by
-# unit. Every macro has its pins on its left edge, so each one keeps a wider
-# channel on that side for the pin wiring.
+# The macro placer found no placement for the line buffer's 120 macros, so
+# the whole design's macros are placed here in shelves by unit, and the
+# placer then skips them.
 
 set block [ord::get_db_block]
 set units_per_micron [$block getDbUnitsPerMicron]
@@ -13,8 +11,9 @@ set core_right [expr {double([$core xMax]) / $units_per_micron}]
 set core_top [expr {double([$core yMax]) / $units_per_micron}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
-# The power grid leaves the rails of a channel unconnected where no M5 strap
-# (5.4 um pitch) crosses it, so every channel between macros holds two.
+# Every macro has its pins on its left edge, where it keeps a channel. The
+# power grid leaves the rails of a channel unconnected where no M5 strap
+# (5.4 um pitch) crosses it, so each channel is wide enough for two.
 set pin_channel [expr {2 * $halo_x + 2 * 5.4}]
 
 # macros by unit, tallest first within a unit
