@@ -192,12 +192,16 @@ detailed routing.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | tsh_stats | routed to the end | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
 | tsh_axi_arb | routed to the end | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_search | global route, ended in detailed routing | +854.7 / 0.0 | +1,860.9 / 0.0 | +102.5 / +47.7 | 17,970.7 | 41.8% | not routed |
+| tsh_fft | not run | | | | | | |
 | tsh_ingress | global route, stopped in detailed routing | +948.1 / 0.0 | +1,683.8 / 0.0 | +92.9 / +11.9 | 14,132.7 | 41.9% | not routed |
 | tsh_writer | global route, detailed routing not run | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
 | tsh_ctrl | global route, detailed routing not run | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
 
 The arbiter was run on an earlier tree, whose arbiter sources differ from
 the current ones only in package constants that the arbiter does not read.
+The search engine's figures are from the report step of `make pnr` on its
+global route, run after its detailed route had ended unfinished.
 Its die is set by its 3,376 pins, not by its cells, and the writer's and
 the statistics unit's core utilization is lowered for the same reason.
 
