@@ -426,19 +426,19 @@ Runs
 CI time
 -------
 
-``.ci/run`` was timed twice. On a clean clone of the tree before the
-stepped cache lookup, the run reads, coverage in CI and the tests added with
-them, pinned to two cores (``taskset -c 0,1``) with an empty HOME, it passed
-in 6,276 s (104.6 minutes). The machine ran other builds and simulations on
-its eight cores at the same time, at a load average of about 30, so that
-figure is an upper bound of a 2-core run and not a measurement of an idle
-one.
+On a clean clone of the tree before the cache proofs, the correlation
+hold-off, the returned mutants and the back-to-back tests, pinned to cores 0
+and 1 (``taskset -c 0,1``) with an empty HOME, ``.ci/run`` passed in 3,603 s
+(60.1 minutes), with 7,101 s of processor time. No other process ran on those
+two cores, but the other six ran a whole-design synthesis, unit layouts and
+simulations at a load average of 11 to 31, which share the memory and the
+caches, so the figure is an upper bound of an idle 2-core run.
 
 On a clean clone of the released tree, with an empty HOME and all eight
-cores, ``.ci/run`` passed in 865 s (14.4 minutes), against 35 minutes. The
-machine was routing one unit on two threads at the same time. The run took
-6,282 s of processor time, so on two cores it cannot take less than about
-52 minutes. A 2-core run of the released tree was not timed.
+cores, ``.ci/run`` passed in 1,311 s (21.9 minutes), against 35 minutes. Unit
+layouts ran on two to four cores at the same time. The run took 8,520 s of
+processor time, so on two cores it cannot take less than about 71 minutes.
+A 2-core run of the released tree was not timed.
 
 
 Coverage
@@ -552,17 +552,17 @@ block of statements and a branch point for each arm of an ``if``, ``case``
 or ``?:``.
 
 Every unit reaches 90% of its lines and of its branches, and all of rtl/
-reaches 98.7% of 1,001 line points and 97.2% of 1,970 branch points. The
+reaches 98.7% of 1,007 line points and 97.2% of 1,986 branch points. The
 exclusion list leaves out 27 functions: 23 whose arms end in ``return``,
 which Verilator 5.052 never counts however often they run (shown on a small
 example), and the four constant functions with which the RAM wrappers
 choose their macro shape at elaboration. The lowest units are the branches
-of rtl/corr (91.3%), whose pipeline stages are never held in these runs
-(the ``else`` arms of ``if (move)``), and of rtl/cache (93.8%). The worst
+of rtl/corr (91.7%), whose pipeline stages are never held in these runs
+(the ``else`` arms of ``if (move)``), and of rtl/cache (93.6%). The worst
 files are ``tsh_cache_walk`` and ``tsh_cache`` (92.9% of 14 and 93.3% of 15
 lines) and, for branches, ``tsh_corr_norm`` (65.0% of 40),
 ``tsh_corr_product`` (72.7% of 22), ``tsh_cache`` (81.2% of 16) and
-``tsh_cache_chroma_port`` (85.3% of 34).
+``tsh_cache_chroma_port`` (84.4% of 32).
 
 Before the 1080p480 lines moved to the raster build, the nine of them
 (``throughput``, ``fft_busy`` 61, ``write_stall`` 60 and 61, ``traffic`` 50
@@ -579,14 +579,14 @@ the RTL before the stepped cache lookup and the run reads.
      - 100.0% of 28
      - 100.0% of 32
    * - rtl/cache/
-     - 98.1% of 162
-     - 93.8% of 352
+     - 98.1% of 154
+     - 93.6% of 346
    * - rtl/common/
      - 100.0% of 14
      - 100.0% of 32
    * - rtl/corr/
-     - 97.9% of 96
-     - 91.3% of 230
+     - 98.1% of 105
+     - 91.7% of 240
    * - rtl/ctrl/
      - 100.0% of 55
      - 100.0% of 72
@@ -597,8 +597,8 @@ the RTL before the stepped cache lookup and the run reads.
      - 100.0% of 127
      - 99.6% of 242
    * - rtl/ingress/
-     - 100.0% of 44
-     - 99.1% of 106
+     - 100.0% of 49
+     - 99.2% of 118
    * - rtl/linebuf/
      - 100.0% of 27
      - 100.0% of 38
@@ -618,8 +618,8 @@ the RTL before the stepped cache lookup and the run reads.
      - 97.7% of 88
      - 99.4% of 164
    * - All of rtl/
-     - 98.7% of 1,001
-     - 97.2% of 1,970
+     - 98.7% of 1,007
+     - 97.2% of 1,986
 
 Of the 68 listed cover points, 63 are hit in these runs. The five below are
 missed and marked so in ``dv/coverage/cover_points.list``, so the target

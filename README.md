@@ -118,8 +118,8 @@ what it needs and calls it.
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
-| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
-| `pnr-top` | The same flow on the whole design, which at about 1.2 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI) |
+| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
+| `pnr-top` | The same flow on the whole design, which at about 1.3 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI). Its 285 macros are placed in shelves by unit by `syn/macro_place.tcl` |
 
 ## Measured results
 
@@ -151,37 +151,63 @@ default parameters without coverage instrumentation.
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61) |
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window. Not run again on the current RTL | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
-| Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,001 line points and 97.2% of 1,970 branch points, every unit at 91.3% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
-| SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits | `make synth-top` |
-| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +742.3 ps over 65 logic levels, from the cache's luma tag decision to the matcher's chroma lookup request, on the RTL before the stepped lookup and the run reads (see the known issues) | `make synth-top` |
-| Layout of the AXI arbiter as its own top, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | routed to the end, 0 DRC, setup +1,245.5 ps (WC) and +1,540.8 ps (BC), hold +95.9 ps (WC) and +44.7 ps (BC), core 8,591.6 um^2 at 16.7% utilization, which its 3,376 pins set | `make pnr` |
+| Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,007 line points and 97.2% of 1,986 branch points, every unit at 91.7% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
+| SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
+| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script, on the RTL before the correlation hold-off | `make synth-top` |
+| Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
+| Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
-| `.ci/run` on a clean clone, empty HOME, 8 cores | at most 35 minutes | 14.4 minutes (865 s, 6,282 s of processor time). A 2-core run of this tree was not timed (see the Verification plan, section CI time) | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 21.9 minutes (1,311 s, 8,520 s of processor time) while unit layouts ran beside it. 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
-run of `make synth-top` (the whole design with the unit hierarchy kept,
-mapped with the ABC area script) on the RTL before the stepped cache lookup,
-the run reads and the new search rules. `make synth-unit-tsh_cache` on the
-current RTL gives the cache 50,366.7 um^2, 419,317 cells and 35,812
-flip-flops (see the known issues).
+run of `make synth-top`, which synthesizes the whole design with the unit
+hierarchy kept. It is mapped with the ABC area script. The speed script,
+which takes about 95 minutes on the cache alone, was not run on the whole
+design. The run was made on the RTL before the correlation's hold-off,
+which changed the correlation scheduler, the decimated luma writer and the
+framer. Those units have not been synthesized since.
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits |
 | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 46,489.4 | 380,985 | 35,832 | 78 | 500,352 |
-| tsh_filter | 23,647.4 | 170,872 | 27,755 | 4 | 32,768 |
-| tsh_corr | 17,855.0 | 141,235 | 13,820 | 34 | 155,648 |
-| tsh_mcfetch | 12,555.1 | 97,035 | 13,528 | 7 | 28,672 |
-| tsh_matcher | 11,150.4 | 81,131 | 13,042 | 4 | 5,888 |
-| tsh_search | 8,695.3 | 75,275 | 5,561 | 0 | 0 |
-| tsh_linebuf | 8,538.5 | 86,412 | 2,961 | 120 | 983,040 |
+| tsh_cache | 52,105.9 | 433,551 | 37,704 | 78 | 500,352 |
+| tsh_filter | 23,617.0 | 170,608 | 27,755 | 4 | 32,768 |
+| tsh_corr | 17,665.0 | 141,054 | 13,820 | 34 | 155,648 |
+| tsh_mcfetch | 12,549.0 | 96,921 | 13,528 | 7 | 28,672 |
+| tsh_matcher | 11,154.1 | 81,083 | 13,052 | 4 | 5,888 |
+| tsh_search | 8,700.2 | 75,478 | 5,561 | 0 | 0 |
+| tsh_linebuf | 8,544.6 | 86,609 | 2,961 | 120 | 983,040 |
 | tsh_fft | 8,419.5 | 73,502 | 4,023 | 32 | 47,104 |
 | tsh_ingress | 4,386.0 | 30,723 | 5,698 | 5 | 40,960 |
 | tsh_ctrl | 4,077.0 | 29,500 | 4,279 | 0 | 0 |
-| tsh_writer | 3,658.9 | 28,083 | 4,044 | 0 | 0 |
-| tsh_stats | 1,903.8 | 15,107 | 1,713 | 1 | 8,192 |
-| tsh_axi_arb | 1,208.3 | 8,759 | 1,375 | 0 | 0 |
+| tsh_writer | 3,659.8 | 28,104 | 4,044 | 0 | 0 |
+| tsh_stats | 1,935.4 | 15,344 | 1,733 | 1 | 8,192 |
+| tsh_axi_arb | 1,215.0 | 8,837 | 1,375 | 0 | 0 |
 | top's own logic | 296.3 | 1,828 | 441 | 0 | 0 |
-| Total | 152,881.0 | 1,220,447 | 134,072 | 285 | 1,802,624 |
+| Total | 158,324.8 | 1,273,142 | 135,974 | 285 | 1,802,624 |
+
+Layout of the units as their own tops with `syn/config.mk` and
+`syn/constraint.sdc`, at 320 MHz with the WC and BC corners, each run by
+`make pnr-run-<unit>` of `make pnr`. The slacks are in ps and are taken at
+the last stage reached, after global routing with its parasitics or from
+the detailed route. DRC is the number of router violations left after
+detailed routing.
+
+| Unit | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| tsh_stats | routed to the end | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
+| tsh_axi_arb | routed to the end | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_search | global route, ended in detailed routing | +854.7 / 0.0 | +1,860.9 / 0.0 | +102.5 / +47.7 | 17,970.7 | 41.8% | not routed |
+| tsh_fft | not run | | | | | | |
+| tsh_ingress | global route, stopped in detailed routing | +948.1 / 0.0 | +1,683.8 / 0.0 | +92.9 / +11.9 | 14,132.7 | 41.9% | not routed |
+| tsh_writer | global route, detailed routing not run | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
+| tsh_ctrl | global route, detailed routing not run | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+
+The arbiter was run on an earlier tree, whose arbiter sources differ from
+the current ones only in package constants that the arbiter does not read.
+The search engine's figures are from the report step of `make pnr` on its
+global route, run after its detailed route had ended unfinished.
+Its die is set by its 3,376 pins, not by its cells, and the writer's and
+the statistics unit's core utilization is lowered for the same reason.
 
 ## Known issues
 
@@ -246,8 +272,10 @@ run in every `make test` and are reported as failures without failing it.
   those multiplexers map to more cells than the compare did. The worst path
   improved from +494.6 ps over 50 levels to +993.7 ps over 38 (`pin_luma.x`
   through the first lookup step), and the ABC speed script now finishes
-  (about 95 minutes, 50,516.9 um^2, +912.0 ps). The least-area goal of the
-  change is not met.
+  (about 95 minutes, 50,516.9 um^2, +912.0 ps). In the whole design the
+  cache grew from 46,489.4 to 52,105.9 um^2 and from 35,832 to 37,704
+  flip-flops (`make synth-top`, before and after the stepped lookup and
+  the run reads). The least-area goal of the change is not met.
 - On the 640-pixel build (MAX_LINE_WIDTH 640, CACHE_KB 64, 24 reads) a
   testbench built by hand held the input off for 252 clocks in the tenth
   frame of `narrow` seed 70, because the first block row of a frame, with
@@ -266,28 +294,41 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Not yet built or not yet measured
 
-- `make synth-top` was run on the RTL at the start of this work, before the
-  stepped lookup, the run reads, the page layout and the new search rules,
-  so the whole-design area and timing above are of that RTL. The worst
-  paths of that run cross from the cache's luma tag decision through
-  `pin_chroma.ready` into the matcher (+742 to +769 ps), a path the
-  stepped lookup rebuilt. A second run on the current RTL was started and
-  stopped unfinished to leave the machine to the final test run.
-- The whole design stops at macro placement in `make pnr-top`. After the
-  initial floorplan (765 x 765 um die, 40% core utilization, 1,205,338
-  cells and 285 macros), the macro placer found no valid placement for the
-  cluster of the line buffer's 120 macros (MPL-0040), so no stage of the
-  whole design past its initial floorplan exists and no timing after
-  placement was taken. One attempt was made. A lower core utilization or a
-  macro placement by hand are the next steps.
-- Only the AXI arbiter has been taken through layout to the end. The
-  ingress was in detailed routing when the work stopped, with 4,465 router
-  violations left after 80% of the first iteration, and the statistics
-  unit was started and stopped. The writer, control, FFT engine and search
-  engine were not run. A run of about 30,000 cells took over two hours on
-  the loaded machine. The arbiter's die is set by its pins, not its cells.
-  The synthesized netlist has not been simulated, neither from X in Icarus
-  nor by a top-level test.
+- The whole design has not been placed (`make pnr-top`). Its floorplan is
+  complete: a 774.7 um square die at 40% core utilization, the 285 macros
+  placed by `syn/macro_place.tcl` in shelves by unit in the lower 331.5 um
+  of the core, the tap cells and the power grid. Global placement was not
+  started, because at about 1.3 million cells it could not end in the time
+  left beside the other layout runs, so there is no timing after placement
+  and no clock tree. The floorplan step alone took 38 minutes and about
+  6 GB. Three runs were made. In the first the macro placer found no
+  placement for the line buffer's 120 macros (MPL-0040). The second, with
+  the macros placed by the script, stopped in the power grid (PDN-0179) at
+  channels of about 4 um between macros that no M5 strap crossed. The third,
+  with 14.8 um channels, completed the floorplan.
+- At the floorplan the fast corner has a hold slack of -1.9 ps (384.5 ps in
+  all) with ideal clocks, from flip-flops that drive macro pins directly.
+  The worst is `u_stats/u_hist/update_index` to the write address of its
+  count macro, 48 ps against the macro's 50 ps hold time. The flow's hold
+  repair after clock tree synthesis has not run on the whole design. The
+  flow's own floorplan report, taken before the repair of slew and
+  capacitance limits, gives -153.3 ps of setup slack at the slow corner,
+  where one inverter of the matcher's `u_above/final_col` drives the 72
+  write-mask pins of one macro. The placement steps buffer such nets.
+- Of the units below 60,000 cells, only the statistics unit and the AXI
+  arbiter have been routed to the end (`make pnr`). The ingress reached
+  global routing with positive slack at both corners. Its detailed route had
+  7,691 violations after the first iteration and 5,802 at 40% of the second,
+  at 10.9 GB, when a memory guard on the machine stopped it, because the
+  free memory had fallen below 1.8 GB. The writer and
+  control were taken to global routing only (`PNR_UNIT_STAGE=grt`), because
+  a detailed route of either beside the whole design's floorplan and the
+  ingress route would have passed the memory left on the shared machine. The
+  search engine's run (75,478 cells) ended unfinished in the first
+  iteration of detailed routing, with 7,260 violations at 80% and 15.0 GB,
+  together with every other layout run then on the machine, and the FFT
+  engine, queued behind it, was not run. The synthesized netlist has not
+  been simulated, neither from X in Icarus nor by a top-level test.
 - The cache's rotation is proved at `CACHE_KB` 16 only, and the rule that a
   fill completes only a line with a fill in flight, which the tag store
   proof assumes, is checked in simulation and not proved. Its MSHR proof
@@ -326,12 +367,11 @@ run in every `make test` and are reported as failures without failing it.
   wrappers (`dv/coverage/exclusions.list`). Coverage instrumentation makes
   a run about three times slower, which is why the 1080p480 runs use the
   raster build.
-- A 2-core run of `.ci/run` has been timed only on the tree before this
-  work, at 104.6 minutes on a machine loaded far beyond its cores, which
-  is an upper bound and not a measurement of an idle machine. The released
-  tree takes 6,282 s of processor time, so a 2-core run of it needs at
-  least about 52 minutes, and it was not timed (see the Verification plan,
-  section CI time).
+- The 2-core time of `.ci/run` (60.1 minutes) was measured on the tree
+  before the cache proofs, the correlation hold-off, the returned mutants
+  and the back-to-back tests, with the other six cores loaded. The released
+  tree takes 8,520 s of processor time against 7,101 s for that tree, so a
+  2-core run of it needs at least about 71 minutes. It was not timed.
 
 ### Weaknesses found and left
 
