@@ -448,10 +448,12 @@ run in every `make test` and are reported as failures without failing it.
 - The top's checker of the OR-merged event buses holds its own table of
   which unit owns which field, and nothing checks it against the unit
   checkers.
-- Frames of one or two windows arriving faster than the FFT engine can
-  process them can lose a late peak entry (Correlation and peak unit,
-  Throughput). Late windows are reached at the top level only on frames of
-  one window row (`peak_late`, `stats_pan` seed 62).
+- A frame without a window (a frame end alone) empties the table bank
+  whose peaks the matcher of the frame before may still be asking for, so
+  those later requests find their windows not ready (Correlation and peak
+  unit, Requests that meet). Late windows are reached at the top level on
+  frames of one window row (`peak_late`, `stats_pan` seed 62) and on
+  frames of two window rows back to back (`back_to_back` seed 401).
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
