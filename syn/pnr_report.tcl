@@ -30,8 +30,8 @@ if {[lsearch {finish route grt cts} $stage] >= 0} {
 }
 
 # Standard cells have no location before global placement, so the floorplan
-# is timed without wires and with the drivers of overloaded nets sized up in
-# this session only, as in the synthesis report.
+# is timed without wires and with the drivers of overloaded nets sized up for
+# this report only, as in the synthesis report.
 if {[lsearch {floorplan tapcell macro init} $stage] >= 0} {
   repair_design
 } else {
