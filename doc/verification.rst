@@ -1083,11 +1083,10 @@ width by height in pixels.
    * - ``back_to_back``
      - raster 401 (1920 x 256, 30 frames), and 402 (1920 x 1080, 12
        frames, ``+HEIGHT=1080 +FRAMES=12``)
-     - Frames back to back at one beat a clock with no blanking, a textured
-       scene with noise of sigma 32 codes whose pan changes every frame,
-       (−4, 3), (8, −1), (−2, −3) and (6, 2) pixels in turn, so that only
-       the peaks give the right vector. Read latency 128, output always
-       ready.
+     - Frames back to back at one beat a clock with no blanking, a (+8, +4)
+       pixel pan with noise of sigma 32 codes, beyond the reach of the
+       refinement from the zero vector, read latency 128, output always
+       ready
      - Every output frame has all its beats. ERROR holds no bit other than
        PEAK_LATE, which is set exactly when a frame had a late window, and
        the model's late windows of every published frame equal the
@@ -1095,11 +1094,14 @@ width by height in pixels.
        from the monitor, as in every test, so the output is compared under
        the late windows that the block reported, and the time at which a
        window becomes ready is not checked. Every window of every frame
-       writes its spectrum,
-       counted per SPEC slot and window at the AXI port. Clocks held off,
+       writes its spectrum, counted per SPEC slot and window at the AXI
+       port. Clocks held off,
        late windows and the time from the end of each input frame to its
        last spectrum write are reported (``measure frame``, ``measure peaks
-       frame``, ``measure spectra frame``, ``measure back to back``).
+       frame``, ``measure spectra frame``, ``measure back to back``). The
+       ingress must not write a decimated-luma beat again before the
+       correlation has read it, because the correlation of the frame two
+       earlier would take the newer luma.
      - Input faster than the rate rule held off without a lost pixel, an
        error flag or a lost window, with the correlation behind the input
    * - ``pan_reads``

@@ -2059,42 +2059,12 @@ task automatic check_hist_lut();
     tb_fail($sformatf("HIST entry %0d reads %0d", expected_entry, seen));
 endtask
 
-// Input faster than the rate rule. The pan velocity changes every frame, so neither the zero
-// vector nor the previous frame's vector is right and the blocks depend on their peaks.
-localparam int SWING_STEPS = 4;
-localparam int SWING_X[SWING_STEPS] = '{12, -8, 16, -4};
-localparam int SWING_Y[SWING_STEPS] = '{4, 6, -2, -6};
+// Input faster than the rate rule, on the (+8, +4) pixel pan of the traffic tests. The pan is
+// beyond the reach of the refinement from the zero vector, so the first vectors come from peaks.
+localparam int RATE_PAN_X2 = 16;
+localparam int RATE_PAN_Y2 = 8;
 
 int rate_frames;
-
-function automatic int swing_velocity_x(input int index);
-  return SWING_X[index%SWING_STEPS];
-endfunction
-
-function automatic int swing_velocity_y(input int index);
-  return SWING_Y[index%SWING_STEPS];
-endfunction
-
-// frame k has moved by the sum of the velocities of frames 1 to k, in half pixels
-function automatic tsh_frame swung(input int index, input int noise = 32);
-  tsh_frame frame;
-  int x2;
-  int y2;
-  x2 = 0;
-  y2 = 0;
-  for (int k = 1; k <= index; k++) begin
-    x2 += swing_velocity_x(k);
-    y2 += swing_velocity_y(k);
-  end
-  frame = new(frame_width, frame_height);
-  frame.offset_x = x2 >>> 1;
-  frame.offset_y = y2 >>> 1;
-  frame.half_x = 1'(x2 & 1);
-  frame.half_y = 1'(y2 & 1);
-  frame.noise = noise;
-  frame.noise_seed = hash32(seed, index, 17);
-  return frame;
-endfunction
 
 // held-off clocks printed as each input frame ends, so a run that fails later still shows them
 task automatic report_frames();
@@ -2318,7 +2288,7 @@ task automatic test_back_to_back();
   spectrum_watch = 1'b1;
   dec_watch = 1'b1;
   report_frames();
-  for (int k = 0; k < rate_frames; k++) send(swung(k));
+  for (int k = 0; k < rate_frames; k++) send(panned(k, RATE_PAN_X2, RATE_PAN_Y2, 32));
 endtask
 
 task automatic check_back_to_back();
@@ -2371,9 +2341,8 @@ task automatic check_back_to_back();
       "measure back to back: %0d x %0d, %0d frames, %0d searched, %0d scene cuts, input held off %0d clocks, %0d late windows, ERROR 0x%03h",
       frame_width, frame_height, rate_frames, searched, cuts, held, late, seen);
   $display("measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (%0d, %0d)",
-           vector_share(vec_slot(rate_frames), swing_velocity_x(rate_frames - 1),
-                        swing_velocity_y(rate_frames - 1)), rate_frames - 1,
-           swing_velocity_x(rate_frames - 1), swing_velocity_y(rate_frames - 1));
+           vector_share(vec_slot(rate_frames), RATE_PAN_X2, RATE_PAN_Y2), rate_frames - 1,
+           RATE_PAN_X2, RATE_PAN_Y2);
   $display("measure reads: %0d bursts, at most %0d in flight, %0.2f in flight on average",
            tsh_tb_top.u_ddr.reads_accepted, tsh_tb_top.u_ddr.reads_in_flight_max,
            real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));

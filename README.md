@@ -214,12 +214,12 @@ run in every `make test` and are reported as failures without failing it.
   with the integer pans kept, and still misses seeds 72 and 74, so the
   filter is unchanged. With bilinear interpolation a band limit of about
   1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
-- Frames back to back at one beat a clock (`back_to_back` seed 401, a known
-  failure, 1920 x 256) hold the input off only at the matcher's pace, about
-  5,000 clocks a frame, and the correlation falls about 5,400 clocks further
-  behind each frame. Every window is late from frame 11, and in frame 26 the
-  ingress rewrites decimated luma that the correlation of frame 24 has not
-  yet read, with no error flag.
+- Frames back to back at one beat a clock hold the input off for less than
+  1% of the frame, and the correlation falls about 8,400 clocks further
+  behind each frame at 1920 x 256 (`back_to_back` seed 401, a known
+  failure) and 9,850 at 1920 x 1080 (seed 402). At 256 lines every window
+  is late from frame 9, and in frame 18 the ingress rewrites decimated luma
+  that the correlation of frame 16 has not yet read, with no error flag.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
