@@ -401,7 +401,8 @@ Runs
        reaches an ingress write on the bank of a held line.
    * - ``make test-long``
      - no
-     - The lines of ``dv/tests/long.list``, the 2160p120 engine load
+     - The lines of ``dv/tests/long.list``, the 2160p120 engine load and
+       48 frames of 1920 x 1080 back to back
    * - ``make model``
      - no
      - The Murphi message and pipeline models of the cache protocol
@@ -1081,8 +1082,9 @@ width by height in pixels.
      - Four pixels per clock on the narrowest sustained lines, input held
        off below them without a lost pixel or an error flag
    * - ``back_to_back``
-     - raster 401 (1920 x 256, 30 frames), and 402 (1920 x 1080, 12
-       frames, ``+HEIGHT=1080 +FRAMES=12``)
+     - raster 401 (1920 x 256, 30 frames) and 402 (1920 x 1080, 12
+       frames, ``+HEIGHT=1080 +FRAMES=12``), and on the long list 404
+       (1920 x 1080, 48 frames)
      - Frames back to back at one beat a clock with no blanking, a (+8, +4)
        pixel pan with noise of sigma 32 codes, beyond the reach of the
        refinement from the zero vector, read latency 128, output always

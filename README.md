@@ -112,7 +112,7 @@ what it needs and calls it.
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
 | `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output and the statistics queue, with their cover runs (see the Verification plan, section Formal proofs) |
 | `mutants` | The 30 test mutants of `dv/mutants/mutants.tsv`, each against its own test in one switched copy of the tree, with the eqy proof of the proved survivor; fails on a survivor that is neither proved nor waived |
-| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
+| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load and 48 frames of 1920 x 1080 back to back), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
@@ -219,7 +219,10 @@ run in every `make test` and are reported as failures without failing it.
   behind each frame at 1920 x 256 (`back_to_back` seed 401, a known
   failure) and 9,850 at 1920 x 1080 (seed 402). At 256 lines every window
   is late from frame 9, and in frame 18 the ingress rewrites decimated luma
-  that the correlation of frame 16 has not yet read, with no error flag.
+  that the correlation of frame 16 has not yet read, with no error flag. At
+  1080 lines the correlation's window-event queue is pushed while full in
+  frame 20 (`back_to_back` seed 404 on the long list, a known failure), so a
+  window row is lost.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
