@@ -113,7 +113,7 @@ what it needs and calls it.
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
 | `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue, the clearing of every cache line at rotation and, bounded, the cache's MSHR ownership and fill placement, with their cover runs (see the Verification plan, section Formal proofs) |
 | `mutants` | The 38 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and the eight returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows and on a row that could not run. A row listed as survived is a known issue and does not fail it |
-| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load), outside CI |
+| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load and 48 frames of 1920 x 1080 back to back), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
