@@ -243,12 +243,15 @@ run in every `make test` and are reported as failures without failing it.
   filter is unchanged. With bilinear interpolation a band limit of about
   1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
 - Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
-  seed 401) are held off by the correlation for about 9,400 clocks a frame
-  from frame 10, so a frame takes about 132,300 clocks. The correlation then
-  runs about one frame behind the input, and every window of a frame is late
-  from frame 11, so no peak is used. The specification allows this for
-  frames of few window rows (Sustained rate), but such a sequence is not
-  motion compensated from the peaks.
+  seed 401, a (+8, +4) pan) are held off by the correlation for about 9,375
+  clocks a frame from frame 10, so a frame takes about 132,300 clocks. The
+  correlation then runs about one frame behind the input. Late windows
+  grow from 3 in frame 2 to all 30 from frame 9 (746 in all, ERROR shows
+  PEAK_LATE alone), so the peaks are not used from then on. The
+  specification allows this for frames of few window rows (Sustained rate),
+  but such a sequence is not motion compensated from the peaks. At 1920 x
+  1080 (seed 402) the input is held off for about 10,190 clocks a frame
+  from frame 7 and no window is late.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
