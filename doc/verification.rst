@@ -436,10 +436,10 @@ simulations at a load average of 11 to 31, which share the memory and the
 caches, so the figure is an upper bound of an idle 2-core run.
 
 On a clean clone of the released tree, with an empty HOME and all eight
-cores, ``.ci/run`` passed in 1,311 s (21.9 minutes), against 35 minutes. Unit
-layouts ran on two to four cores at the same time. The run took 8,520 s of
-processor time, so on two cores it cannot take less than about 71 minutes.
-A 2-core run of the released tree was not timed.
+cores, ``.ci/run`` passed in 1,250 s (20.8 minutes), against 35 minutes. A
+long top-level test ran on one core at the same time. The run took 8,649 s
+of processor time, so on two cores it cannot take less than about 72
+minutes. A 2-core run of the released tree was not timed.
 
 
 Coverage

@@ -157,7 +157,7 @@ default parameters without coverage instrumentation.
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
-| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 21.9 minutes (1,311 s, 8,520 s of processor time) while unit layouts ran beside it. 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top`, which synthesizes the whole design with the unit
@@ -251,7 +251,9 @@ run in every `make test` and are reported as failures without failing it.
   specification allows this for frames of few window rows (Sustained rate),
   but such a sequence is not motion compensated from the peaks. At 1920 x
   1080 (seed 402) the input is held off for about 10,190 clocks a frame
-  from frame 7 and no window is late.
+  from frame 7 and no window is late, and 48 such frames (seed 404 of
+  `make test-long`) pass with 442,030 clocks held off in all and no window
+  late.
 - The input is held off on the range-limit objects (`traffic` seed 59, a
   known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
@@ -373,8 +375,8 @@ run in every `make test` and are reported as failures without failing it.
 - The 2-core time of `.ci/run` (60.1 minutes) was measured on the tree
   before the cache proofs, the correlation hold-off, the returned mutants
   and the back-to-back tests, with the other six cores loaded. The released
-  tree takes 8,520 s of processor time against 7,101 s for that tree, so a
-  2-core run of it needs at least about 71 minutes. It was not timed.
+  tree takes 8,649 s of processor time against 7,101 s for that tree, so a
+  2-core run of it needs at least about 72 minutes. It was not timed.
 
 ### Weaknesses found and left
 
