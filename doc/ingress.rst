@@ -447,6 +447,15 @@ bound to the flip-flop queues as well.
    * - Responses
      - The response count never passes the address count, and
        ``row_ready`` and ``dec_write_error`` follow a response
+   * - Window events
+     - Every ``row_ready`` and ``frame_end`` is the next event of the
+       checker's own order, which gets a window row when the last beat of
+       line 128\ *r* + 127 of a frame with EN set is emitted and a frame end
+       when such a frame ends early. A window row carries the frame's tag,
+       row *r*, floor(WIDTH/128) columns and ``last_row`` for the last
+       window row, and pulses only after the burst at its last decimated
+       row and window column has its response. A frame end carries the tag
+       of the frame that ended
    * - Owed events
      - The counts never pass four together and never go below zero, room is
        low whenever three or more events are owed, no beat is emitted then,

@@ -2237,8 +2237,8 @@ Not verified yet
   proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. Of
-  the 38 mutants, 32 are killed, 3 proved equivalent and 2 waived, and
-  mutant 32 survives (see Test mutants, section Survivors). There
+  the 38 mutants, 33 are killed, 3 proved equivalent and 2 waived (see
+  Test mutants, section Results). There
   is no gate-level test of the synthesized netlist, and ``make pnr`` does
   not exist yet.
 

@@ -146,9 +146,11 @@ The table has been drawn twice, and one row has been redrawn since.
 
 No fault of the first table has been rewritten. Each returned row carries
 the old and new text of the first table, and each line still does the job
-it did there. Rows 32, 33 and 38 stand at their old line numbers. The lines
-of the other five read as before and have moved up by one or two lines with
-edits to the comments above them, so they take their new numbers.
+it did there. Rows 33 and 38 stand at their old line numbers. The line of
+row 32 reads as before and has moved down with the correlation hold-off
+written above it. The lines of the other five read as before and have moved
+up by one or two lines with edits to the comments above them. Every moved
+row takes its new number.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +167,7 @@ edits to the comments above them, so they take their new numbers.
        single-port RAMs are flip-flop arrays and small ones are tiled
    * - 32
      - 13
-     - ``tsh_dec_writer.sv`` 313
+     - ``tsh_dec_writer.sv`` 409
      - The window fields load on every write response instead of on every
        event that leaves the row-event queue
    * - 33
@@ -376,10 +378,10 @@ a survivor that a later test kills names that test.
      - Survived
    * - Control
      - 18
-     - 15
+     - 16
      - 1
      - 1
-     - 1
+     - 0
    * - Datapath
      - 20
      - 17
@@ -388,17 +390,20 @@ a survivor that a later test kills names that test.
      - 0
    * - Total
      - 38
-     - 32
+     - 33
      - 3
      - 2
-     - 1
+     - 0
 
 These are the counts that ``make mutants`` printed for the whole table on
 the current RTL with ``TSH_MUTANT_JOBS=2``, in 6 minutes on a machine shared
 with other builds (a load average of about 6 on 8 cores). An earlier whole
 run of rows 1 to 35 took 37 minutes under a heavier load. Every named test
 passed without a mutant, the three proofs closed and every result matched
-the table, so the target passed with mutant 32 listed as survived.
+the table, at that run with mutant 32 listed as survived. Row 32 was then
+run alone (``dv/mutants/run_mutants.sh 32``) against ``short_frames`` 16
+with the window-event check of the ingress checker and is killed. The other
+rows were not run again for it.
 
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
@@ -419,7 +424,21 @@ four entries of its limit, because its entries come only from filtered
 blocks, which arrive at most about one in ten clocks, so only the unit
 proof with free inputs reaches it.
 
-Of rows 31 to 35, three are killed. Rows 31 and 35 change only the
+Of rows 31 to 35, four are killed. Row 32 loads the window fields of the
+decimated-luma writer at every write response instead of at the pop of
+each row event. A ``frame_end`` pops in a clock without a response, and it
+then carries the fields of the last response, which for a frame without a
+window row are those of an earlier event. The correlation unit then takes
+the end under an older tag and skips one change of table bank, which no
+test has shown at the ports. The ingress checker keeps its own order of the
+window events, a window row when the last beat of line 128\ *r* + 127 of a
+frame with EN set is emitted and a frame end when such a frame ends early,
+and checks the tag, row, columns and ``last_row`` of every ``row_ready`` and
+the tag of every ``frame_end`` against it. In ``short_frames`` 16 a frame of
+one window row is followed by frames cut to at most three lines, which write
+no burst, and the first of their ends carries tag 0 where tag 1 is due.
+
+Rows 31 and 35 change only the
 macros a RAM is built from, and row 31 passes the ``macros`` run, which
 checks the data of 24 shapes. The ``tiling`` run of ``make test-ram`` kills
 both, because the Memories document fixes the macros of every shape. With row 31 every
@@ -493,22 +512,6 @@ Survivors
        it is read: ``at_last`` is used only in the LINE and PAD states,
        which only a start reaches, and ``word_last`` is masked in the clock
        of the start.
-   * - 32
-     - ``tsh_dec_writer.sv`` 313
-     - Survived, a known issue. The window fields also load on write
-       responses that pop no event. They are read with ``row_ready``, which
-       pulses only after a response that pops a row event, so every
-       ``row_ready`` still carries its own row. A ``frame_end`` can pop in a
-       clock without a response, though, and then carries the fields loaded
-       at the last response, which for a frame that ends before its first
-       window row are those of an earlier event. The correlation unit would
-       then take the end under an older tag and skip one change of table
-       bank. No test has shown a difference at the ports. It passed the 63
-       default-build tests of the top-level list that pass without a
-       mutant, ``pan`` 31 among them, and the five known failures of that
-       build failed with the same PSNR figures as without it. It was not
-       proved, because the tag reaches the correlation unit's bank order,
-       so a proof would need the ingress and the correlation unit together.
    * - 34
      - ``tsh_ram_1r1w.sv`` 136
      - Waived. The fault writes the padding bits above the folded words as

@@ -1,54 +1,59 @@
 module tsh_ingress_chk
   import tsh_pkg::*;
 #(
-    parameter int unsigned MAX_LINE_WIDTH = 1920
+    parameter  int unsigned MAX_LINE_WIDTH  = 1920,
+    localparam int unsigned BEAT_INDEX_BITS = $clog2(MAX_LINE_WIDTH / BEAT_PIXELS)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             s_axis_tvalid,
-    input logic                             s_axis_tready,
-    input logic       [      BEAT_BITS-1:0] s_axis_tdata,
-    input logic                             s_axis_tuser,
-    input logic                             s_axis_tlast,
-    input logic                             ctx_start,
-    input logic                             ctx_input_error,
-    input logic                             ctx_full,
-    input ctx_tag_t                         ctx_start_tag,
-    input dim_t                             ctx_width,
-    input dim_t                             ctx_height,
-    input addr_t                            ctx_dec_base,
-    input logic                             lb_valid,
-    input logic                             lb_ready,
-    input lb_word_t                         lb_data,
-    input lb_col_t                          lb_col,
-    input logic                             lb_last,
-    input line_meta_t                       lb_meta,
-    input logic                             lb_mark_eof,
-    input logic                             aw_valid,
-    input logic                             aw_ready,
-    input addr_t                            aw_addr,
-    input axi_len_t                         aw_len,
-    input ctx_tag_t                         aw_tag,
-    input logic                             w_valid,
-    input logic                             w_ready,
-    input axi_data_t                        w_data,
-    input axi_strb_t                        w_strb,
-    input logic                             w_last,
-    input logic                             b_valid,
-    input logic                             row_ready,
-    input ctx_tag_t                         row_tag,
-    input logic       [WINDOW_ROW_BITS-1:0] row,
-    input logic       [WINDOW_COL_BITS-1:0] row_columns,
-    input logic                             row_last,
-    input events_t                          events,
-    input logic                             dec_write_error,
-    input logic                             input_active,
-    input logic                             beat_valid,
-    input logic                             beat_first,
-    input logic       [                3:0] owed_0,
-    input logic       [                3:0] owed_1,
-    input logic       [                3:0] owed_ends,
-    input logic                             next_slot
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               s_axis_tvalid,
+    input logic                               s_axis_tready,
+    input logic       [        BEAT_BITS-1:0] s_axis_tdata,
+    input logic                               s_axis_tuser,
+    input logic                               s_axis_tlast,
+    input logic                               ctx_start,
+    input logic                               ctx_input_error,
+    input logic                               ctx_full,
+    input logic                               ctx_en,
+    input ctx_tag_t                           ctx_start_tag,
+    input dim_t                               ctx_width,
+    input dim_t                               ctx_height,
+    input addr_t                              ctx_dec_base,
+    input logic                               lb_valid,
+    input logic                               lb_ready,
+    input lb_word_t                           lb_data,
+    input lb_col_t                            lb_col,
+    input logic                               lb_last,
+    input line_meta_t                         lb_meta,
+    input logic                               lb_mark_eof,
+    input logic                               aw_valid,
+    input logic                               aw_ready,
+    input addr_t                              aw_addr,
+    input axi_len_t                           aw_len,
+    input ctx_tag_t                           aw_tag,
+    input logic                               w_valid,
+    input logic                               w_ready,
+    input axi_data_t                          w_data,
+    input axi_strb_t                          w_strb,
+    input logic                               w_last,
+    input logic                               b_valid,
+    input logic                               row_ready,
+    input ctx_tag_t                           row_tag,
+    input logic       [  WINDOW_ROW_BITS-1:0] row,
+    input logic       [WINDOW_COUNT_BITS-1:0] row_columns,
+    input logic                               row_last,
+    input logic                               window_end,
+    input events_t                            events,
+    input logic                               dec_write_error,
+    input logic                               input_active,
+    input logic                               beat_valid,
+    input logic                               beat_first,
+    input logic       [  BEAT_INDEX_BITS-1:0] beat_index,
+    input dim_t                               beat_y,
+    input logic       [                  3:0] owed_0,
+    input logic       [                  3:0] owed_1,
+    input logic       [                  3:0] owed_ends,
+    input logic                               next_slot
 );
 
   localparam int unsigned WORD_COUNT_BITS = LB_COL_BITS + 1;
@@ -280,7 +285,7 @@ module tsh_ingress_chk
   // window rows
   row_fields :
   assert property (row_ready |->
-      row_columns == WINDOW_COL_BITS'(width_of[row_tag] >> WINDOW_SHIFT) &&
+      row_columns == WINDOW_COUNT_BITS'(width_of[row_tag] >> WINDOW_SHIFT) &&
       row_last == (DIM_BITS'(row) + 1'b1 == height_of[row_tag] >> WINDOW_SHIFT))
   else $error("window row %0d of tag %0d has wrong fields", row, row_tag);
 
@@ -291,6 +296,168 @@ module tsh_ingress_chk
   write_error_after_response :
   assert property (dec_write_error |-> $past(b_valid))
   else $error("write error reported without a write response");
+
+  // window events expected from the emitted lines and the early ends
+  localparam int unsigned EXPECT_DEPTH = 8;
+  localparam int unsigned EXPECT_BITS = $clog2(EXPECT_DEPTH);
+  localparam int unsigned WINDOW_LINES = WINDOW_PIXELS;
+  localparam addr_t LAST_DEC_ROW_OFFSET = addr_t'((WINDOW_SIZE - 1) * DEC_ROW_BYTES);
+
+  typedef struct packed {
+    logic end_only;
+    ctx_tag_t tag;
+    logic [WINDOW_ROW_BITS-1:0] row;
+    logic [WINDOW_COUNT_BITS-1:0] columns;
+    logic last_row;
+    addr_t final_addr;
+  } expect_t;
+
+  typedef logic [EXPECT_BITS-1:0] expect_index_t;
+
+  logic                          en_of        [   CTX_DEPTH];
+  ctx_tag_t                      open_tag;
+  ctx_tag_t                      ended_tag;
+  ctx_tag_t                      beat_tag;
+  dim_t                          beat_width;
+  dim_t                          beat_height;
+  logic                          row_complete;
+  logic                          expect_push;
+  logic                          expect_pop;
+  expect_t                       expect_in;
+  expect_t                       expect_queue [EXPECT_DEPTH];
+  logic                          written      [EXPECT_DEPTH];
+  count_t                        marker       [EXPECT_DEPTH];
+  expect_index_t                 expect_write;
+  expect_index_t                 expect_read;
+  expect_index_t                 expect_match;
+  logic          [EXPECT_BITS:0] expect_count;
+  logic          [EXPECT_BITS:0] unmatched;
+  expect_t                       expect_head;
+  expect_t                       match_head;
+  count_t                        since_marker;
+
+  always_ff @(posedge clk) begin
+    if (ctx_start) begin
+      en_of[ctx_start_tag] <= ctx_en;
+    end
+  end
+
+  assign beat_tag = open_tag;
+  assign beat_width = width_of[beat_tag];
+  assign beat_height = height_of[beat_tag];
+
+  // The last beat of line 128r + 127 completes window row r, and a frame
+  // with EN set that ends early owes a frame end.
+  assign row_complete = beat_valid && !beat_first && en_of[beat_tag] &&
+      32'(beat_index) + 1 == 32'(beat_width) / BEAT_PIXELS &&
+      (32'(beat_y) + 1) % WINDOW_LINES == 0 &&
+      (32'(beat_y) + 1) / WINDOW_LINES <= 32'(beat_height) / WINDOW_LINES;
+
+  always_comb begin
+    expect_in = '0;
+    if (events.short_frame) begin
+      expect_in.end_only = 1'b1;
+      expect_in.tag = ended_tag;
+    end else begin
+      expect_in.tag = beat_tag;
+      expect_in.row = WINDOW_ROW_BITS'(32'(beat_y) / WINDOW_LINES);
+      expect_in.columns = WINDOW_COUNT_BITS'(beat_width >> WINDOW_SHIFT);
+      expect_in.last_row = (32'(beat_y) + 1) / WINDOW_LINES == 32'(beat_height) / WINDOW_LINES;
+      expect_in.final_addr = base_of[beat_tag] +
+          addr_t'(32'(expect_in.row) * DEC_WINDOW_ROW_PITCH) +
+          addr_t'((32'(expect_in.columns) - 1) * DEC_WINDOW_BYTES) + LAST_DEC_ROW_OFFSET;
+    end
+  end
+
+  assign expect_push  = (events.short_frame && en_of[ended_tag]) || row_complete;
+  assign expect_pop   = (row_ready || window_end) && expect_count != '0;
+  assign expect_head  = expect_queue[expect_read];
+  assign match_head   = expect_queue[expect_match];
+  assign since_marker = answers - marker[expect_read];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_tag <= '0;
+      ended_tag <= '0;
+      expect_write <= '0;
+      expect_read <= '0;
+      expect_match <= '0;
+      expect_count <= '0;
+      unmatched <= '0;
+    end else begin
+      if (ctx_start) begin
+        open_tag <= ctx_start_tag;
+      end
+      ended_tag <= open_tag;
+
+      if (expect_push) begin
+        expect_queue[expect_write] <= expect_in;
+        written[expect_write] <= 1'b0;
+        expect_write <= expect_write + 1'b1;
+      end
+      if (expect_pop) begin
+        expect_read <= expect_read + 1'b1;
+      end
+      expect_count <= expect_count + (EXPECT_BITS + 1)'(expect_push) -
+          (EXPECT_BITS + 1)'(expect_pop);
+
+      // The burst that ends a window row is the one at its last decimated row
+      // and window column. Frame ends have no burst and are passed over.
+      if (unmatched != '0 && match_head.end_only) begin
+        expect_match <= expect_match + 1'b1;
+      end else if (unmatched != '0 && aw_fire && aw_addr == match_head.final_addr) begin
+        written[expect_match] <= 1'b1;
+        marker[expect_match] <= bursts + 1'b1;
+        expect_match <= expect_match + 1'b1;
+      end
+      unmatched <= unmatched + (EXPECT_BITS + 1)'(expect_push) -
+          (EXPECT_BITS + 1)'(unmatched != '0 &&
+          (match_head.end_only || (aw_fire && aw_addr == match_head.final_addr)));
+    end
+  end
+
+  expect_room :
+  assert property (expect_push |-> 32'(expect_count) < EXPECT_DEPTH || expect_pop)
+  else $error("more than %0d window events expected at once", EXPECT_DEPTH);
+
+  row_event_expected :
+  assert property (row_ready |-> expect_count != '0 && !expect_head.end_only &&
+      row_tag == expect_head.tag && row == expect_head.row &&
+      row_columns == expect_head.columns && row_last == expect_head.last_row)
+  else
+    $error(
+        "window row %0d of tag %0d (%0d columns, last %0b), expected %s %0d of tag %0d",
+        row,
+        row_tag,
+        row_columns,
+        row_last,
+        expect_head.end_only ? "the frame end" : "row",
+        expect_head.row,
+        expect_head.tag
+    );
+
+  row_event_answered :
+  assert property (row_ready && expect_count != '0 && !expect_head.end_only |->
+      written[expect_read] && !since_marker[COUNT_BITS-1])
+  else
+    $error(
+        "window row %0d of tag %0d reported before its last burst has its response", row, row_tag
+    );
+
+  frame_end_expected :
+  assert property (window_end |-> expect_count != '0 && expect_head.end_only &&
+      row_tag == expect_head.tag)
+  else
+    $error(
+        "frame end of tag %0d, expected %s of tag %0d",
+        row_tag,
+        expect_head.end_only ? "the frame end" : "a window row",
+        expect_head.tag
+    );
+
+  frame_end_without_response :
+  cover property (window_end && !$past(b_valid));
+
 
   // events
   always_comb begin

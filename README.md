@@ -156,7 +156,7 @@ default parameters without coverage instrumentation.
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script, on the RTL before the correlation hold-off | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
-| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
+| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 33 killed, 3 proved equivalent and 2 waived of 38. Row 32 was run alone after the ingress checker's window-event check, the other rows before it | `make mutants` (`dv/mutants/run_mutants.sh 32` for row 32) |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
@@ -462,12 +462,6 @@ run in every `make test` and are reported as failures without failing it.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
-- Mutant 32 of the 38 test mutants survives and is listed as survived:
-  the decimated-luma writer's window fields load on every write response.
-  The 63 default-build top-level tests that pass without it pass with it,
-  and it was not proved, because a `frame_end` without a response can carry
-  an older tag into the correlation unit's bank order, so a proof needs the
-  ingress and the correlation unit together.
 - Two of the test mutants are waived: the reset value of the cache's
   `forced_valid`, because lookups before the first rotation after reset
   are not defined, and the register-file padding written as ones (row 34),
