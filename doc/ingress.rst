@@ -449,9 +449,9 @@ bound to the flip-flop queues as well.
        ``row_ready`` and ``dec_write_error`` follow a response
    * - Window events
      - Every ``row_ready`` and ``frame_end`` is the next event of the
-       checker's own order, which gets a window row when the last beat of
-       line 128\ *r* + 127 of a frame with EN set is emitted and a frame end
-       when such a frame ends early. A window row carries the frame's tag,
+       checker's own order, which gets a window row when line
+       128\ *r* + 127 of a frame with EN set is emitted up to the right edge
+       of its last window and a frame end when such a frame ends early. A window row carries the frame's tag,
        row *r*, floor(WIDTH/128) columns and ``last_row`` for the last
        window row, and pulses only after the burst at its last decimated
        row and window column has its response. A frame end carries the tag

@@ -431,9 +431,9 @@ then carries the fields of the last response, which for a frame without a
 window row are those of an earlier event. The correlation unit then takes
 the end under an older tag and skips one change of table bank, which no
 test has shown at the ports. The ingress checker keeps its own order of the
-window events, a window row when the last beat of line 128\ *r* + 127 of a
-frame with EN set is emitted and a frame end when such a frame ends early,
-and checks the tag, row, columns and ``last_row`` of every ``row_ready`` and
+window events, a window row when line 128\ *r* + 127 of a frame with EN set
+is emitted up to the right edge of its last window and a frame end when such
+a frame ends early, and checks the tag, row, columns and ``last_row`` of every ``row_ready`` and
 the tag of every ``frame_end`` against it. In ``short_frames`` 16 a frame of
 one window row is followed by frames cut to at most three lines, which write
 no burst, and the first of their ends carries tag 0 where tag 1 is due.

@@ -346,10 +346,11 @@ module tsh_ingress_chk
   assign beat_width = width_of[beat_tag];
   assign beat_height = height_of[beat_tag];
 
-  // The last beat of line 128r + 127 completes window row r, and a frame
-  // with EN set that ends early owes a frame end.
+  // The beat at the right edge of the last window column of line 128r + 127
+  // completes window row r, and a frame with EN set that ends early owes a
+  // frame end.
   assign row_complete = beat_valid && !beat_first && en_of[beat_tag] &&
-      32'(beat_index) + 1 == 32'(beat_width) / BEAT_PIXELS &&
+      32'(beat_index) + 1 == 32'(beat_width >> WINDOW_SHIFT) * WINDOW_PIXELS / BEAT_PIXELS &&
       (32'(beat_y) + 1) % WINDOW_LINES == 0 &&
       (32'(beat_y) + 1) / WINDOW_LINES <= 32'(beat_height) / WINDOW_LINES;
 
