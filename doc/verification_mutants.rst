@@ -167,7 +167,7 @@ row takes its new number.
        single-port RAMs are flip-flop arrays and small ones are tiled
    * - 32
      - 13
-     - ``tsh_dec_writer.sv`` 409
+     - ``tsh_dec_writer.sv`` 399
      - The window fields load on every write response instead of on every
        event that leaves the row-event queue
    * - 33

@@ -123,10 +123,9 @@ module tsh_corr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_writes <= '0;
-    end else if (spec_wr.aw_valid && spec_wr.aw_ready && !spec_wr.b_valid) begin
-      open_writes <= open_writes + 1'b1;
-    end else if (!(spec_wr.aw_valid && spec_wr.aw_ready) && spec_wr.b_valid) begin
-      open_writes <= open_writes - 1'b1;
+    end else begin
+      open_writes <= open_writes + OPEN_WRITE_BITS'(spec_wr.aw_valid && spec_wr.aw_ready) -
+          OPEN_WRITE_BITS'(spec_wr.b_valid);
     end
   end
 

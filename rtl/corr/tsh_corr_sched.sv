@@ -182,12 +182,8 @@ module tsh_corr_sched
       in_flight[1] <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (dispatch && job_bank == 1'(b) && !(result_job_done && result_job.job.bank == 1'(b))) begin
-          in_flight[b] <= in_flight[b] + 1'b1;
-        end else if (!(dispatch && job_bank == 1'(b)) &&
-                     result_job_done && result_job.job.bank == 1'(b)) begin
-          in_flight[b] <= in_flight[b] - 1'b1;
-        end
+        in_flight[b] <= in_flight[b] + FLIGHT_BITS'(dispatch && job_bank == 1'(b)) -
+            FLIGHT_BITS'(result_job_done && result_job.job.bank == 1'(b));
       end
     end
   end
@@ -234,11 +230,7 @@ module tsh_corr_sched
       rows_read <= '0;
       window.retire <= 1'b0;
     end else begin
-      if (row_read && !(retire_now && !retire_end)) begin
-        rows_read <= rows_read + 1'b1;
-      end else if (!row_read && retire_now && !retire_end) begin
-        rows_read <= rows_read - 1'b1;
-      end
+      rows_read <= rows_read + READ_BITS'(row_read) - READ_BITS'(retire_now && !retire_end);
       window.retire <= retire_now;
     end
   end

@@ -287,21 +287,11 @@ module tsh_dec_writer
   // never holds a start.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      owed_next[s] = owed[s];
-      if (started && !started_end && started_slot == 1'(s) &&
-          !(window.retire && !retired_end && retired_slot == 1'(s))) begin
-        owed_next[s] = owed[s] + 1'b1;
-      end else if (!(started && !started_end && started_slot == 1'(s)) && window.retire &&
-                   !retired_end && retired_slot == 1'(s)) begin
-        owed_next[s] = owed[s] - 1'b1;
-      end
+      owed_next[s] = owed[s] + OWED_BITS'(started && !started_end && started_slot == 1'(s)) -
+          OWED_BITS'(window.retire && !retired_end && retired_slot == 1'(s));
     end
-    owed_ends_next = owed_ends;
-    if (started && started_end && !(window.retire && retired_end)) begin
-      owed_ends_next = owed_ends + 1'b1;
-    end else if (!(started && started_end) && window.retire && retired_end) begin
-      owed_ends_next = owed_ends - 1'b1;
-    end
+    owed_ends_next = owed_ends + OWED_BITS'(started && started_end) -
+        OWED_BITS'(window.retire && retired_end);
     owed_total_next = {1'b0, owed_next[0]} + {1'b0, owed_next[1]} + {1'b0, owed_ends_next};
   end
 
