@@ -1,4 +1,5 @@
 rtl/pkg/tsh_pkg.sv
+rtl/pkg/tsh_job_pkg.sv
 rtl/ctrl/tsh_ctrl_pkg.sv
 rtl/writer/tsh_writer_pkg.sv
 rtl/cache/tsh_cache_pkg.sv

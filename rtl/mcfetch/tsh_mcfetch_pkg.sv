@@ -1,6 +1,9 @@
 package tsh_mcfetch_pkg;
 
   import tsh_pkg::*;
+  import tsh_job_pkg::*;
+
+  export tsh_job_pkg::job_t;
 
   localparam int unsigned JOB_SLOTS = 8;
   localparam int unsigned JOB_PTR_BITS = $clog2(JOB_SLOTS);
@@ -38,20 +41,6 @@ package tsh_mcfetch_pkg;
     READ_ZERO0 = 3'd3,
     READ_ZERO1 = 3'd4
   } read_kind_e;
-
-  typedef struct packed {
-    block_seq_t    seq;
-    block_mode_e   mode;
-    block_record_t record;
-    logic [3:0]    lines;
-    logic          last_row;
-    logic          row_end;
-    logic          frame_end;
-    logic          reads;
-    mv_t           mv_above;
-    logic          above_usable;
-    logic          left_usable;
-  } job_t;
 
   // block with complete predictions
   typedef struct packed {

@@ -1,5 +1,6 @@
 module tsh_stats_stage
   import tsh_pkg::*;
+  import tsh_job_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -32,20 +33,6 @@ module tsh_stats_stage
 
   typedef logic [COUNT_BITS-1:0] count_t;
   typedef logic [PRODUCT_BITS-1:0] product_t;
-
-  typedef struct packed {
-    block_seq_t    seq;
-    block_mode_e   mode;
-    block_record_t record;
-    logic [3:0]    lines;
-    logic          last_row;
-    logic          row_end;
-    logic          frame_end;
-    logic          reads;
-    mv_t           mv_above;
-    logic          above_usable;
-    logic          left_usable;
-  } job_t;
 
   // cut thresholds by tag, one refreshed each clock, so the input is held for five clocks
   // after a tag goes live
