@@ -43,12 +43,17 @@ module tsh_corr_fit
   function automatic logic [PEAK_HEIGHT_BITS-1:0] height_of(plane_t value,
                                                             logic signed [FFT_EXP_BITS-1:0] shift);
     logic signed [PLANE_BITS+1:0] rounded;
+    logic [PEAK_HEIGHT_BITS-1:0] result;
     rounded = ((PLANE_BITS + 2)'(value) + ((PLANE_BITS + 2)'(1) <<< (shift + 1'b1))) >>>
         (shift + FFT_EXP_BITS'(2));
     if (rounded < 0) begin
-      return '0;
+      result = '0;
+    end else if (rounded > (PLANE_BITS + 2)'(2 ** PEAK_HEIGHT_BITS - 1)) begin
+      result = '1;
+    end else begin
+      result = PEAK_HEIGHT_BITS'(rounded);
     end
-    return rounded > (PLANE_BITS + 2)'(2 ** PEAK_HEIGHT_BITS - 1) ? '1 : PEAK_HEIGHT_BITS'(rounded);
+    return result;
   endfunction
 
   function automatic vector_t signed_position(logic [HALF_BITS-1:0] position);

@@ -35,11 +35,14 @@ module tsh_corr_peaks
   // rows 0 and 1 stay for the wrap-around tests, the others rotate
   function automatic logic [SLOT_BITS-1:0] slot_of(coord_t plane_row);
     logic [1:0] ring;
+    logic [SLOT_BITS-1:0] result;
     ring = plane_row[1:0] - 2'd2;
     if (plane_row < HALF_BITS'(2)) begin
-      return SLOT_BITS'(plane_row);
+      result = SLOT_BITS'(plane_row);
+    end else begin
+      result = SLOT_BITS'(2) + SLOT_BITS'(ring);
     end
-    return SLOT_BITS'(2) + SLOT_BITS'(ring);
+    return result;
   endfunction
 
   function automatic logic better(plane_t value, logic [POINT_BITS-1:0] index, logic held_valid,

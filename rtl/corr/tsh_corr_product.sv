@@ -48,12 +48,15 @@ module tsh_corr_product
   endfunction
 
   function automatic logic signed [FFT_SAMPLE_BITS-1:0] limit(cross_rounded_t value);
+    logic signed [FFT_SAMPLE_BITS-1:0] result;
     if (value > cross_rounded_t'(PRODUCT_MAX)) begin
-      return FFT_SAMPLE_BITS'(PRODUCT_MAX);
+      result = FFT_SAMPLE_BITS'(PRODUCT_MAX);
     end else if (value < cross_rounded_t'(PRODUCT_MIN)) begin
-      return FFT_SAMPLE_BITS'(PRODUCT_MIN);
+      result = FFT_SAMPLE_BITS'(PRODUCT_MIN);
+    end else begin
+      result = FFT_SAMPLE_BITS'(value);
     end
-    return FFT_SAMPLE_BITS'(value);
+    return result;
   endfunction
 
   logic                                  active;

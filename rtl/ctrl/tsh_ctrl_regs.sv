@@ -79,26 +79,30 @@ module tsh_ctrl_regs
 
   function automatic dim_t limit_width(logic [DIM_BITS-1:4] value);
     dim_t rounded;
+    dim_t result;
     rounded = {value, 4'b0000};
     if (rounded < WIDTH_MIN) begin
-      return WIDTH_MIN;
+      result = WIDTH_MIN;
+    end else if (rounded > WIDTH_MAX) begin
+      result = WIDTH_MAX;
+    end else begin
+      result = rounded;
     end
-    if (rounded > WIDTH_MAX) begin
-      return WIDTH_MAX;
-    end
-    return rounded;
+    return result;
   endfunction
 
   function automatic dim_t limit_height(logic [DIM_BITS-1:3] value);
     dim_t rounded;
+    dim_t result;
     rounded = {value, 3'b000};
     if (rounded < HEIGHT_MIN) begin
-      return HEIGHT_MIN;
+      result = HEIGHT_MIN;
+    end else if (rounded > HEIGHT_MAX) begin
+      result = HEIGHT_MAX;
+    end else begin
+      result = rounded;
     end
-    if (rounded > HEIGHT_MAX) begin
-      return HEIGHT_MAX;
-    end
-    return rounded;
+    return result;
   endfunction
 
   // apb phases

@@ -38,20 +38,25 @@ module tsh_linebuf
   endfunction
 
   function automatic lb_layout_e layout_of(input dim_t width);
+    lb_layout_e result;
     if (32'(width) <= MAX_LINE_WIDTH / 4) begin
-      return LB_LAYOUT_QUARTER;
+      result = LB_LAYOUT_QUARTER;
     end else if (32'(width) <= MAX_LINE_WIDTH / 2) begin
-      return LB_LAYOUT_HALF;
+      result = LB_LAYOUT_HALF;
+    end else begin
+      result = LB_LAYOUT_FULL;
     end
-    return LB_LAYOUT_FULL;
+    return result;
   endfunction
 
   function automatic logic [HELD_BITS-1:0] capacity_of(input lb_layout_e layout);
+    logic [HELD_BITS-1:0] result;
     case (layout)
-      LB_LAYOUT_QUARTER: return HELD_BITS'(LB_BANKS * 4);
-      LB_LAYOUT_HALF:    return HELD_BITS'(LB_BANKS * 2);
-      default:           return HELD_BITS'(LB_BANKS);
+      LB_LAYOUT_QUARTER: result = HELD_BITS'(LB_BANKS * 4);
+      LB_LAYOUT_HALF:    result = HELD_BITS'(LB_BANKS * 2);
+      default:           result = HELD_BITS'(LB_BANKS);
     endcase
+    return result;
   endfunction
 
   // slot s is part s / 20 of bank s mod 20
@@ -72,11 +77,13 @@ module tsh_linebuf
 
   // first word of slot part
   function automatic word_addr_t part_base(input part_t part, input lb_layout_e layout);
+    word_addr_t result;
     case (layout)
-      LB_LAYOUT_QUARTER: return word_addr_t'(32'(part) * PART_WORDS);
-      LB_LAYOUT_HALF:    return part[0] ? word_addr_t'(2 * PART_WORDS) : '0;
-      default:           return '0;
+      LB_LAYOUT_QUARTER: result = word_addr_t'(32'(part) * PART_WORDS);
+      LB_LAYOUT_HALF:    result = part[0] ? word_addr_t'(2 * PART_WORDS) : '0;
+      default:           result = '0;
     endcase
+    return result;
   endfunction
 
   // round-robin from one-hot turn

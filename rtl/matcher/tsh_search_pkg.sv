@@ -83,12 +83,14 @@ package tsh_search_pkg;
   endfunction
 
   function automatic best_place_e place_of_step(input step_index_t index);
+    best_place_e result;
     unique case (index)
-      step_index_t'(STEP_LEFT): return AT_LEFT;
-      step_index_t'(STEP_RIGHT): return AT_RIGHT;
-      step_index_t'(STEP_UP): return AT_UP;
-      default: return AT_DOWN;
+      step_index_t'(STEP_LEFT): result = AT_LEFT;
+      step_index_t'(STEP_RIGHT): result = AT_RIGHT;
+      step_index_t'(STEP_UP): result = AT_UP;
+      default: result = AT_DOWN;
     endcase
+    return result;
   endfunction
 
   // both off-center slope tests reduce to L + R > 2K
@@ -96,14 +98,17 @@ package tsh_search_pkg;
                                         input logic convex, input logic minus_lower);
     best_place_e minus_place;
     best_place_e plus_place;
+    logic result;
     minus_place = (axis == AXIS_X) ? AT_LEFT : AT_UP;
     plus_place  = (axis == AXIS_X) ? AT_RIGHT : AT_DOWN;
     if (place == plus_place) begin
-      return convex;
+      result = convex;
     end else if (place == minus_place) begin
-      return !convex;
+      result = !convex;
+    end else begin
+      result = minus_lower;
     end
-    return minus_lower;
+    return result;
   endfunction
 
 endpackage

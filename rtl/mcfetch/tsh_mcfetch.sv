@@ -93,29 +93,33 @@ module tsh_mcfetch
                                     input read_kind_e kind, input logic chroma);
     coord_t origin;
     coord_t offset;
+    coord_t result;
     origin = coord_t'({col, 4'b0000});
     offset = coord_t'(vx);
     if (kind == READ_ZERO0 || kind == READ_ZERO1) begin
-      return origin;
+      result = origin;
     end else if (chroma) begin
-      return origin + ((offset >>> 2) <<< 1);
+      result = origin + ((offset >>> 2) <<< 1);
     end else begin
-      return origin + (offset >>> 1);
+      result = origin + (offset >>> 1);
     end
+    return result;
   endfunction
 
   function automatic coord_t read_y(input block_row_t row, input logic signed [MV_BITS-1:0] vy,
                                     input read_kind_e kind);
     coord_t origin;
     coord_t offset;
+    coord_t result;
     origin = coord_t'({row, 3'b000});
     offset = coord_t'(vy);
     unique case (kind)
-      READ_ZERO0: return origin;
-      READ_ZERO1: return origin + coord_t'(ROW_STEP);
-      READ_OWN1:  return origin + (offset >>> 1) + coord_t'(ROW_STEP);
-      default:    return origin + (offset >>> 1);
+      READ_ZERO0: result = origin;
+      READ_ZERO1: result = origin + coord_t'(ROW_STEP);
+      READ_OWN1:  result = origin + (offset >>> 1) + coord_t'(ROW_STEP);
+      default:    result = origin + (offset >>> 1);
     endcase
+    return result;
   endfunction
 
   for (genvar port = 0; port < PORTS; port++) begin : g_issue

@@ -64,14 +64,16 @@ module tsh_mcfetch_interp
                                                         input logic [1:0] g);
     logic [CHROMA_H_BITS-1:0] near_wide;
     logic [CHROMA_H_BITS-1:0] far_wide;
+    logic [CHROMA_H_BITS-1:0] result;
     near_wide = CHROMA_H_BITS'(near);
     far_wide  = CHROMA_H_BITS'(far);
     unique case (g)
-      2'd0: return near_wide << 2;
-      2'd1: return (near_wide << 1) + near_wide + far_wide;
-      2'd2: return (near_wide << 1) + (far_wide << 1);
-      default: return near_wide + (far_wide << 1) + far_wide;
+      2'd0: result = near_wide << 2;
+      2'd1: result = (near_wide << 1) + near_wide + far_wide;
+      2'd2: result = (near_wide << 1) + (far_wide << 1);
+      default: result = near_wide + (far_wide << 1) + far_wide;
     endcase
+    return result;
   endfunction
 
   // seam blend: 4P, 3P plus one neighbour, or 2P plus both, rounded

@@ -63,21 +63,25 @@ package tsh_mcfetch_pkg;
   endfunction
 
   function automatic read_kind_e next_read(input read_kind_e kind);
+    read_kind_e result;
     unique case (kind)
-      READ_SEAM: return READ_OWN0;
-      READ_OWN0: return READ_OWN1;
-      READ_OWN1: return READ_ZERO0;
-      default:   return READ_ZERO1;
+      READ_SEAM: result = READ_OWN0;
+      READ_OWN0: result = READ_OWN1;
+      READ_OWN1: result = READ_ZERO0;
+      default:   result = READ_ZERO1;
     endcase
+    return result;
   endfunction
 
   // region rows per read
   function automatic logic [2:0] read_rows(input read_kind_e kind);
+    logic [2:0] result;
     unique case (kind)
-      READ_SEAM:  return 3'(SEAM_ROWS + 1);
-      READ_ZERO1: return 3'(PRED_ROWS - REGION_HEIGHT);
-      default:    return 3'(REGION_HEIGHT);
+      READ_SEAM:  result = 3'(SEAM_ROWS + 1);
+      READ_ZERO1: result = 3'(PRED_ROWS - REGION_HEIGHT);
+      default:    result = 3'(REGION_HEIGHT);
     endcase
+    return result;
   endfunction
 
   function automatic read_count_t reads_per_port(input logic above_usable, input block_mode_e mode);

@@ -367,9 +367,12 @@ run in every `make test` and are reported as failures without failing it.
   rotation with a fill outstanding). The last two were hit before the run
   reads and the new search rules, and the multi-object sequence run on the
   instrumented build by hand reaches neither.
-- Coverage leaves out 23 functions whose arms end in `return`, which
-  Verilator 5.052 does not count, and four constant functions of the RAM
-  wrappers (`dv/coverage/exclusions.list`). Coverage instrumentation makes
+- Coverage leaves out eight functions whose arms end in `return`, which
+  Verilator 5.052 does not count (seven of the reference tile cache and
+  `divide_step` of the recursive filter), and four constant functions of
+  the RAM wrappers (`dv/coverage/exclusions.list`). The coverage figures
+  above were measured with 23 such functions left out and have not been
+  measured again. Coverage instrumentation makes
   a run about three times slower, which is why the 1080p480 runs use the
   raster build.
 - The 2-core time of `.ci/run` (60.1 minutes) was measured on the tree
