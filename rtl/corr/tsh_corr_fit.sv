@@ -21,7 +21,7 @@ module tsh_corr_fit
   localparam int unsigned HALF_BITS = POINT_BITS / 2;
   localparam int unsigned DIVIDE_BITS = PLANE_BITS + 5;
   localparam int unsigned FIT_BITS = 3;
-  localparam int unsigned FRAC_BITS = 8;
+  localparam int unsigned FRACTION_BITS = 8;
   localparam int signed LIMIT_X = MV_X_LIMIT;
   localparam int signed LIMIT_Y = MV_Y_LIMIT;
 
@@ -61,29 +61,29 @@ module tsh_corr_fit
         vector_t'({1'b0, position});
   endfunction
 
-  fit_state_e                                       state;
-  corr_candidate_t [          PEAKS_PER_WINDOW-1:0] held;
-  logic            [  $clog2(PEAKS_PER_WINDOW)-1:0] current;
-  logic            [$clog2(PEAKS_PER_WINDOW+1)-1:0] kept;
-  peak_t           [          PEAKS_PER_WINDOW-1:0] list;
-  logic                                             drop;
-  corr_candidate_t                                  candidate;
-  difference_t                                      numerator;
-  difference_t                                      spread;
-  difference_t                                      absolute;
-  logic                                             negative;
-  divide_t                                          magnitude;
-  logic                                             divide_start;
-  logic                                             divide_done;
-  logic            [                  FIT_BITS-1:0] quotient;
-  vector_t                                          offset_x;
-  vector_t                                          vector_x;
-  vector_t                                          vector_y;
-  logic                                             in_range;
-  logic            [          PEAK_HEIGHT_BITS-1:0] origin_height;
-  logic            [PEAK_HEIGHT_BITS+FRAC_BITS-1:0] zero_bound;
-  logic                                             admit;
-  logic                                             range_hold;
+  fit_state_e                                           state;
+  corr_candidate_t [              PEAKS_PER_WINDOW-1:0] held;
+  logic            [      $clog2(PEAKS_PER_WINDOW)-1:0] current;
+  logic            [    $clog2(PEAKS_PER_WINDOW+1)-1:0] kept;
+  peak_t           [              PEAKS_PER_WINDOW-1:0] list;
+  logic                                                 drop;
+  corr_candidate_t                                      candidate;
+  difference_t                                          numerator;
+  difference_t                                          spread;
+  difference_t                                          absolute;
+  logic                                                 negative;
+  divide_t                                              magnitude;
+  logic                                                 divide_start;
+  logic                                                 divide_done;
+  logic            [                      FIT_BITS-1:0] quotient;
+  vector_t                                              offset_x;
+  vector_t                                              vector_x;
+  vector_t                                              vector_y;
+  logic                                                 in_range;
+  logic            [              PEAK_HEIGHT_BITS-1:0] origin_height;
+  logic            [PEAK_HEIGHT_BITS+FRACTION_BITS-1:0] zero_bound;
+  logic                                                 admit;
+  logic                                                 range_hold;
 
   assign candidate = held[current];
 
@@ -212,7 +212,7 @@ module tsh_corr_fit
   always_ff @(posedge clk) begin
     if (state == FIT_ADMIT) begin
       admit <= drop || !list[0].valid ||
-          {FRAC_BITS'(0), origin_height} >= (zero_bound >> FRAC_BITS);
+          {FRACTION_BITS'(0), origin_height} >= (zero_bound >> FRACTION_BITS);
     end
   end
 

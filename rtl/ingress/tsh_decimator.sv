@@ -27,17 +27,17 @@ module tsh_decimator
     output logic                              burst_last_row
 );
 
-  localparam int unsigned ACC_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
-  localparam int unsigned ACC_ADDR_BITS = $clog2(ACC_WORDS);
+  localparam int unsigned ACCUMULATOR_WORDS = MAX_LINE_WIDTH / LB_WORD_PIXELS;
+  localparam int unsigned ACCUMULATOR_ADDR_BITS = $clog2(ACCUMULATOR_WORDS);
   localparam int unsigned LANES = LB_WORD_PIXELS / DECIMATION;
   localparam int unsigned LANE_BITS = $clog2(LANES);
-  localparam int unsigned ACC_BITS = LANES * DEC_SAMPLE_BITS;
-  localparam int unsigned HSUM_BITS = SAMPLE_BITS + $clog2(DECIMATION);
+  localparam int unsigned ACCUMULATOR_BITS = LANES * DEC_SAMPLE_BITS;
+  localparam int unsigned HORIZONTAL_SUM_BITS = SAMPLE_BITS + $clog2(DECIMATION);
   localparam int unsigned PHASE_BITS = $clog2(DECIMATION);
   localparam int unsigned WINDOW_SHIFT = $clog2(WINDOW_PIXELS);
   localparam int unsigned WORDS_PER_WINDOW = WINDOW_PIXELS / LB_WORD_PIXELS;
   localparam int unsigned WORD_IN_WINDOW_BITS = $clog2(WORDS_PER_WINDOW);
-  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_BITS / ACC_BITS;
+  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_BITS / ACCUMULATOR_BITS;
   localparam int unsigned WORD_IN_BEAT_BITS = $clog2(WORDS_PER_BEAT);
   localparam int unsigned ROW_BYTE_SHIFT = $clog2(DEC_ROW_BYTES);
   localparam logic [PHASE_BITS-1:0] FIRST_PHASE = '0;
@@ -45,7 +45,7 @@ module tsh_decimator
   localparam logic [LANE_BITS-1:0] LAST_LANE = LANE_BITS'(LANES - 1);
   localparam logic [WINDOW_ROW_BITS-1:0] LAST_WINDOW_LINE = WINDOW_ROW_BITS'(WINDOW_SIZE - 1);
 
-  typedef logic [ACC_ADDR_BITS-1:0] acc_addr_t;
+  typedef logic [ACCUMULATOR_ADDR_BITS-1:0] accumulator_addr_t;
   typedef logic [DEC_SAMPLE_BITS-1:0] dec_sample_t;
   typedef logic [WINDOW_COUNT_BITS-1:0] window_count_t;
 
@@ -64,42 +64,42 @@ module tsh_decimator
     logic [WINDOW_ROW_BITS-1:0] row;
   } token_t;
 
-  logic                                  input_valid;
-  logic                                  input_first;
-  sample_t       [            LANES-1:0] input_luma;
-  logic          [  BEAT_INDEX_BITS-1:0] input_index;
-  dim_t                                  input_y;
+  logic                                    input_valid;
+  logic                                    input_first;
+  sample_t       [              LANES-1:0] input_luma;
+  logic          [    BEAT_INDEX_BITS-1:0] input_index;
+  dim_t                                    input_y;
 
-  logic                                  position_valid;
-  token_t                                position;
-  logic          [        HSUM_BITS-1:0] position_sum;
-  window_count_t                         window_row;
-  lb_col_t                               input_col;
-  logic          [  WINDOW_COL_BITS-1:0] input_column;
-  logic          [  WINDOW_ROW_BITS-1:0] input_row;
-  logic                                  in_window;
+  logic                                    position_valid;
+  token_t                                  position;
+  logic          [HORIZONTAL_SUM_BITS-1:0] position_sum;
+  window_count_t                           window_row;
+  lb_col_t                                 input_col;
+  logic          [    WINDOW_COL_BITS-1:0] input_column;
+  logic          [    WINDOW_ROW_BITS-1:0] input_row;
+  logic                                    in_window;
 
-  logic                                  sum_valid;
-  token_t                                sum_token;
-  logic          [        HSUM_BITS-1:0] sum;
+  logic                                    sum_valid;
+  token_t                                  sum_token;
+  logic          [HORIZONTAL_SUM_BITS-1:0] sum;
 
-  logic                                  acc_valid;
-  token_t                                acc_token;
-  dec_sample_t   [            LANES-1:0] acc;
-  dec_sample_t   [            LANES-1:0] acc_base;
-  dec_sample_t   [            LANES-1:0] acc_next;
-  logic                                  word_done;
+  logic                                    accumulator_valid;
+  token_t                                  accumulator_token;
+  dec_sample_t   [              LANES-1:0] accumulator;
+  dec_sample_t   [              LANES-1:0] accumulator_base;
+  dec_sample_t   [              LANES-1:0] accumulator_next;
+  logic                                    word_done;
 
-  logic                                  ram_re;
-  logic                                  ram_we;
-  logic          [         ACC_BITS-1:0] ram_rdata;
+  logic                                    ram_re;
+  logic                                    ram_we;
+  logic          [   ACCUMULATOR_BITS-1:0] ram_rdata;
 
-  logic          [         ACC_BITS-1:0] beat_words     [WORDS_PER_BEAT-1];
-  logic          [WORD_IN_BEAT_BITS-1:0] word_in_beat;
-  logic                                  beat_complete;
-  addr_t                                 base;
-  ctx_tag_t                              tag;
-  window_count_t                         columns;
+  logic          [   ACCUMULATOR_BITS-1:0] beat_words        [WORDS_PER_BEAT-1];
+  logic          [  WORD_IN_BEAT_BITS-1:0] word_in_beat;
+  logic                                    beat_complete;
+  addr_t                                   base;
+  ctx_tag_t                                tag;
+  window_count_t                           columns;
 
   // input beat
   always_ff @(posedge clk) begin
@@ -146,7 +146,7 @@ module tsh_decimator
   always_comb begin
     position_sum = '0;
     for (int unsigned pixel = 0; pixel < BEAT_PIXELS; pixel++) begin
-      position_sum = position_sum + HSUM_BITS'(input_luma[pixel]);
+      position_sum = position_sum + HORIZONTAL_SUM_BITS'(input_luma[pixel]);
     end
   end
 
@@ -173,45 +173,45 @@ module tsh_decimator
   // vertical accumulation
   always_comb begin
     if (sum_token.lane != '0) begin
-      acc_base = acc;
+      accumulator_base = accumulator;
     end else if (sum_token.phase == FIRST_PHASE) begin
-      acc_base = '0;
+      accumulator_base = '0;
     end else begin
-      acc_base = ram_rdata;
+      accumulator_base = ram_rdata;
     end
-    acc_next = acc_base;
-    acc_next[sum_token.lane] = acc_base[sum_token.lane] + DEC_SAMPLE_BITS'(sum);
+    accumulator_next = accumulator_base;
+    accumulator_next[sum_token.lane] = accumulator_base[sum_token.lane] + DEC_SAMPLE_BITS'(sum);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      acc_valid <= 1'b0;
+      accumulator_valid <= 1'b0;
     end else begin
-      acc_valid <= sum_valid;
+      accumulator_valid <= sum_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      acc_token <= sum_token;
-      acc <= acc_next;
+      accumulator_token <= sum_token;
+      accumulator <= accumulator_next;
     end
   end
 
-  assign word_done = acc_valid && acc_token.lane == LAST_LANE;
-  assign ram_we = word_done && acc_token.in_window && acc_token.phase != LAST_PHASE;
+  assign word_done = accumulator_valid && accumulator_token.lane == LAST_LANE;
+  assign ram_we = word_done && accumulator_token.in_window && accumulator_token.phase != LAST_PHASE;
 
   tsh_ram_1r1w #(
-      .DEPTH(ACC_WORDS),
-      .WIDTH(ACC_BITS)
-  ) u_acc (
+      .DEPTH(ACCUMULATOR_WORDS),
+      .WIDTH(ACCUMULATOR_BITS)
+  ) u_accumulators (
       .clk  (clk),
       .re   (ram_re),
-      .raddr(acc_addr_t'(position.col)),
+      .raddr(accumulator_addr_t'(position.col)),
       .rdata(ram_rdata),
       .we   (ram_we),
-      .waddr(acc_addr_t'(acc_token.col)),
-      .wdata(acc)
+      .waddr(accumulator_addr_t'(accumulator_token.col)),
+      .wdata(accumulator)
   );
 
   // The burst fields of a frame are taken over when its first beat reaches
@@ -222,7 +222,7 @@ module tsh_decimator
       base <= '0;
       tag <= '0;
       columns <= '0;
-    end else if (acc_valid && acc_token.first) begin
+    end else if (accumulator_valid && accumulator_token.first) begin
       base <= frame_dec_base;
       tag <= frame_tag;
       columns <= frame_columns;
@@ -230,33 +230,33 @@ module tsh_decimator
   end
 
   // beat packing
-  assign word_in_beat  = acc_token.col[WORD_IN_BEAT_BITS-1:0];
+  assign word_in_beat  = accumulator_token.col[WORD_IN_BEAT_BITS-1:0];
   assign beat_complete = word_in_beat == WORD_IN_BEAT_BITS'(WORDS_PER_BEAT - 1);
 
   always_ff @(posedge clk) begin
-    if (word_done && acc_token.store && !beat_complete) begin
-      beat_words[word_in_beat] <= acc;
+    if (word_done && accumulator_token.store && !beat_complete) begin
+      beat_words[word_in_beat] <= accumulator;
     end
   end
 
-  assign sample_push = word_done && acc_token.store && beat_complete;
+  assign sample_push = word_done && accumulator_token.store && beat_complete;
 
   always_comb begin
     for (int unsigned word = 0; word < WORDS_PER_BEAT - 1; word++) begin
-      sample_data[word*ACC_BITS+:ACC_BITS] = beat_words[word];
+      sample_data[word*ACCUMULATOR_BITS+:ACCUMULATOR_BITS] = beat_words[word];
     end
-    sample_data[(WORDS_PER_BEAT-1)*ACC_BITS+:ACC_BITS] = acc;
+    sample_data[(WORDS_PER_BEAT-1)*ACCUMULATOR_BITS+:ACCUMULATOR_BITS] = accumulator;
   end
 
   // burst address
   assign burst_push = sample_push &&
-      acc_token.col[WORD_IN_WINDOW_BITS-1:0] == WORD_IN_WINDOW_BITS'(WORDS_PER_WINDOW - 1);
-  assign burst_addr = base + addr_t'({acc_token.row, acc_token.column, acc_token.line,
+      accumulator_token.col[WORD_IN_WINDOW_BITS-1:0] == WORD_IN_WINDOW_BITS'(WORDS_PER_WINDOW - 1);
+  assign burst_addr = base + addr_t'({accumulator_token.row, accumulator_token.column, accumulator_token.line,
                                       ROW_BYTE_SHIFT'(0)});
-  assign burst_row_final = acc_token.row_final;
+  assign burst_row_final = accumulator_token.row_final;
   assign burst_tag = tag;
-  assign burst_row = acc_token.row;
+  assign burst_row = accumulator_token.row;
   assign burst_columns = columns;
-  assign burst_last_row = acc_token.last_row;
+  assign burst_last_row = accumulator_token.last_row;
 
 endmodule

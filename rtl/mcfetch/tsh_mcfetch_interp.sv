@@ -34,9 +34,9 @@ module tsh_mcfetch_interp
   localparam int unsigned SEAM_WIDTH = BLOCK_WIDTH;
 
   typedef logic [REGION_WIDTH-1:0][SAMPLE_BITS-1:0] region_row_t;
-  typedef logic [INTERP_COLUMNS-1:0][LUMA_H_BITS-1:0] luma_h_t;
-  typedef logic [INTERP_COLUMNS-1:0][CHROMA_H_BITS-1:0] chroma_h_t;
-  typedef logic [INTERP_COLUMNS-1:0][SAMPLE_BITS-1:0] pred_samples_t;
+  typedef logic [INTERPOLATED_COLUMNS-1:0][LUMA_HORIZONTAL_BITS-1:0] luma_horizontal_t;
+  typedef logic [INTERPOLATED_COLUMNS-1:0][CHROMA_HORIZONTAL_BITS-1:0] chroma_horizontal_t;
+  typedef logic [INTERPOLATED_COLUMNS-1:0][SAMPLE_BITS-1:0] pred_samples_t;
   typedef logic [SEAM_WIDTH-1:0][SAMPLE_BITS-1:0] seam_row_t;
   typedef logic [SEAM_COLUMNS-1:0][SAMPLE_BITS-1:0] left_row_t;
 
@@ -60,13 +60,13 @@ module tsh_mcfetch_interp
   endfunction
 
   // chroma weights (4 - g) and g on samples two apart
-  function automatic logic [CHROMA_H_BITS-1:0] chroma_h(input sample_t near, input sample_t far,
-                                                        input logic [1:0] g);
-    logic [CHROMA_H_BITS-1:0] near_wide;
-    logic [CHROMA_H_BITS-1:0] far_wide;
-    logic [CHROMA_H_BITS-1:0] result;
-    near_wide = CHROMA_H_BITS'(near);
-    far_wide  = CHROMA_H_BITS'(far);
+  function automatic logic [CHROMA_HORIZONTAL_BITS-1:0] chroma_horizontal(
+      input sample_t near, input sample_t far, input logic [1:0] g);
+    logic [CHROMA_HORIZONTAL_BITS-1:0] near_wide;
+    logic [CHROMA_HORIZONTAL_BITS-1:0] far_wide;
+    logic [CHROMA_HORIZONTAL_BITS-1:0] result;
+    near_wide = CHROMA_HORIZONTAL_BITS'(near);
+    far_wide  = CHROMA_HORIZONTAL_BITS'(far);
     unique case (g)
       2'd0: result = near_wide << 2;
       2'd1: result = (near_wide << 1) + near_wide + far_wide;
@@ -159,9 +159,9 @@ module tsh_mcfetch_interp
   // stage 1: region rows
   logic s1_valid;
   row_ctrl_t s1_ctrl;
-  logic s1_fx;
-  logic s1_fy;
-  logic [1:0] s1_g;
+  logic s1_half_x;
+  logic s1_half_y;
+  logic [1:0] s1_chroma_phase;
   region_row_t s1_luma;
   region_row_t s1_chroma;
   row_ctrl_t issue_ctrl;
@@ -202,36 +202,37 @@ module tsh_mcfetch_interp
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_ctrl   <= issue_ctrl;
-      s1_fx     <= vector.x[0];
-      s1_fy     <= vector.y[0];
-      s1_g      <= vector.x[1:0];
-      s1_luma   <= region_row_t'(luma_data[row*REGION_ROW_BITS+:REGION_ROW_BITS]);
-      s1_chroma <= region_row_t'(chroma_data[row*REGION_ROW_BITS+:REGION_ROW_BITS]);
+      s1_ctrl         <= issue_ctrl;
+      s1_half_x       <= vector.x[0];
+      s1_half_y       <= vector.y[0];
+      s1_chroma_phase <= vector.x[1:0];
+      s1_luma         <= region_row_t'(luma_data[row*REGION_ROW_BITS+:REGION_ROW_BITS]);
+      s1_chroma       <= region_row_t'(chroma_data[row*REGION_ROW_BITS+:REGION_ROW_BITS]);
     end
   end
 
   // stage 2: horizontal taps
   logic s2_valid;
   row_ctrl_t s2_ctrl;
-  logic s2_fy;
-  luma_h_t h_luma_new;
-  luma_h_t h_luma_old;
-  chroma_h_t h_chroma_new;
-  chroma_h_t h_chroma_old;
-  luma_h_t h_luma;
-  chroma_h_t h_chroma;
+  logic s2_half_y;
+  luma_horizontal_t horizontal_luma_new;
+  luma_horizontal_t horizontal_luma_old;
+  chroma_horizontal_t horizontal_chroma_new;
+  chroma_horizontal_t horizontal_chroma_old;
+  luma_horizontal_t horizontal_luma;
+  chroma_horizontal_t horizontal_chroma;
 
   always_comb begin
-    for (int column = 0; column < INTERP_COLUMNS; column++) begin
+    for (int column = 0; column < INTERPOLATED_COLUMNS; column++) begin
       if (zero_read(s1_ctrl.kind)) begin
-        h_luma[column]   = LUMA_H_BITS'(s1_luma[column]);
-        h_chroma[column] = CHROMA_H_BITS'(s1_chroma[column]);
+        horizontal_luma[column]   = LUMA_HORIZONTAL_BITS'(s1_luma[column]);
+        horizontal_chroma[column] = CHROMA_HORIZONTAL_BITS'(s1_chroma[column]);
       end else begin
-        h_luma[column] = s1_fx
-            ? LUMA_H_BITS'(s1_luma[column]) + LUMA_H_BITS'(s1_luma[column+1])
-            : LUMA_H_BITS'(s1_luma[column]) << 1;
-        h_chroma[column] = chroma_h(s1_chroma[column], s1_chroma[column+2], s1_g);
+        horizontal_luma[column] = s1_half_x
+            ? LUMA_HORIZONTAL_BITS'(s1_luma[column]) + LUMA_HORIZONTAL_BITS'(s1_luma[column+1])
+            : LUMA_HORIZONTAL_BITS'(s1_luma[column]) << 1;
+        horizontal_chroma[column] =
+            chroma_horizontal(s1_chroma[column], s1_chroma[column+2], s1_chroma_phase);
       end
     end
   end
@@ -246,43 +247,43 @@ module tsh_mcfetch_interp
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_ctrl      <= s1_ctrl;
-      s2_fy        <= s1_fy;
-      h_luma_new   <= h_luma;
-      h_chroma_new <= h_chroma;
-      h_luma_old   <= h_luma_new;
-      h_chroma_old <= h_chroma_new;
+      s2_ctrl               <= s1_ctrl;
+      s2_half_y             <= s1_half_y;
+      horizontal_luma_new   <= horizontal_luma;
+      horizontal_chroma_new <= horizontal_chroma;
+      horizontal_luma_old   <= horizontal_luma_new;
+      horizontal_chroma_old <= horizontal_chroma_new;
     end
   end
 
   // stage 3: vertical taps
   logic s3_valid;
   row_ctrl_t s3_ctrl;
-  pred_samples_t p_luma;
-  pred_samples_t p_chroma;
-  pred_samples_t p_luma_next;
-  pred_samples_t p_chroma_next;
+  pred_samples_t pred_luma;
+  pred_samples_t pred_chroma;
+  pred_samples_t pred_luma_next;
+  pred_samples_t pred_chroma_next;
 
   always_comb begin
-    for (int column = 0; column < INTERP_COLUMNS; column++) begin
-      logic [  LUMA_H_BITS:0] luma_sum;
-      logic [CHROMA_H_BITS:0] chroma_sum;
-      if (s2_fy) begin
-        luma_sum = (LUMA_H_BITS + 1)'(h_luma_old[column]) + h_luma_new[column]
-            + (LUMA_H_BITS + 1)'(2);
-        chroma_sum = (CHROMA_H_BITS + 1)'(h_chroma_old[column]) + h_chroma_new[column]
-            + (CHROMA_H_BITS + 1)'(4);
-        p_luma_next[column] = sample_t'(luma_sum >> 2);
-        p_chroma_next[column] = sample_t'(chroma_sum >> 3);
+    for (int column = 0; column < INTERPOLATED_COLUMNS; column++) begin
+      logic [  LUMA_HORIZONTAL_BITS:0] luma_sum;
+      logic [CHROMA_HORIZONTAL_BITS:0] chroma_sum;
+      if (s2_half_y) begin
+        luma_sum = (LUMA_HORIZONTAL_BITS + 1)'(horizontal_luma_old[column]) + horizontal_luma_new[column]
+            + (LUMA_HORIZONTAL_BITS + 1)'(2);
+        chroma_sum = (CHROMA_HORIZONTAL_BITS + 1)'(horizontal_chroma_old[column]) + horizontal_chroma_new[column]
+            + (CHROMA_HORIZONTAL_BITS + 1)'(4);
+        pred_luma_next[column] = sample_t'(luma_sum >> 2);
+        pred_chroma_next[column] = sample_t'(chroma_sum >> 3);
       end else begin
-        luma_sum = (LUMA_H_BITS + 1)'(h_luma_old[column]) + 1'b1;
-        chroma_sum = (CHROMA_H_BITS + 1)'(h_chroma_old[column]) + (CHROMA_H_BITS + 1)'(2);
-        p_luma_next[column] = sample_t'(luma_sum >> 1);
-        p_chroma_next[column] = sample_t'(chroma_sum >> 2);
+        luma_sum = (LUMA_HORIZONTAL_BITS + 1)'(horizontal_luma_old[column]) + 1'b1;
+        chroma_sum = (CHROMA_HORIZONTAL_BITS + 1)'(horizontal_chroma_old[column]) + (CHROMA_HORIZONTAL_BITS + 1)'(2);
+        pred_luma_next[column] = sample_t'(luma_sum >> 1);
+        pred_chroma_next[column] = sample_t'(chroma_sum >> 2);
       end
       if (zero_read(s2_ctrl.kind)) begin
-        p_luma_next[column]   = sample_t'(h_luma_new[column]);
-        p_chroma_next[column] = sample_t'(h_chroma_new[column]);
+        pred_luma_next[column]   = sample_t'(horizontal_luma_new[column]);
+        pred_chroma_next[column] = sample_t'(horizontal_chroma_new[column]);
       end
     end
   end
@@ -297,9 +298,9 @@ module tsh_mcfetch_interp
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_ctrl  <= s2_ctrl;
-      p_luma   <= p_luma_next;
-      p_chroma <= p_chroma_next;
+      s3_ctrl <= s2_ctrl;
+      pred_luma <= pred_luma_next;
+      pred_chroma <= pred_chroma_next;
     end
   end
 
@@ -324,17 +325,17 @@ module tsh_mcfetch_interp
     for (int column = 0; column < PRED_WIDTH; column++) begin
       logic left_column;
       left_column = left_on && column < SEAM_COLUMNS;
-      row_pixels[column] = '{c: p_chroma[column], y: p_luma[column]};
+      row_pixels[column] = '{c: pred_chroma[column], y: pred_luma[column]};
       if (own_row && column < BLOCK_WIDTH) begin
         row_pixels[column].y = blend(
-          p_luma[column],
+          pred_luma[column],
           seam_luma[s3_ctrl.out_row[0]][column],
           left_luma[s3_ctrl.out_row[2:0]][column%SEAM_COLUMNS],
           top_on,
           left_column
         );
         row_pixels[column].c = blend(
-          p_chroma[column],
+          pred_chroma[column],
           seam_chroma[s3_ctrl.out_row[0]][column],
           left_chroma[s3_ctrl.out_row[2:0]][column%SEAM_COLUMNS],
           top_on,
@@ -352,14 +353,14 @@ module tsh_mcfetch_interp
     if (s3_valid && s3_ctrl.produce) begin
       if (s3_ctrl.kind == READ_SEAM) begin
         for (int column = 0; column < SEAM_WIDTH; column++) begin
-          seam_luma[s3_ctrl.out_row[0]][column]   <= p_luma[column];
-          seam_chroma[s3_ctrl.out_row[0]][column] <= p_chroma[column];
+          seam_luma[s3_ctrl.out_row[0]][column]   <= pred_luma[column];
+          seam_chroma[s3_ctrl.out_row[0]][column] <= pred_chroma[column];
         end
       end
       if (own_row && s3_ctrl.out_row < 4'(BLOCK_HEIGHT)) begin
         for (int column = 0; column < SEAM_COLUMNS; column++) begin
-          left_luma[s3_ctrl.out_row[2:0]][column]   <= p_luma[BLOCK_WIDTH+column];
-          left_chroma[s3_ctrl.out_row[2:0]][column] <= p_chroma[BLOCK_WIDTH+column];
+          left_luma[s3_ctrl.out_row[2:0]][column]   <= pred_luma[BLOCK_WIDTH+column];
+          left_chroma[s3_ctrl.out_row[2:0]][column] <= pred_chroma[BLOCK_WIDTH+column];
         end
       end
     end

@@ -20,12 +20,12 @@ package tsh_mcfetch_pkg;
 
   // interpolator sample widths
   localparam int unsigned REGION_ROW_BITS = REGION_WIDTH * SAMPLE_BITS;
-  localparam int unsigned INTERP_COLUMNS = PRED_WIDTH + 1;
+  localparam int unsigned INTERPOLATED_COLUMNS = PRED_WIDTH + 1;
   localparam int unsigned SEAM_ROWS = 2;
   localparam int unsigned SEAM_COLUMNS = 2;
 
-  localparam int unsigned LUMA_H_BITS = SAMPLE_BITS + 1;
-  localparam int unsigned CHROMA_H_BITS = SAMPLE_BITS + 2;
+  localparam int unsigned LUMA_HORIZONTAL_BITS = SAMPLE_BITS + 1;
+  localparam int unsigned CHROMA_HORIZONTAL_BITS = SAMPLE_BITS + 2;
 
   typedef logic [JOB_PTR_BITS:0] job_ptr_t;
   typedef logic [CREDIT_BITS-1:0] credit_t;
