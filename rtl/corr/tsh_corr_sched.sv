@@ -83,7 +83,7 @@ module tsh_corr_sched
   logic                                       retire_empty;
   logic                                       retire_now;
 
-  // only the flags are used from the stage queues
+  // unused queue counts and flags
   // verilator lint_off UNUSEDSIGNAL
   logic                                       event_full;
   logic          [ $clog2(EVENT_DEPTH+1)-1:0] event_count;
@@ -102,7 +102,7 @@ module tsh_corr_sched
 
   assign last_row_unused = window.last_row;
 
-  // events, with the frame fields taken while the frame is live
+  // An event takes its frame fields on arrival, while the context is live.
   assign event_push = window.row_ready || window.frame_end;
   assign event_in.end_only = window.frame_end;
   assign event_in.tag = window.tag;
@@ -129,7 +129,7 @@ module tsh_corr_sched
       .count    (event_count)
   );
 
-  // frames alternate between the two table banks and the two error slots
+  // table bank and error slot per frame
   assign new_frame = !event_empty && (!any_frame || event_head.tag != frame_tag);
   assign job_bank = new_frame ? !frame_bank : frame_bank;
   assign job_parity = new_frame ? !frame_parity : frame_parity;
@@ -175,7 +175,7 @@ module tsh_corr_sched
     end
   end
 
-  // jobs between dispatch and fit, for each bank
+  // jobs in flight per bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight[0] <= '0;
@@ -235,7 +235,7 @@ module tsh_corr_sched
     end
   end
 
-  // one job per window, queued for every stage
+  // window jobs for every stage
   assign job.tag = event_head.tag;
   assign job.row = event_head.row;
   assign job.col = column;

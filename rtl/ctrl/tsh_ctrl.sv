@@ -13,7 +13,7 @@ module tsh_ctrl
     input  logic           [               31:0] pwdata,
     input  logic           [                3:0] pstrb,
     // verilator lint_off UNUSEDSIGNAL
-    // pprot is ignored by the register map
+    // unused by the register map
     input  logic           [                2:0] pprot,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                 pready,

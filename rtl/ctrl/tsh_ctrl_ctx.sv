@@ -172,8 +172,8 @@ module tsh_ctrl_ctx
 
   assign ctx.ctx = ring;
 
-  // filtered frames take the two lut banks in turn. the earlier owner of a bank has made its
-  // last read by then, or the frame between them was short and restarted this one
+  // Filtered frames take the two LUT banks in turn. The earlier owner of a bank has made its
+  // last read by then, or the frame between them was short and restarted this one.
   if (LB_LINES > MIN_HEIGHT) begin : g_bad_banks
     $error("two noise lut banks need a line buffer shorter than the smallest frame");
   end

@@ -241,7 +241,7 @@ module tsh_ctrl_regs
         endcase
       end
 
-      // any high-word write forms the pair, unstrobed bytes keeping the old high byte
+      // Every high-word write forms the pair, and bytes without a strobe keep their old value.
       if (base_write) begin
         if (!base_high) begin
           base_staged[base_index] <= write_value[31:BASE_ALIGN_BITS];

@@ -128,8 +128,8 @@ module tsh_dec_writer
   logic         [        OWED_BITS-1:0] owed_next        [SLOTS];
   logic         [          OWED_BITS:0] owed_total_next;
 
-  // the owed-slot queue is never full, because the owed events stay within
-  // the bound of the hold-off
+  // The owed-slot queue never fills, because the hold-off bounds the owed
+  // events.
   // verilator lint_off UNUSEDSIGNAL
   logic                                 owed_full;
   logic                                 owed_empty;
@@ -249,7 +249,7 @@ module tsh_dec_writer
       .count    (burst_count)
   );
 
-  // events owed to the correlation, window rows for each DEC slot
+  // events owed to the correlation
   assign started = (burst_push && burst_row_final) || end_push;
   assign started_end = end_push;
   assign started_tag = end_push ? end_push_tag : burst_tag;

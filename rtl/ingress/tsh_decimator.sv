@@ -49,7 +49,7 @@ module tsh_decimator
   typedef logic [DEC_SAMPLE_BITS-1:0] dec_sample_t;
   typedef logic [WINDOW_COUNT_BITS-1:0] window_count_t;
 
-  // per-beat token, carried down the pipeline with its position
+  // per-beat pipeline token
   typedef struct packed {
     logic first;
     logic [LANE_BITS-1:0] lane;

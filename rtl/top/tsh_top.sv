@@ -2,10 +2,7 @@ module tsh_top
   import tsh_pkg::*;
 #(
     parameter int unsigned MAX_LINE_WIDTH = 1920,
-    // verilator lint_off UNUSEDPARAM
-    // sizes the reference tile cache, which is not instantiated yet
     parameter int unsigned CACHE_KB = 64,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned MAX_OUTSTANDING_READS = 24
 ) (
     input logic clk,
@@ -155,7 +152,7 @@ module tsh_top
   events_t top_events;
   tsh_fft_if fft_bus ();
 
-  // a full error table is a level for the frame, reported once
+  // The full error table stays set for the rest of the frame, so only its rise is reported.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_full_seen <= 1'b0;
@@ -349,7 +346,7 @@ module tsh_top
   );
 
 
-  // statistics, on the job path between the matcher and the mc fetch
+  // statistics between matcher and mc fetch
   tsh_stats u_stats (
       .clk(clk),
       .rst_n(rst_n),
