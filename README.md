@@ -462,6 +462,13 @@ run in every `make test` and are reported as failures without failing it.
   unit, Requests that meet). Late windows are reached at the top level on
   frames of one window row (`peak_late`, `stats_pan` seed 62) and on
   frames of two window rows back to back (`back_to_back` seed 401).
+- ZERO_SAD holds 65,535 when the zero vector was neither a candidate nor
+  the final vector, as the interface specification gives it, although a
+  block's SAD reaches 524,160. A block whose zero-vector SAD is exactly
+  65,535 is therefore never counted as still in the histogram. A valid bit
+  in place of the value would change the search, the matcher's decision
+  stage, the block record, the statistics, the C model and the
+  specification together, and has not been made.
 - The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
   context is not retired until a new frame arrives.
