@@ -433,16 +433,17 @@ the end under an older tag and skips one change of table bank, which no
 test has shown at the ports. The ingress checker keeps its own order of the
 window events, a window row when line 128\ *r* + 127 of a frame with EN set
 is emitted up to the right edge of its last window and a frame end when such
-a frame ends early, and checks the tag, row, columns and ``last_row`` of every ``row_ready`` and
-the tag of every ``frame_end`` against it. In ``short_frames`` 16 a frame of
-one window row is followed by frames cut to at most three lines, which write
-no burst, and the first of their ends carries tag 0 where tag 1 is due.
+a frame ends early, and checks the tag, row, columns and ``last_row`` of
+every ``row_ready`` and the tag of every ``frame_end`` against it. In
+``short_frames`` 16 a frame of one window row is followed by frames cut to
+at most three lines, which write no burst, and the first of their ends
+carries tag 0 where tag 1 is due.
 
-Rows 31 and 35 change only the
-macros a RAM is built from, and row 31 passes the ``macros`` run, which
-checks the data of 24 shapes. The ``tiling`` run of ``make test-ram`` kills
-both, because the Memories document fixes the macros of every shape. With row 31 every
-single-port shape above 4,096 bits is a flip-flop array (2048 x 128 has no
+Rows 31 and 35 change only the macros a RAM is built from, and row 31
+passes the ``macros`` run, which checks the data of 24 shapes. The
+``tiling`` run of ``make test-ram`` kills both, because the Memories
+document fixes the macros of every shape. With row 31 every single-port
+shape above 4,096 bits is a flip-flop array (2048 x 128 has no
 macro where the table gives 8 ``fakeram_256x128``). With row 35 the 36 x 408
 prediction store of ``tsh_ram_1r1w`` takes 18 macros where the table gives 7
 ``fakeregfile_64x64``, and the other 59 shapes keep their tiling. Row 33 is
