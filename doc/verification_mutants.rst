@@ -402,7 +402,9 @@ run of rows 1 to 35 took 37 minutes under a heavier load. Every named test
 passed without a mutant, the three proofs closed and every result matched
 the table, at that run with mutant 32 listed as survived. Row 32 was then
 run alone (``dv/mutants/run_mutants.sh 32``) against ``short_frames`` 16
-with the window-event check of the ingress checker and is killed. The other
+with the window-event check of the ingress checker and is killed. The same
+build with ``+MUTANT=32`` fails ``truncated_long`` 7 sooner, after 29.5 us
+of simulated time against 51.6 us, so the table names that test. The other
 rows were not run again for it.
 
 Four mutants of the draw by unit shares passed every test that existed when
@@ -437,7 +439,8 @@ a frame ends early, and checks the tag, row, columns and ``last_row`` of
 every ``row_ready`` and the tag of every ``frame_end`` against it. In
 ``short_frames`` 16 a frame of one window row is followed by frames cut to
 at most three lines, which write no burst, and the first of their ends
-carries tag 0 where tag 1 is due.
+carries tag 0 where tag 1 is due. In ``truncated_long`` 7 the end of the
+third frame, cut after 60 lines, carries tag 0 where tag 2 is due.
 
 Rows 31 and 35 change only the macros a RAM is built from, and row 31
 passes the ``macros`` run, which checks the data of 24 shapes. The
