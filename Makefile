@@ -18,9 +18,53 @@ params.r32 := 1920 64 32
 gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 
-.PHONY: all ci lint elab test formal mutants
+.PHONY: all ci ci-targets lint elab test formal mutants
 all: ci
-ci: lint elab test coverage formal mutants
+
+# Each part of make ci runs in a make of its own, which records its processor
+# time. The builds are parts of their own, and the longest parts come first.
+CI_PARTS := tb-build test-top mutants formal cache-build test-cache elab lint fft-build test-fft \
+	test-ram test-numpy test-model
+ci-targets: $(addprefix ci-part-,$(CI_PARTS) coverage)
+ci-part-test-top: ci-part-tb-build
+ci-part-test-cache: ci-part-cache-build
+ci-part-test-fft: ci-part-fft-build
+
+ci-part-%:
+	@mkdir -p $(BUILD)/ci
+	@$(MAKE) $*; status=$$?; times > $(BUILD)/ci/$*.times; exit $$status
+
+# coverage merges the runs of test-top, which runs once
+ci-part-coverage: ci-part-test-top
+	@mkdir -p $(BUILD)/ci
+	@$(MAKE) coverage-report; status=$$?; times > $(BUILD)/ci/coverage.times; exit $$status
+
+# Every sub-target runs below one shell, so its children's processor time covers
+# them all. It is compared with the run time of the reference test of test-top.
+CI_REFERENCE = $(TB_REFERENCE)
+CI_CPU_RATIO := 100
+
+ci:
+	@start=$$(date +%s); rm -rf $(BUILD)/ci; $(MAKE) -k ci-targets; status=$$?; \
+	mkdir -p $(BUILD)/ci; times > $(BUILD)/ci/all.times; \
+	for part in $(CI_PARTS) coverage; do \
+	  awk -v p="$$part" 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, "m"); sum += t[1] * 60 + t[2] }; \
+	    printf "ci: %s %.1f s of processor time\n", p, sum }' $(BUILD)/ci/$$part.times 2> /dev/null || \
+	    echo "ci: $$part did not finish"; \
+	done; \
+	cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, "m"); sum += t[1] * 60 + t[2] }; \
+	  printf "%.1f", sum }' $(BUILD)/ci/all.times); \
+	result=$$(grep -l -x -E '(PASS $(word 1,$(CI_REFERENCE))|FAIL $(word 1,$(CI_REFERENCE)):.*) \[$(word 2,$(CI_REFERENCE)) seed $(word 3,$(CI_REFERENCE))\]' \
+	  $(TB_LOG_DIR)/*.result 2> /dev/null | head -n 1); \
+	reference=$$(sed -n 's/^  time \([0-9.]*\) s wall, \([0-9.]*\) s processor.*/\2 \1/p' "$${result:-/dev/null}"); \
+	if [ -z "$$reference" ]; then \
+	  echo "ci: $$cpu s of processor time, and no run time of $(CI_REFERENCE)"; exit 1; \
+	fi; \
+	read -r reference_cpu reference_wall <<< "$$reference"; \
+	ratio=$$(awk -v c="$$cpu" -v r="$$reference_cpu" 'BEGIN { printf "%.1f", c / r }'); \
+	echo "ci: $$(( $$(date +%s) - start )) s, $$cpu s of processor time, $(CI_REFERENCE) took $$reference_cpu s of processor time ($$reference_wall s wall), ratio $$ratio against at most $(CI_CPU_RATIO)"; \
+	awk -v r="$$ratio" 'BEGIN { exit !(r <= $(CI_CPU_RATIO)) }' || { echo "ci: FAIL processor time above $(CI_CPU_RATIO) times $(CI_REFERENCE)"; exit 1; }; \
+	exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -47,27 +91,24 @@ include syn/pnr.mk
 
 test: test-model test-ram test-cache test-fft test-numpy test-top
 
-formal:
+# run name, sby file and task
+FORMAL_TASKS := prove:tsh_axi_arb:prove cover:tsh_axi_arb:cover bmc:tsh_axi_arb:bmc \
+	stats_prove:tsh_stats:prove stats_cover:tsh_stats:cover lane_prove:tsh_filter_lane:prove \
+	wr_prove:tsh_axi_wr_arb:prove wr_cover:tsh_axi_wr_arb:cover \
+	raster_prove:tsh_raster_out:prove raster_cover:tsh_raster_out:cover \
+	linebuf_prove:tsh_linebuf:prove linebuf_cover:tsh_linebuf:cover \
+	tags_chroma_prove:tsh_cache_tags:prove_chroma tags_luma_prove:tsh_cache_tags:prove_luma \
+	tags_cover:tsh_cache_tags:cover tags_cache_prove:tsh_cache_tags:prove_cache \
+	tags_cache_cover:tsh_cache_tags:cover_cache mshr_prove:tsh_cache_mshr:prove \
+	mshr_cover:tsh_cache_mshr:cover
+formal_field = $(word $2,$(subst :, ,$(filter $1:%,$(FORMAL_TASKS))))
+
+formal: $(addprefix formal-,$(foreach t,$(FORMAL_TASKS),$(firstword $(subst :, ,$t))))
+
+formal-%:
+	@test -n "$(call formal_field,$*,2)" || { echo "formal: no task named $*"; exit 1; }
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/prove tsh_axi_arb.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/cover tsh_axi_arb.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/bmc tsh_axi_arb.sby bmc
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_prove tsh_stats.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/stats_cover tsh_stats.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/lane_prove tsh_filter_lane.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/wr_prove tsh_axi_wr_arb.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/wr_cover tsh_axi_wr_arb.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_prove tsh_raster_out.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/raster_cover tsh_raster_out.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_prove tsh_linebuf.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/linebuf_cover tsh_linebuf.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_chroma_prove tsh_cache_tags.sby prove_chroma
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_luma_prove tsh_cache_tags.sby prove_luma
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cover tsh_cache_tags.sby cover
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_prove tsh_cache_tags.sby prove_cache
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/tags_cache_cover tsh_cache_tags.sby cover_cache
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_prove tsh_cache_mshr.sby prove
-	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/mshr_cover tsh_cache_mshr.sby cover
+	cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(call formal_field,$*,2).sby $(call formal_field,$*,3)
 
 # every row of the mutant table against its own test
 mutants:

@@ -6,12 +6,19 @@ test_list=$2
 known_list=$3
 log_dir=$4
 jobs=${5:-$(nproc)}
-test_timeout=${TB_TEST_TIMEOUT:-900}
 binary=${TB_BINARY:-Vtsh_tb_top}
 label=${TB_RESULT_LABEL:+$TB_RESULT_LABEL: }
 # The top-level testbench counts simulator errors and fails on them itself. A
 # testbench that does not must run with a limit of 1, so the first error stops it.
 error_limit=${TB_ERROR_LIMIT:-100}
+
+# The cycle watchdog of each testbench decides a test that runs too long. The
+# wall-clock stop only ends a hung simulator, at TB_WALL_FACTOR (or the line's
+# +WALL_FACTOR) times the wall time of the reference line, which runs first and
+# alone. Without a reference line the unit is TB_WALL_UNIT seconds.
+wall_factor=${TB_WALL_FACTOR:-30}
+wall_unit=${TB_WALL_UNIT:-60}
+reference=${TB_REFERENCE:-}
 
 untexted=$(awk '!/^[[:space:]]*(#|$)/ && NF < 4' "$known_list" 2>/dev/null)
 if [ -n "$untexted" ]; then
@@ -28,21 +35,21 @@ run_one() {
   local tag="${name}_${build}_${seed}"
   local log="$log_dir/$tag.log"
   local bin="$build_root/$build/$binary"
-  local line rc arg limit=$test_timeout
-  # a long test names its own wall-clock limit
+  local line rc arg times factor=$wall_factor limit
   for arg in "$@"; do
     case $arg in
-      +WALL_SECONDS=*) limit=${arg#+WALL_SECONDS=} ;;
+      +WALL_FACTOR=*) factor=${arg#+WALL_FACTOR=} ;;
     esac
   done
+  limit=$(awk -v f="$factor" -v u="$wall_unit" 'BEGIN { printf "%d", f * u + 0.999 }')
   if [ ! -x "$bin" ]; then
     echo "FAIL $name: no testbench build $build [$build seed $seed]" > "$log_dir/$index.result"
     return
   fi
   # an instrumented build writes its coverage data here, and any other ignores the name
-  timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" \
-    +verilator+coverage+file+"$log_dir/$tag.dat" "$@" > "$log" 2>&1
+  times=$( { TIMEFORMAT='%R %U %S'; time timeout "$limit" "$bin" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" \
+    +verilator+coverage+file+"$log_dir/$tag.dat" "$@" > "$log" 2>&1; } 2>&1 )
   rc=$?
   line=$(grep -m1 -E "^(PASS $name\$|FAIL $name:)" "$log")
   if [ "$rc" -eq 124 ]; then
@@ -54,12 +61,28 @@ run_one() {
   fi
   echo "$line [$build seed $seed]" > "$log_dir/$index.result"
   grep '^measure' "$log" | sed 's/^/  /' >> "$log_dir/$index.result"
+  read -r wall user system <<< "$times"
+  awk -v w="$wall" -v u="$user" -v s="$system" -v l="$limit" \
+    'BEGIN { printf "  time %.1f s wall, %.1f s processor, stop at %d s\n", w, u + s, l }' \
+    >> "$log_dir/$index.result"
 }
 export -f run_one
-export build_root log_dir test_timeout binary error_limit
+export build_root log_dir wall_factor wall_unit binary error_limit
 
-grep -v -E '^[[:space:]]*(#|$)' "$test_list" | nl -w1 -s' ' |
-  xargs -P "$jobs" -L1 bash -c 'run_one "$@"' _
+lines=$(grep -v -E '^[[:space:]]*(#|$)' "$test_list" | nl -w1 -s' ')
+reference_index=
+if [ -n "$reference" ]; then
+  reference_index=$(awk -v key="$reference" '$2 " " $3 " " $4 == key { print $1; exit }' <<< "$lines")
+fi
+if [ -n "$reference_index" ]; then
+  awk -v i="$reference_index" '$1 == i' <<< "$lines" | xargs -L1 bash -c 'run_one "$@"' _
+  reference_wall=$(sed -n 's/^  time \([0-9.]*\) s wall.*/\1/p' "$log_dir/$reference_index.result")
+  if head -n 1 "$log_dir/$reference_index.result" | grep -q '^PASS' && [ -n "$reference_wall" ]; then
+    wall_unit=$reference_wall
+  fi
+  echo "${label}reference $reference: $reference_wall s wall, the wall-clock stop is $wall_factor x $wall_unit s"
+fi
+awk -v i="$reference_index" '$1 != i' <<< "$lines" | xargs -P "$jobs" -L1 bash -c 'run_one "$@"' _
 
 # A listed failure counts as known only when its message begins with the
 # listed text, so that the test failing another check is still a failure.

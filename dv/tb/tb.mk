@@ -9,6 +9,15 @@ TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
 TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 TB_CFLAGS ?= -CFLAGS -O2
+TB_OPT_FAST ?= -O2
+TB_OPT_SLOW ?= -O1
+# the min and max builds run few and short tests, so their build time counts more
+TB_OPT_FAST_min ?= -O1
+TB_OPT_SLOW_min ?= -O0
+TB_OPT_FAST_max ?= -O1
+TB_OPT_SLOW_max ?= -O0
+# the first run of test-top, alone, whose wall time scales the wall-clock stop of the others
+TB_REFERENCE ?= pan default 32
 
 # Builds named here are instrumented, and every run of them writes its coverage data
 # next to its log. The slow code is compiled at -O0 and without TB_CFLAGS, because
@@ -18,10 +27,11 @@ TB_COVERAGE_VFLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 \
 	$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
 
 # parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
-# The 1080p480 runs use the raster build, which has the default parameters
-# without the coverage instrumentation. Instrumented they run about three
-# times slower, and they reach no line, branch or cover point that the
-# shorter runs of the default build miss.
+# The 1080p480 runs and the known failures use the raster build, which has the
+# default parameters without the coverage instrumentation. Instrumented they
+# run about three times slower, the 1080p480 runs reach no line, branch or
+# cover point that the shorter runs of the default build miss, and a failed
+# run is left out of the coverage merge.
 TB_BUILDS ?= default raster min max
 TB_PARAMS_default := 1920 64 24
 TB_PARAMS_raster := 1920 64 24
@@ -52,9 +62,10 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
 	-I$(TSH_ROOT)/dv/tests \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(TB_EXTRA_VFLAGS)
+	$(TB_EXTRA_VFLAGS)
 
-tb_build_vflags = $(if $(filter $1,$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE_VFLAGS),$(TB_CFLAGS))
+tb_opt = -MAKEFLAGS "OPT_FAST=$(or $(TB_OPT_FAST_$1),$(TB_OPT_FAST)) OPT_SLOW=$(or $(TB_OPT_SLOW_$1),$(TB_OPT_SLOW))"
+tb_build_vflags = $(call tb_opt,$1) $(if $(filter $1,$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE_VFLAGS),$(TB_CFLAGS))
 
 # the model is C, so it is compiled as C and linked in
 vpath %.c $(sort $(dir $(TB_MODEL_SRCS)))
@@ -93,7 +104,7 @@ $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_
 	cp $(TB_BUILD_ROOT)/$*/obj/Vtsh_tb_top $@
 
 test-top: tb-build
-	$(TSH_ROOT)/dv/tb/run_tests.sh $(TB_BUILD_ROOT) $(TB_TEST_LIST) $(TB_KNOWN_FAILURES) \
+	TB_REFERENCE="$(TB_REFERENCE)" $(TSH_ROOT)/dv/tb/run_tests.sh $(TB_BUILD_ROOT) $(TB_TEST_LIST) $(TB_KNOWN_FAILURES) \
 		$(TB_LOG_DIR) $(TB_JOBS)
 
 # the long list runs outside make ci

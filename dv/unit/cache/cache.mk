@@ -1,7 +1,7 @@
 CACHE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 CACHE_BUILD := $(CACHE_ROOT)/build/cache_tb
 CACHE_TESTS := $(CACHE_ROOT)/dv/unit/cache/tests.list
-CACHE_TEST_TIMEOUT ?= 600
+CACHE_TEST_TIMEOUT ?= 1800
 CACHE_TEST_JOBS ?= 2
 
 # build name: CACHE_KB MAX_OUTSTANDING_READS
@@ -56,7 +56,7 @@ $(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
 # stop it (error limit 1). The cache tests have no known failures.
 test-cache: cache-build
 	TB_BINARY=Vtsh_cache_tb TB_RESULT_LABEL=cache TB_ERROR_LIMIT=1 \
-	  TB_TEST_TIMEOUT=$(CACHE_TEST_TIMEOUT) $(CACHE_ROOT)/dv/tb/run_tests.sh \
+	  TB_WALL_UNIT=$(CACHE_TEST_TIMEOUT) TB_WALL_FACTOR=1 $(CACHE_ROOT)/dv/tb/run_tests.sh \
 	  $(CACHE_BUILD) $(CACHE_TESTS) /dev/null $(CACHE_BUILD)/logs $(CACHE_TEST_JOBS)
 
 # Generic gate counts of the default build, one line per module instance. The

@@ -1,6 +1,6 @@
 FFT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 FFT_BUILD ?= $(FFT_ROOT)/build/fft_tb
-FFT_TIMEOUT := 300
+FFT_TIMEOUT := 1800
 FFT_SEED := 1
 FFT_TESTS := random impulse constant full_scale low_level textured products back_to_back \
   backpressure reset
