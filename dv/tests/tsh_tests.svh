@@ -365,8 +365,10 @@ endtask
 // 1080p480 raster with no output backpressure
 task automatic test_throughput();
   int frames;
+  int height;
   if (!$value$plusargs("FRAMES=%d", frames)) frames = 3;
-  configure(1920, 1080, 1'b1);
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
+  configure(1920, height, 1'b1);
   tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
   tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
   tsh_tb_top.u_sink.record = 1'b0;
@@ -462,6 +464,8 @@ task automatic add_limit_objects(input tsh_frame frame, input int index);
 endtask
 
 task automatic test_traffic();
+  int height;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
   if (!$value$plusargs("FRAMES=%d", traffic_frames)) traffic_frames = 3;
   if (!$value$plusargs("PAN_X=%d", traffic_x)) traffic_x = 8;
   if (!$value$plusargs("PAN_Y=%d", traffic_y)) traffic_y = 4;
@@ -471,7 +475,7 @@ task automatic test_traffic();
     traffic_x = 4;
     traffic_y = 2;
   end
-  configure(1920, 1080, 1'b1);
+  configure(1920, height, 1'b1);
   tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
   tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
   tsh_tb_top.u_sink.record = 1'b0;
@@ -1633,6 +1637,8 @@ task automatic stall_monitor();
 endtask
 
 task automatic test_write_stall();
+  int height;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 1080;
   if (!$value$plusargs("STALL_LINE=%d", stall_line)) stall_line = 515;
   stall_over = $test$plusargs("OVER");
   if (!$value$plusargs("STALL_CYCLES=%d", stall_length)) begin
@@ -1642,7 +1648,7 @@ task automatic test_write_stall();
   stall_room_low = 0;
   stall_ready_low_cycle = -1;
   stall_ready_low_line = -1;
-  configure(1920, 1080, 1'b1);
+  configure(1920, height, 1'b1);
   tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
   tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
   tsh_tb_top.u_ddr.read_latency = 128;
