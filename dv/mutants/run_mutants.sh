@@ -8,11 +8,12 @@ table=$here/mutants.tsv
 elaborated=$here/elaborated.tsv
 work=${TSH_MUTANT_WORK:-$root/build/mutants}
 jobs=${TSH_MUTANT_JOBS:-$(nproc)}
-test_timeout=${TSH_MUTANT_TIMEOUT:-600}
+test_timeout=${TSH_MUTANT_TIMEOUT:-1800}
 tree=$work/tree
 plain=$work/plain
 results=$work/results
 max_waived=2
+max_unresolved=2
 
 for tool in rsync make timeout python3 verilator; do
   command -v "$tool" > /dev/null || { echo "mutants: $tool not found"; exit 1; }
@@ -75,7 +76,8 @@ runs=()
 while read -r copy harness build; do
   [ -n "$harness" ] || continue
   case $harness in
-    top) target=(-f dv/tb/tb.mk TB_JOBS="$jobs" "tb-build-$build") ;;
+    # the named tests are short, so their testbench is compiled at -O1 to save build time
+    top) target=(-f dv/tb/tb.mk TB_JOBS="$jobs" TB_CFLAGS= TB_OPT_FAST=-O1 TB_OPT_SLOW=-O0 "tb-build-$build") ;;
     cache) target=("cache-build-$build") ;;
     fft) target=(fft-build) ;;
     ram) target=(test-ram) ;;
@@ -224,7 +226,12 @@ while IFS=$'\t' read -r id unit class file line old new spec outcome; do
   printf '%3s %-8s %-8s %s\n' "$id" "$unit" "$class" "$verdict"
 done < <(rows "$@")
 
+# a waived row and a listed survivor both leave a fault unresolved
+unresolved=$((waived + survived))
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_run not run"
 [ "$waived" -le "$max_waived" ] || echo "mutants: $waived waived, more than $max_waived"
+[ "$unresolved" -le "$max_unresolved" ] ||
+  echo "mutants: $unresolved rows neither killed nor proved, more than $max_unresolved"
 [ "$differing" -eq 0 ] || echo "mutants: $differing results differ from the table"
-[ "$not_run" -eq 0 ] && [ "$differing" -eq 0 ] && [ "$waived" -le "$max_waived" ]
+[ "$not_run" -eq 0 ] && [ "$differing" -eq 0 ] && [ "$waived" -le "$max_waived" ] &&
+  [ "$unresolved" -le "$max_unresolved" ]
