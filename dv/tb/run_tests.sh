@@ -16,7 +16,7 @@ error_limit=${TB_ERROR_LIMIT:-100}
 # wall-clock stop only ends a hung simulator, at TB_WALL_FACTOR (or the line's
 # +WALL_FACTOR) times the wall time of the reference line, which runs first and
 # alone. Without a reference line the unit is TB_WALL_UNIT seconds.
-wall_factor=${TB_WALL_FACTOR:-30}
+wall_factor=${TB_WALL_FACTOR:-40}
 wall_unit=${TB_WALL_UNIT:-60}
 reference=${TB_REFERENCE:-}
 
