@@ -301,11 +301,16 @@ Watchdog
 
 ``tsh_tb_watchdog`` fails a test that runs past 4,000,000 clocks
 (``+TIMEOUT_CYCLES``) or whose input is held off for 200,000 clocks without an
-output beat (``+STALL_CYCLES``). The test runner kills a test after 900 s of
-wall-clock time (``TB_TEST_TIMEOUT``), or after the seconds that its line
-in the test list gives with ``+WALL_SECONDS``. A test passes only on its ``PASS``
-line with exit code zero. A kill, a crash, a missing result line, a missing
-build or a non-zero exit after ``PASS`` is a failure.
+output beat (``+STALL_CYCLES``). The watchdog decides every test that runs too
+long. The test runner's wall-clock stop only ends a hung simulator. It runs
+the reference line of the list (``TB_REFERENCE``, ``pan`` default 32) first and
+alone, and stops every other test after 40 times the reference's wall time
+(``TB_WALL_FACTOR``), or after the factor that its line gives with
+``+WALL_FACTOR``. A list without the reference line, such as the long list,
+takes 60 s as the unit (``TB_WALL_UNIT``). Every run's wall time, processor
+time and stop are printed below its result line. A test passes only on its
+``PASS`` line with exit code zero. A kill, a crash, a missing result line, a
+missing build or a non-zero exit after ``PASS`` is a failure.
 
 Builds, seeds and initial state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -384,14 +389,18 @@ Runs
        checks)
    * - ``make test-top``
      - yes
-     - The four testbench builds and every line of the test list. The
-       default build is instrumented for coverage. The 1080p480 runs use
-       the raster build, which has the same parameters without the
-       instrumentation, because instrumented they take about three times as
-       long. The min and max builds are plain.
+     - The four testbench builds and every line of the test list, the
+       reference line ``pan`` default 32 first and alone. The default
+       build is instrumented for coverage. The 1080p480 runs and the known
+       failures use the raster build, which has the same parameters without
+       the instrumentation, because instrumented they take about three
+       times as long and a failed run adds nothing to the coverage merge.
+       The min and max builds are plain and compiled at ``-O1``, because
+       their tests are few and short.
    * - ``make formal``
      - yes
-     - The proofs of ``dv/formal`` (see Formal proofs). The ``cover`` task
+     - The proofs of ``dv/formal`` (see Formal proofs), one make target
+       per task (``formal-<name>``), so that they run in parallel. The ``cover`` task
        of ``tsh_axi_arb.sby`` looks for a full ID pool, a full pixel class
        and the wait limit within 16 steps, that of ``tsh_stats.sby`` fills
        the histogram queue, that of ``tsh_axi_wr_arb.sby`` fills the order
@@ -402,8 +411,11 @@ Runs
        lines and beats of two reads interleaved.
    * - ``make test-long``
      - no
-     - The lines of ``dv/tests/long.list``, the 2160p120 engine load and
-       48 frames of 1920 x 1080 back to back
+     - The lines of ``dv/tests/long.list``: the 1080-line frames of the
+       1080p480 raster tests that CI runs on 256 lines, the range-limit
+       objects (``traffic`` 59), 30 frames of ``back_to_back`` 401, 12 and
+       48 frames of 1920 x 1080 back to back (402 and 404) and the
+       2160p120 engine load (see CI time)
    * - ``make model``
      - no
      - The Murphi message and pipeline models of the cache protocol
@@ -427,20 +439,100 @@ Runs
 CI time
 -------
 
-On a clean clone of the tree before the cache proofs, the correlation
-hold-off, the returned mutants and the back-to-back tests, pinned to cores 0
-and 1 (``taskset -c 0,1``) with an empty HOME, ``.ci/run`` passed in 3,603 s
-(60.1 minutes), with 7,101 s of processor time. No other process ran on those
-two cores, but the other six ran a whole-design synthesis, unit layouts and
-simulations at a load average of 11 to 31, which share the memory and the
-caches, so the figure is an upper bound of an idle 2-core run.
+``make ci`` measures its own cost against one top-level test. Each part of
+it runs in a make of its own: the four testbench builds, ``test-top``,
+``mutants``, ``formal``, the cache testbench builds and tests, ``elab``,
+``lint``, the FFT testbench build and tests, ``test-ram``, ``test-numpy``,
+``test-model`` and ``coverage``. At the end it prints the processor time of
+each part and of the whole run (user and system time of every child), the
+processor and wall time of ``pan`` default 32 in the same run and the ratio
+of the two processor times, and it fails when that ratio is above 100
+(``CI_CPU_RATIO``). ``pan`` 32, five frames of 512 x 256 on the instrumented
+default build, runs first and alone in ``test-top``, so the ratio does not
+depend on the speed of the machine.
 
-On a clean clone of the released tree, with an empty HOME and all eight
-cores, ``.ci/run`` passed in 1,250 s (20.8 minutes), against 35 minutes. A
-long top-level test ran on one core at the same time. The run took 8,649 s
-of processor time, so on two cores it cannot take less than about 72
-minutes. A 2-core run of the released tree was not timed.
+The 1080p480 raster tests run on 256 active lines in ``make test`` and on
+the full 1,080 in ``make test-long``. Each keeps the 592.6-clock line period,
+the blanking (45 lines, or 45 in every 1,080 for ``fft_busy`` and
+``pan_reads``), the read latency, the frame count and every check. A
+256-line frame holds 32 block rows and two whole window rows. The three
+frames are a restarted frame, a frame searched from the zero vector and the
+peaks, and a frame that also takes the temporal vectors of the one before,
+and the (+8, +4) to (+8, +7) pans keep their four vertical phases. The
+cache is invalidated at every rotation, so every frame starts cold at both
+sizes, but the first and last block rows weigh about four times as much in
+a 256-line frame. The table gives the figures of both sizes. The 256-line
+figures were taken on this tree with one job per test on the shared
+machine, and the 1,080-line figures when those lines were part of
+``make test``.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - 256 lines (``make test``)
+     - 1,080 lines (``make test-long``)
+   * - ``throughput`` 1
+     - never held off, line buffer at most 16 of 20 slots, 7.53 reads in
+       flight on average and 24 at most, 1.166 frame sizes of reference
+       reads
+     - never held off, at most 16 of 20 slots, 8.43 reads in flight on
+       average and 24 at most
+   * - ``traffic`` 50 to 53
+     - 1.230, 1.175, 1.174 and 1.309 frame sizes, never held off
+     - 1.240, 1.188, 1.187 and 1.328 frame sizes, never held off
+   * - ``traffic`` 55 to 58
+     - 1.185, 1.157, 1.152 and 1.298 frame sizes, never held off
+     - 1.232, 1.197, 1.208 and 1.283 frame sizes, never held off
+   * - ``write_stall`` 60 and 61
+     - 4,480 and 4,520 clocks from line 131 pass, at 4,480 at most 69 of
+       128 decimated luma beats queued
+     - 4,480 and 4,520 clocks from line 515 pass
+   * - ``fft_busy`` 61
+     - 85.1% of the frame time, 4,473 clocks per window
+     - 80.5% of the frame time, 4,475 clocks per window
+   * - ``back_to_back`` 401
+     - 12 frames, late windows from 3 in frame 2 to all 30 from frame 9,
+       206 in all, the input held off for 8,449 clocks in frame 9 and about
+       9,380 a frame from frame 10, ERROR reads PEAK_LATE alone
+     - 30 frames, late windows from 3 in frame 2 to all 30 from frame 9,
+       746 in all, the input held off for about 9,375 clocks a frame from
+       frame 10, ERROR reads PEAK_LATE alone
+
+The reference traffic changes by less than 0.02 frame sizes. The FFT
+engine's share rises, because its windows need the same clocks each and
+a 256-line frame has no lines below its last window row, where a 1080-line
+frame has 56, so the shorter run checks the engine's rate more tightly.
+Reads in flight fall, because the 45 blank lines, in which no block is
+searched, are a larger part of the frame. The write stall of ``write_stall``
+begins three lines into a window row at both sizes (line 131 of 256, line
+515 of 1,080).
+
+These runs moved to ``make test-long`` and are not run in CI:
+
+* ``traffic`` 59, the range-limit objects, a known failure. Its twelve
+  objects stand in three rows of a 1080-line frame, and a 256-line frame
+  would hold only part of the first row, far below the 2 frame sizes that
+  the sequence is built to reach. It is also the longest raster run (about
+  940 s of processor time on the slower CI host). The 2.5-frame-size target
+  stays measured in CI by the multi-object sequence of ``traffic`` 54,
+  which runs at full size because its objects reach line 980.
+* ``back_to_back`` 402, twelve frames of 1920 x 1080 back to back, the
+  sequence of 404 with another seed and a quarter of its frames, and 401
+  for its full 30 frames. CI keeps ``back_to_back`` 401 on 1920 x 256 for
+  twelve frames, which covers the growth of the late windows up to all 30
+  from frame 9 and the correlation's hold-off of the input from frame 10.
+  On the slower CI host both runs were stopped by the earlier 900-s
+  wall-clock limit.
+
+The known failures (``filter_pan`` 43 and ``band_pan`` 71 to 74) run on the
+raster build, because a failed run is left out of the coverage merge. The
+min and max testbenches and the top-level testbenches of the mutant copies
+are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
+few and short and the build takes most of their time.
+
+The 2-core time of this tree is given below once measured.
 
 Coverage
 --------
@@ -531,15 +623,11 @@ CPU time on the first four lines.
      - 225.4
      - 3.1
 
-The default build runs 65 of the 77 lines of the test list, so
-``test-top`` in ``make ci`` takes about three times its plain CPU time. The
-61 instrumented runs of Results took 4,272 CPU seconds in all, 390 of them
-in ``throughput``, the longest. Whether ``make ci`` then stays within 35
-minutes on eight cores and 100 minutes on two has not been measured here. Where it does not, the
-1080p480 raster tests (``throughput``, ``traffic``, ``write_stall`` and
-``fft_busy``) are the candidates for an uninstrumented build of the same
-parameters, because they take most of the time and reached no point that
-the other lines do not reach (see Results).
+The default build runs 62 of the 95 lines of the test list. The 1080p480
+raster tests (``throughput``, ``traffic``, ``write_stall`` and ``fft_busy``)
+and the known failures run on the uninstrumented raster build of the same
+parameters, because the first reached no point that the other lines do not
+reach (see Results) and a failed run is left out of the merge.
 
 Results
 ~~~~~~~
@@ -1253,9 +1341,11 @@ width by height in pixels.
      - Memory image checked from the last reset
      - Reset under traffic, beats before the first start of frame
    * - ``throughput``
-     - default 1, ``+TIMEOUT_CYCLES=3000000``, ``+PERF``
-     - 1920 x 1080 at the 1080p480 raster, three frames of a (4, 2) pan,
-       read latency 128, output always ready
+     - raster 1 (1920 x 256, ``+HEIGHT=256``), and on the long list raster
+       1 (1920 x 1080), both with ``+PERF``
+     - Three frames of a (4, 2) pan at the 1080p480 raster (the 592.6-clock
+       line period and 45 blank lines), read latency 128, output always
+       ready
      - ``s_axis_tready`` never low within a frame, and no output frame
        takes more than 16 line periods longer than its input frame. Clocks,
        latency, line-buffer slack, reads in flight (peak and mean at the
@@ -1280,9 +1370,9 @@ width by height in pixels.
      - Four pixels per clock on the narrowest sustained lines, input held
        off below them without a lost pixel or an error flag
    * - ``back_to_back``
-     - raster 401 (1920 x 256, 30 frames) and 402 (1920 x 1080, 12
-       frames, ``+HEIGHT=1080 +FRAMES=12``), and on the long list 404
-       (1920 x 1080, 48 frames)
+     - raster 401 (1920 x 256, 12 frames, ``+FRAMES=12``), and on the long
+       list 401 (30 frames), 402 (1920 x 1080, 12 frames, ``+HEIGHT=1080
+       +FRAMES=12``) and 404 (1920 x 1080, 48 frames)
      - Frames back to back at one beat a clock with no blanking, a (+8, +4)
        pixel pan with noise of sigma 32 codes, beyond the reach of the
        refinement from the zero vector, read latency 128, output always
@@ -1305,8 +1395,9 @@ width by height in pixels.
      - Input faster than the rate rule held off without a lost pixel, an
        error flag or a lost window, with the correlation behind the input
    * - ``pan_reads``
-     - min 403
-     - 640 x 1080 at the 1080p480 line period scaled to the width and 45
+     - min 403 (640 x 256, ``+HEIGHT=256``), and on the long list min 403
+       (640 x 1080)
+     - The 1080p480 line period scaled to the width and *H* × 45 / 1080
        blank lines, three frames of a (+8, +4) pixel pan with noise of sigma
        32 codes, read latency 128, output always ready
      - Every output frame has all its beats. The input may be held off,
@@ -1317,23 +1408,29 @@ width by height in pixels.
      - Reference fills with 8 outstanding reads at the per-block rate of
        the 1080p480 raster
    * - ``write_stall``
-     - default 60 (``+STALL_CYCLES=4480``), 61
-       (``+STALL_CYCLES=4520 +OVER``)
-     - 1920 x 1080 at the 1080p480 raster, one restarted frame of a (4, 2)
-       pan with noise of sigma 32 codes, read latency 128, output always
-       ready. ``awready`` and ``wready`` are held low for
-       ``+STALL_CYCLES`` clocks from the first push into the ingress's
-       decimated-luma queue at line 515.
+     - raster 60 (``+STALL_CYCLES=4480``) and 61 (``+STALL_CYCLES=4520
+       +OVER``), both on 1920 x 256 with the stall at line 131
+       (``+HEIGHT=256 +STALL_LINE=131``), and on the long list both on
+       1920 x 1080 with the stall at line 515
+     - One restarted frame of a (4, 2) pan with noise of sigma 32 codes at
+       the 1080p480 raster, read latency 128, output always ready.
+       ``awready`` and ``wready`` are held low for ``+STALL_CYCLES`` clocks
+       from the first push into the ingress's decimated-luma queue at the
+       stall line. Lines 131 and 515 both lie three lines into a window
+       row (131 = 128 + 3, 515 = 4 × 128 + 3), so the stall meets the
+       same phase of the decimated luma and of the window row.
      - Without ``+OVER`` the input is never held off. The peak fill of the
        decimated-luma queue, read inside the block, and the clocks with the
        input held off are reported (``measure write stall``).
      - Longest write stall absorbed at the 1080p480 raster
    * - ``traffic``
-     - default 50 to 53 (``+PAN_Y=4`` to ``7``), 54 (``+OBJECTS``), 55 to
-       58 (``+PAN_X`` and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and
-       (−16, +24)), all with ``+TIMEOUT_CYCLES=3000000``, and 59
-       (``+LIMITS +FRAMES=5 +TIMEOUT_CYCLES=5000000 +WALL_SECONDS=1800``)
-     - 1920 x 1080 at the 1080p480 raster, three frames of a (+8, +4) to
+     - raster 50 to 53 (``+PAN_Y=4`` to ``7``) and 55 to 58 (``+PAN_X``
+       and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and (−16, +24)) on
+       1920 x 256 (``+HEIGHT=256``), 54 (``+OBJECTS``) on 1920 x 1080. On
+       the long list 50 to 53 and 55 to 58 on 1920 x 1080, and 59
+       (``+LIMITS +FRAMES=5``), whose objects fill three rows of a
+       1080-line frame
+     - 1920 x 1080 or 1920 x 256 at the 1080p480 raster, three frames of a (+8, +4) to
        (+8, +7) pixel pan, of a vertical or diagonal pan of 24 lines, or of
        the multi-object sequence of the Reference tile cache document
        (section Replacement trace) on a (+4, +2) pan, noise of sigma 32
@@ -1547,9 +1644,10 @@ width by height in pixels.
        partial strobes under traffic, more errored reference lines than
        the error table holds
    * - ``fft_busy``
-     - default 61 (1920 x 1080, three frames), min 63 (640 x 1080, three
-       frames), and on the long list max 62 (3840 x 2160, two frames,
-       ``+TIMEOUT_CYCLES=7000000 +WALL_SECONDS=2400``)
+     - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
+       frames), both with ``+HEIGHT=256``, and on the long list raster 61
+       (1920 x 1080), min 63 (640 x 1080) and max 62 (3840 x 2160, two
+       frames)
      - The raster of 1080p480 or 2160p120 (45 blank lines for every 1,080
        active ones), or the 1080p480 line ratio on a narrower frame, a
        (4, 2) pixel pan with noise of sigma 32 codes, read latency 128,
@@ -2142,7 +2240,10 @@ Targets
 -------
 
 Every figure below was measured on the default build by ``make test``,
-except where the row names another target.
+except where the row names another target. The 1080p480 raster figures are
+those of the 1,080-line runs, measured when they were lines of the test
+list and now run unchanged in ``make test-long``. The section CI time gives
+the figures of their 256-line runs in ``make test``.
 
 .. list-table::
    :header-rows: 1

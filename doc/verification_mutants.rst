@@ -265,7 +265,10 @@ kill.
 
 The script builds the testbenches that the named tests need side by side,
 runs each named test once without a mutant, and then runs every mutant
-against its test. A test that fails without a mutant cannot kill one, so it
+against its test. The top-level testbench of a copy is compiled with
+``OPT_FAST=-O1 OPT_SLOW=-O0`` instead of the ``-O2`` and ``-O1`` of
+``make test``, because the named tests are short and the build of the top
+takes most of the target's time. A test that fails without a mutant cannot kill one, so it
 fails the run. A mutant is killed when its test fails. That covers a mismatch
 against the model or the expected raster, a wrong memory image or register,
 a failed assertion of a bound checker, the cycle watchdog, the drain limit
@@ -331,11 +334,13 @@ framer under the miter).
 
 Every result must match the outcome that the table gives for its row. A row
 that the table lists as ``survived`` is a known issue of the overview, in
-the same way as a known test failure. It is run and counted, and it does not
-fail the target while it survives. Any other survivor, a listed survivor
-that is killed or proved, more than two waived rows, a row that could not
-run and a proof that does not close all fail the target. The last line
-gives the counts of the whole table.
+the same way as a known test failure, and it is run and counted. Any other
+survivor, a listed survivor that is killed or proved, more than two waived
+rows, more than two rows that are neither killed nor proved (waived and
+survived rows together), a row that could not run and a proof that does not
+close all fail the target. The last line gives the counts of the whole
+table. With rows 3 and 34 waived and row 32 survived, three rows are
+unresolved, so the target fails on the current table.
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +355,9 @@ gives the counts of the whole table.
      - the number of cores
      - Build jobs and parallel test runs
    * - ``TSH_MUTANT_TIMEOUT``
-     - 600
-     - Wall-clock limit of one test in seconds
+     - 1800
+     - Wall-clock stop of one test in seconds, for a hung simulator. The
+       testbench's cycle watchdog decides a test that runs too long
    * - ``TSH_PROOF_TIMEOUT``
      - 600
      - Wall-clock limit of each of the two proofs in seconds

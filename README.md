@@ -104,16 +104,21 @@ make ci
 ```
 
 which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs
-what it needs and calls it.
+what it needs and calls it. At the end `make ci` prints its own processor
+time (user and system of every sub-target), the processor and wall time of
+`pan` seed 32 in the same run and their ratio, and fails when the ratio is
+above 100. That test runs first and alone in `test-top`, and its wall time
+also sets the wall-clock stop of the other top-level tests (40 times, see
+the Verification plan, section Watchdog).
 
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the default build and the builds at the edges of every parameter range; every waiver in `rtl/lint/waivers.vlt` has its reason |
 | `elab` | Yosys with read_slang on the same builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
-| `formal` | SymbiYosys proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue, the clearing of every cache line at rotation and, bounded, the cache's MSHR ownership and fill placement, with their cover runs (see the Verification plan, section Formal proofs) |
-| `mutants` | The 38 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and the eight returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows and on a row that could not run. A row listed as survived is a known issue and does not fail it |
-| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load and 48 frames of 1920 x 1080 back to back), outside CI |
+| `formal` | One make target per SymbiYosys task (`formal-<name>`), so the tasks run in parallel: proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue, the clearing of every cache line at rotation and, bounded, the cache's MSHR ownership and fill placement, with their cover runs (see the Verification plan, section Formal proofs) |
+| `mutants` | The 38 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and the eight returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows, on more than two rows that are neither killed nor proved (waived and survived together) and on a row that could not run |
+| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`), outside CI: the 1080-line frames of the 1080p480 raster tests, whose CI lines run 256 active lines (`throughput`, `traffic` 50 to 53 and 55 to 58, `write_stall`, `fft_busy` 61 and 63, `pan_reads`), the range-limit objects (`traffic` 59), 30 frames of `back_to_back` 401, which CI runs for 12, 1920 x 1080 back to back for 12 and 48 frames (402 and 404) and the 2160p120 engine load (`fft_busy` 62) |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
@@ -126,16 +131,20 @@ what it needs and calls it.
 Every figure below was measured on the default parameters (1920 pixels,
 CACHE_KB 64, 24 reads) unless its row says otherwise, by the make target
 named in its row. The 1080p480 runs use the `raster` build, which has the
-default parameters without coverage instrumentation.
+default parameters without coverage instrumentation. Their 1,080-line
+figures were measured when those lines were part of `make test`. They now
+run unchanged in `make test-long` and were not run again, and `make test`
+runs the same sequences on 256 active lines.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | never in the three frames of each of these sequences: the (+4, +2) pan of `throughput`, the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans (`traffic` 50 to 53), the multi-object sequence (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans (55 to 58). Missed on the range-limit objects (`traffic` 59), held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4 (see the known issues). On `throughput` the line buffer held at most 16 of 20 slots, with 8.43 reads in flight on average and 24 at most | `make test` (tests `throughput` with `+PERF` and `traffic` 50 to 59) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.240, 1.188, 1.187 and 1.328 frame sizes on the (+8, +4) to (+8, +7) pans of 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.232, 1.197, 1.208 and 1.283 frame sizes on the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans | `make test` (tests `traffic`, seeds 55 to 58) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | On 256 active lines, never in the three frames of the (+4, +2) pan of `throughput` and of `traffic` 50 to 53 and 55 to 58, and at full size never on the multi-object sequence (`traffic` 54). On `throughput` the line buffer held at most 16 of 20 slots, with 7.53 reads in flight on average and 24 at most | `make test` (tests `throughput` with `+PERF` and `traffic` 50 to 58, 256 lines, and 54) |
+| The same on 1,080 active lines | never, four pixels per clock sustained | never in the three frames of each of these sequences: the (+4, +2) pan of `throughput`, the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans (`traffic` 50 to 53), the multi-object sequence (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans (55 to 58). Missed on the range-limit objects (`traffic` 59), held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4 (see the known issues). On `throughput` the line buffer held at most 16 of 20 slots, with 8.43 reads in flight on average and 24 at most | `make test-long` (tests `throughput` with `+PERF` and `traffic` 50 to 59) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8, +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53, 256 lines) and `make test-long` (1,080 lines) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232, 1.197, 1.208 and 1.283 on 1920 x 1080 | `make test` (tests `traffic`, seeds 55 to 58, 256 lines) and `make test-long` (1,080 lines) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.383 frame sizes | `make test` (test `traffic`, seed 54) |
-| Reference read traffic on twelve objects moving by the vector range limits, five frames | at least 2 and at most 2.5 frame sizes | 2.290 frame sizes, 16.51 reads in flight on average and 24 at most | `make test` (test `traffic`, seed 59) |
-| Reference reads of a whole tile plane or more (six beats or more) | reported | 37.0%, 24.4%, 21.7% and 15.3% of the reads (54.6%, 39.5%, 35.8% and 26.7% of their beats) on `traffic` 50 to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6% (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the range-limit objects | `make test` (tests `traffic`, seeds 50 to 59) |
+| Reference read traffic on twelve objects moving by the vector range limits, five frames | at least 2 and at most 2.5 frame sizes | 2.290 frame sizes, 16.51 reads in flight on average and 24 at most | `make test-long` (test `traffic`, seed 59) |
+| Reference reads of a whole tile plane or more (six beats or more) | reported | On 1920 x 1080, 37.0%, 24.4%, 21.7% and 15.3% of the reads (54.6%, 39.5%, 35.8% and 26.7% of their beats) on `traffic` 50 to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6% (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the range-limit objects. On 1920 x 256, 36.9% (54.5%) on `traffic` 50 and 15.6% (27.3%) on 53 | `make test-long` (tests `traffic`, seeds 50 to 59) and `make test` (256 lines) |
 | Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 52.5 clocks per block, missed (see the known issues). 0.465 fill beats per clock, 2.03 frame sizes, 16.4 luma and 11.2 chroma lookup clocks per block | `make test-cache` (test `full_load`, seed 110) |
 | Input held off on ten searched frames of the narrowest sustained width, 640 x 256 at the 1080p480 line period and blanking scaled to the frame | never | never, ERROR 0 | `make test` (test `narrow`, seed 70) |
 | Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128 PEAK_LATE alone, whose one window row leaves the peaks to their own timing. Every beat matched the model | `make test` (test `narrow`, seeds 71 and 79) |
@@ -148,15 +157,15 @@ default parameters without coverage instrumentation.
 | Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
-| FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61) |
+| FFT engine busy share at the 1080p480 raster (30 windows a frame of 1920 x 256, 120 of 1920 x 1080) | fits the frame time | 85.1% of the 157,630-clock frame of 256 lines, 4,473 clocks per window, and 80.5% of the 666,667-clock frame of 1,080 lines, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61, 256 lines) and `make test-long` (1,080 lines) |
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window. Not run again on the current RTL | `make test-long` (test `fft_busy`, seed 62) |
-| Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
+| Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass, from line 131 of 256 lines (at 4,480 at most 69 of 128 decimated luma beats queued and the line buffer at most 18 of 20 slots) and from line 515 of 1,080. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61, 256 lines) and `make test-long` (1,080 lines) |
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,007 line points and 97.2% of 1,986 branch points, every unit at 91.7% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script, on the RTL before the correlation hold-off | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
-| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
+| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32) of 38, so three rows are unresolved and the target fails (see the known issues) | `make mutants` |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
@@ -243,19 +252,20 @@ run in every `make test` and are reported as failures without failing it.
   filter is unchanged. With bilinear interpolation a band limit of about
   1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
 - Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
-  seed 401, a (+8, +4) pan) are held off by the correlation for about 9,375
-  clocks a frame from frame 10, so a frame takes about 132,300 clocks. The
+  seed 401, a (+8, +4) pan, 30 frames in `make test-long` and 12 in
+  `make test`) are held off by the correlation for about 9,375 clocks a
+  frame from frame 10, so a frame takes about 132,300 clocks. The
   correlation then runs about one frame behind the input. Late windows
   grow from 3 in frame 2 to all 30 from frame 9 (746 in all, ERROR shows
   PEAK_LATE alone), so the peaks are not used from then on. The
   specification allows this for frames of few window rows (Sustained rate),
   but such a sequence is not motion compensated from the peaks. At 1920 x
-  1080 (seed 402) the input is held off for about 10,190 clocks a frame
-  from frame 7 and no window is late, and 48 such frames (seed 404 of
-  `make test-long`) pass with 442,030 clocks held off in all and no window
+  1080 (seed 402 of `make test-long`) the input is held off for about
+  10,190 clocks a frame from frame 7 and no window is late, and 48 such
+  frames (seed 404 of `make test-long`) pass with 442,030 clocks held off in all and no window
   late.
-- The input is held off on the range-limit objects (`traffic` seed 59, a
-  known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
+- The input is held off on the range-limit objects (`traffic` seed 59 of
+  `make test-long`, a known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
   with 16.51 reads in flight on average at 2.290 frame sizes. Every other
   traffic sequence and the throughput pan keep the input never held off.
 - The cache unit testbench's full-load stream reaches 52.5 clocks per block
@@ -296,6 +306,11 @@ run in every `make test` and are reported as failures without failing it.
   line of 96 bytes does not divide 64 KiB, the set counts are powers of two
   for the class banks, and the 32,384 bits left in the SRAM budget are less
   than the 32,768 of the missing 4 KiB.
+
+- `make mutants` fails, and with it `make ci`, because three rows of the
+  mutant table are neither killed nor proved, and the target allows at
+  most two such rows: rows 3 and 34 are waived and row 32 survives (see
+  the weaknesses below).
 
 ### Not yet built or not yet measured
 
@@ -370,8 +385,8 @@ run in every `make test` and are reported as failures without failing it.
 - Coverage leaves out 23 functions whose arms end in `return`, which
   Verilator 5.052 does not count, and four constant functions of the RAM
   wrappers (`dv/coverage/exclusions.list`). Coverage instrumentation makes
-  a run about three times slower, which is why the 1080p480 runs use the
-  raster build.
+  a run about three times slower, which is why the 1080p480 runs and the
+  known failures use the raster build.
 - The 2-core time of `.ci/run` (60.1 minutes) was measured on the tree
   before the cache proofs, the correlation hold-off, the returned mutants
   and the back-to-back tests, with the other six cores loaded. The released
