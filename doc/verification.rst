@@ -530,7 +530,11 @@ The known failures (``filter_pan`` 43 and ``band_pan`` 71 to 74) run on the
 raster build, because a failed run is left out of the coverage merge. The
 min and max testbenches and the top-level testbenches of the mutant copies
 are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
-few and short and the build takes most of their time.
+few and short and the build takes most of their time. On the shared
+machine the default parameters took 395 s of processor time to build at
+``-O1`` against 886 s at ``-O2``, and ``write_stall`` 60 on 256 lines ran
+in 55.8 s against 43.8 s. The raster build stays at ``-O2``, because its
+runs would lose about as much as its build would save.
 
 The 2-core time of this tree is given below once measured.
 
