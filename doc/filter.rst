@@ -5,8 +5,10 @@ The recursive filter (``tsh_filter``) blends the prediction of each FILTER or
 FALLBACK block with the current pixels in the line buffer and writes the
 result back in place, four pixels per clock. It computes the errors against
 *M* and *Z*, smooths them, normalizes them by the noise scale of each
-pixel's luma level and turns them into the gains *k* and *k*\ :sub:`c`. The
-arithmetic is the one of the interface specification, section "Filter". The
+pixel's luma level and turns them into the gains *k* and *k*\ :sub:`c`. In a
+half-pel block it also smooths the signed error against *M* and corrects the
+luma prediction with it. The arithmetic is the one of the interface
+specification, section "Filter". The
 filter also counts the lines whose pixels are final (``processed``) and
 hands each block's record to the writer.
 
@@ -166,20 +168,29 @@ that row has arrived.
    * - 1
      - *e* = \|\ *cur* − *p*\| at columns 0 to 16, column −1 from the left
        column store, 4095 after a pass block, or column 0 at the left edge
-       and for *Z*, and column 16 from column 15 in the last block of a row
+       and for *Z*, and column 16 from column 15 in the last block of a row.
+       The signed *d* = *cur* − *p* at the same columns, with column −1 from
+       column 0
    * - 2
      - Vertical sum *e*\ (*r* − 1) + 2\ *e*\ (*r*) + *e*\ (*r* + 1) over the
        18 columns, with row −1 from the error row buffer (from row 0 in the
        first block row and for *Z*) and row 8 copied from row 7 when the
-       frame has no line 8\ *m* + 8
+       frame has no line 8\ *m* + 8. The same sum of *d*, with row −1 from
+       row 0
    * - 3
-     - Horizontal sum and (Σ + 8) >> 4 for columns 0 to 15
+     - Horizontal sums, (Σ + 8) >> 4 for columns 0 to 15 of both errors
 
-Rows of *M* produce rows 0 to 7 of *M* with *s* into a ring of 12 rows. Rows
-of *Z* produce *Z* with *s*\ :sub:`0` into a queue of four rows. Stage 2 also
-keeps column 15 of *e* for the next block's column −1 and sends row 7 to the
-error row buffer. A row is taken only when its result will find room, which
-is counted from the rows in flight.
+Rows of *M* produce rows 0 to 7 of *M* with *s* and *ŝ* into a ring of 12
+rows. For a half-pel block *s*\ :sub:`h` = max(0, *s* − \|\ *ŝ*\|) is written
+in place of *s*, between the stage 3 register and the ring. Rows of *Z*
+produce *Z* with *s*\ :sub:`0` into a queue of four rows, and their *ŝ* is
+dropped. Stage 2 also keeps column 15 of *e* for the next block's column −1
+and sends row 7 to the error row buffer. A row is taken only when its result
+will find room, which is counted from the rows in flight.
+
+The signed error takes no value from a neighbouring block, so it needs no
+store across blocks. A second error row buffer of signed errors would not
+fit in the SRAM budget of the default build.
 
 The ring is as deep as it is because a FALLBACK block cannot start its
 output before its *Z* rows, which come after all of its *M* rows. While the
@@ -203,12 +214,15 @@ are there. Each lane of the group then runs through ten stages:
    * - 1
      - ρ from the table of the block's frame at *cur* >> 6
    * - 2
-     - *s* · ρ and *s*\ :sub:`0` · ρ, and *s*\ :sub:`0` < *s*
+     - *s* · ρ and *s*\ :sub:`0` · ρ, *s*\ :sub:`0` < *s*, and *cur* − *M* in
+       luma
    * - 3
      - *t* and *t*\ :sub:`0`, the choice of *Z* or *M*, clamp(*t* − 256, 0,
-       512), *cur* − *p* in luma and chroma
+       512), *cur* − *p* in luma and chroma, and for a half-pel block the
+       correction *c*, which is *ŝ* limited to lie between 0 and *cur* − *M*
    * - 4
-     - (*k*\ :sub:`hi` − *k*\ :sub:`lo`) times the clamped *t*
+     - (*k*\ :sub:`hi` − *k*\ :sub:`lo`) times the clamped *t*, and *M* + *c*
+       and *cur* − *M* − *c* in luma
    * - 5
      - *k*\ (*t*) and 128 − *k*\ (*t*)
    * - 6
@@ -223,8 +237,10 @@ are there. Each lane of the group then runs through ten stages:
      - Chroma output
 
 No stage holds a multiply and the add after it. The frame's *k*\ :sub:`lo`,
-*k*\ :sub:`hi` − *k*\ :sub:`lo` and CHROMA_GAIN and the block's mode and
-confidence travel in a control pipeline beside the lanes. The four groups of
+*k*\ :sub:`hi` − *k*\ :sub:`lo` and CHROMA_GAIN and the block's mode,
+half-pel flag and confidence travel in a control pipeline beside the lanes.
+The half-pel flag is set by the gate for a FILTER block whose record vector
+has an odd component. The four groups of
 a row are gathered into one word and written back to the row's slot.
 
 Blocks retire in order. A filtered block retires once all its writes have
@@ -306,7 +322,7 @@ Storage
      - 9 errors
      - flip-flops
    * - Prediction ring
-     - 12 rows × 576 bits (*M* and *s*)
+     - 12 rows × 784 bits (*M*, *s* and *ŝ*)
      - flip-flops
    * - Zero queue
      - 4 rows × 576 bits (*Z* and *s*\ :sub:`0`)
@@ -352,7 +368,10 @@ clocks later and the luma and chroma gains.
      - A record holds while refused
    * - ``output_convex``
      - Every output sample lies between *cur* and *M* in luma and chroma,
-       or for a FALLBACK block between *cur* and *Z*
+       or for a FALLBACK block between *cur* and *Z*, also in a half-pel
+       block
+   * - ``half_only_filter``
+     - A block with the half-pel flag is a FILTER block
    * - ``luma_gain_range``, ``chroma_gain_range``
      - *k* and *k*\ :sub:`c` never above 128
    * - ``processed_monotonic``, ``processed_behind_written``

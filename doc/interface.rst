@@ -582,6 +582,23 @@ Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128. Otherwise, where
 elsewhere the prediction is *M* and *k* = *k*\ (*t*). A PASS block, and
 every block of a frame with BYPASS set, has *k* = 128.
 
+A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
+half-pel block, and its luma prediction is corrected. The bilinear
+half-pixel prediction attenuates the texture, and without the correction
+the attenuated output would become the next reference. The signed error
+*d* = *cur* − *M* is taken at the positions of *e*\ :sub:`0`, with this
+block's *M* in place of *Z*, and smoothed with the same weights into
+*ŝ* = (Σ *w* · *d* + 8) >> 4. The correction *c* = clamp(*ŝ*, min(0, *d*),
+max(0, *d*)), with *d* of the pixel itself, lies between 0 and *cur* − *M*.
+The luma prediction of the pixel is *p* = *M* + *c*, and the luma gain is
+that of a FILTER block computed from *s*\ :sub:`h` = max(0, *s* − \|\ *ŝ*\|) in
+place of *s*, that is with *t*\ :sub:`h` = min(4095, (*s*\ :sub:`h` × ρ) >> 8)
+and *k* = *k*\ (*t*\ :sub:`h`) + (((128 − *k*\ (*t*\ :sub:`h`)) ×
+(255 − confidence)) >> 8). The part of the error that the correction
+accounts for is removed from *s*, so the gain stays low where only noise
+is left. Chroma keeps *M* as its prediction. FALLBACK and PASS blocks are
+never corrected.
+
 The output of a sample with prediction *p* is
 
    *out* = *p* + ((*k* × (*cur* − *p*) + 64) >> 7)
@@ -589,10 +606,11 @@ The output of a sample with prediction *p* is
 in luma with the luma *k*, and in chroma with
 *k*\ :sub:`c` = min(128, (*k* × CHROMA_GAIN) >> 6) of the same pixel and the
 chroma prediction of the same kind. Since 0 ≤ *k* ≤ 128, every output lies
-between *cur* and *p*.
+between *cur* and *p*. The corrected *p* of a half-pel block lies between
+*M* and *cur*, so its outputs lie between *cur* and *M* as well.
 
-The errors kept for the neighbours are those of the block's own *M*, also
-for a FALLBACK block.
+The errors kept for the neighbours are the absolute errors *e* of the
+block's own *M*, also for a FALLBACK block and for a half-pel block.
 
 Correlation peaks
 ~~~~~~~~~~~~~~~~~
