@@ -70,8 +70,8 @@ clear. The restart rule alone decides the RESTARTED bit.
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
        frame edges, smoothing, ρ, *t*, *k*, gating by confidence, fallback,
-       chroma gain and output. PASS blocks and frames with BYPASS set leave
-       unchanged.
+       the correction of half-pel blocks, chroma gain and output. PASS blocks
+       and frames with BYPASS set leave unchanged.
    * - Statistics
      - ``tsh_stats_block``, ``tsh_stats_end_frame``
      - Activity, flat and still blocks, histogram, confidence statistics,
@@ -331,8 +331,8 @@ choice shown, and each one is also noted beside the code.
        beyond one, such as row −1, column −1 in block row 0
      - Each coordinate is replaced on its own, so that position takes
        row 0, column −1, which is column 15 of the block on the left.
-   * - *e*\ :sub:`0` at column 16 of the last block of a row, or at row 8 of
-       the last block row
+   * - *e*\ :sub:`0` and the signed error *d* of a half-pel block at column
+       16 of the last block of a row, or at row 8 of the last block row
      - Column 15 or row 7 is used, as for *e*, because the current pixel
        does not exist there.
    * - The prediction of a FALLBACK pixel with *t* ≥ 768 and
@@ -499,6 +499,12 @@ sample from the image bit by bit.
    * - Fallback gain
      - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), and the
        noise bound at and below 768
+   * - Half-pel correction
+     - Which modes and vectors are corrected, the floor of the signed
+       smoothing at both signs and at ±4095, the correction clamped to each
+       side of the pixel's own error, *s*\ :sub:`h` with either sign of *ŝ*,
+       and the positions of *d* around the block and at the last column and
+       row
    * - Output rounding
      - *k* = 0, 1, 64, 127 and 128 with the current sample above and below
        the prediction
@@ -509,6 +515,12 @@ sample from the image bit by bit.
      - A random picture moved by one pixel, so that every block but the
        last column finds (2, 0) with SAD 0 and leaves unchanged, and no
        undefined byte is read
+   * - Half-pel pan
+     - A luma ramp whose current frame lies two codes above its half-pixel
+       prediction. Every block but the last column finds (1, 0), the
+       correction lifts the luma prediction onto the current pixel, which
+       leaves unchanged, and chroma moves from *M* by K_MIN. The same ramp
+       two codes above an integer prediction at (2, 0) keeps *M* in luma.
    * - Read error blocks
      - One errored tile on flat frames. Exactly the eight blocks whose
        search reads touch it pass with ERROR records, and the pixels next
@@ -590,6 +602,6 @@ sample from the image bit by bit.
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 45 cases. It was also run
+The self-test was run with gcc 12 and passed all 47 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

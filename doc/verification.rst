@@ -361,7 +361,7 @@ Runs
      - Content
    * - ``make test-model``
      - yes
-     - Self-test of the C model, 45 cases against values worked out by hand
+     - Self-test of the C model, 47 cases against values worked out by hand
        or computed independently in the test
    * - ``make test-ram``
      - yes

@@ -146,6 +146,57 @@ int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_ma
   return tsh_gain_of_error(*use_zero ? t0 : t, k_min, k_max);
 }
 
+/* half-pel correction of a FILTER block */
+int tsh_half_pel_block(int mode, int vx, int vy)
+{
+  return mode == TSH_MODE_FILTER && ((vx & 1) || (vy & 1));
+}
+
+/* the signed errors take the positions of the zero-vector errors */
+void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                              const tsh_block_edges_t *edges,
+                              int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
+{
+  int i;
+  int j;
+
+  for (j = -1; j <= TSH_BLOCK_HEIGHT; j++) {
+    for (i = -1; i <= TSH_BLOCK_WIDTH; i++) {
+      int column = i < 0 ? 0 : i;
+      int row = j < 0 ? 0 : j;
+
+      edge_position(edges, &column, &row);
+      grid[j + 1][i + 1] = own[row][column];
+    }
+  }
+}
+
+int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j)
+{
+  static const int weight[3][3] = {{1, 2, 1}, {2, 4, 2}, {1, 2, 1}};
+  int sum = 0;
+  int di;
+  int dj;
+
+  for (dj = 0; dj < 3; dj++) {
+    for (di = 0; di < 3; di++)
+      sum += weight[dj][di] * grid[j + dj][i + di];
+  }
+  return tsh_floor_shift(sum + 8, 4);
+}
+
+int tsh_half_pel_correction(int smoothed, int error)
+{
+  return tsh_clamp(smoothed, error < 0 ? error : 0, error > 0 ? error : 0);
+}
+
+unsigned tsh_half_pel_error(unsigned s, int smoothed)
+{
+  unsigned magnitude = (unsigned)absolute(smoothed);
+
+  return s > magnitude ? s - magnitude : 0;
+}
+
 /* predictions, unblended at column 16 and row 8 */
 void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int vy,
                        const tsh_block_result_t *above, const tsh_block_result_t *left,
@@ -185,9 +236,9 @@ static const tsh_pixel_t *pixel_at(const tsh_pixel_t *rows, size_t stride, int x
   return &rows[(size_t)(y % TSH_HELD_LINES) * stride + (size_t)x];
 }
 
-static void own_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
-                       const tsh_block_edges_t *edges, const tsh_prediction_t *prediction,
-                       uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
+static void signed_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
+                          const tsh_block_edges_t *edges, const tsh_prediction_t *prediction,
+                          int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
 {
   int i;
   int j;
@@ -199,9 +250,24 @@ static void own_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
         own[j][i] = 0;
         continue;
       }
-      own[j][i] = (uint16_t)absolute((int)pixel_at(rows, stride, x0 + i, y0 + j)->y -
-                                     prediction->luma[j][i]);
+      own[j][i] = (int16_t)((int)pixel_at(rows, stride, x0 + i, y0 + j)->y -
+                            prediction->luma[j][i]);
     }
+  }
+}
+
+static void own_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
+                       const tsh_block_edges_t *edges, const tsh_prediction_t *prediction,
+                       uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
+{
+  int16_t error[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+  int i;
+  int j;
+
+  signed_errors(rows, stride, x0, y0, edges, prediction, error);
+  for (j = 0; j < TSH_OWN_HEIGHT; j++) {
+    for (i = 0; i < TSH_OWN_WIDTH; i++)
+      own[j][i] = (uint16_t)absolute(error[j][i]);
   }
 }
 
@@ -234,7 +300,10 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
     uint16_t above_errors[TSH_GRID_WIDTH];
     uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
     uint16_t grid_zero[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+    int16_t own_signed[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+    int16_t grid_signed[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
     int fallback = block->mode == TSH_MODE_FALLBACK;
+    int half_pel = tsh_half_pel_block(block->mode, block->vx, block->vy);
     int i;
     int j;
 
@@ -276,6 +345,10 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
       own_errors(rows, stride, x0, y0, &edges, &zero, own_zero);
       tsh_gather_zero_errors(own_zero, &edges, grid_zero);
     }
+    if (half_pel) {
+      signed_errors(rows, stride, x0, y0, &edges, &prediction, own_signed);
+      tsh_gather_signed_errors(own_signed, &edges, grid_signed);
+    }
 
     for (j = 0; j < TSH_BLOCK_HEIGHT; j++) {
       for (i = 0; i < TSH_BLOCK_WIDTH; i++) {
@@ -283,9 +356,17 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
         tsh_pixel_t *result = &out[(size_t)j * stride + (size_t)(x0 + i)];
         unsigned rho = tsh_noise_scale(ctx->noise_lut[cur->y >> 6]);
         unsigned s = tsh_smooth(grid, i, j);
-        int k = tsh_gain_of_error(tsh_normalized_error(s, rho), ctx->k_min, ctx->k_max);
         int luma = prediction.luma[j][i];
         int chroma = prediction.chroma[j][i];
+        int k;
+
+        /* the correction leaves chroma on M */
+        if (half_pel) {
+          int smoothed = tsh_smooth_signed(grid_signed, i, j);
+          luma += tsh_half_pel_correction(smoothed, own_signed[j][i]);
+          s = tsh_half_pel_error(s, smoothed);
+        }
+        k = tsh_gain_of_error(tsh_normalized_error(s, rho), ctx->k_min, ctx->k_max);
 
         if (!fallback) {
           k = tsh_filter_gain(k, block->confidence);

@@ -170,6 +170,13 @@ int tsh_filter_gain(int k_of_t, int confidence);
 int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
 int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
+int tsh_half_pel_block(int mode, int vx, int vy);
+void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                              const tsh_block_edges_t *edges,
+                              int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
+int tsh_half_pel_correction(int smoothed, int error);
+unsigned tsh_half_pel_error(unsigned s, int smoothed);
 
 /* per-block results of the block row being processed */
 typedef struct {

@@ -762,6 +762,86 @@ void case_fallback(void)
   EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, &use_zero), 0);
 }
 
+void case_half_pel_arithmetic(void)
+{
+  static int16_t errors[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+  static int16_t signed_grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+  tsh_block_edges_t edges;
+  int i;
+  int j;
+
+  /* which blocks are corrected */
+  EXPECT("odd vx", tsh_half_pel_block(TSH_MODE_FILTER, 1, 0), 1);
+  EXPECT("odd vy", tsh_half_pel_block(TSH_MODE_FILTER, -2, -1), 1);
+  EXPECT("both odd", tsh_half_pel_block(TSH_MODE_FILTER, -3, 5), 1);
+  EXPECT("integer vector", tsh_half_pel_block(TSH_MODE_FILTER, 2, -4), 0);
+  EXPECT("zero vector", tsh_half_pel_block(TSH_MODE_FILTER, 0, 0), 0);
+  EXPECT("FALLBACK", tsh_half_pel_block(TSH_MODE_FALLBACK, 1, 1), 0);
+  EXPECT("PASS", tsh_half_pel_block(TSH_MODE_PASS, 1, 1), 0);
+
+  /* signed smoothing floors */
+  memset(signed_grid, 0, sizeof(signed_grid));
+  signed_grid[4][6] = -3;
+  EXPECT("minus 12 floors to -1", tsh_smooth_signed(signed_grid, 5, 3), -1);
+  signed_grid[4][6] = -2;
+  EXPECT("minus 8 rounds to 0", tsh_smooth_signed(signed_grid, 5, 3), 0);
+  signed_grid[4][6] = 2;
+  EXPECT("plus 8 rounds to 1", tsh_smooth_signed(signed_grid, 5, 3), 1);
+  signed_grid[4][6] = 1;
+  EXPECT("plus 4 rounds to 0", tsh_smooth_signed(signed_grid, 5, 3), 0);
+  signed_grid[3][5] = -16;
+  signed_grid[4][6] = 0;
+  EXPECT("corner weight", tsh_smooth_signed(signed_grid, 5, 3), -1);
+  for (j = 0; j < TSH_GRID_HEIGHT; j++) {
+    for (i = 0; i < TSH_GRID_WIDTH; i++)
+      signed_grid[j][i] = -4095;
+  }
+  EXPECT("lowest", tsh_smooth_signed(signed_grid, 0, 0), -4095);
+  for (j = 0; j < TSH_GRID_HEIGHT; j++) {
+    for (i = 0; i < TSH_GRID_WIDTH; i++)
+      signed_grid[j][i] = 4095;
+  }
+  EXPECT("highest", tsh_smooth_signed(signed_grid, 15, 7), 4095);
+
+  /* the correction lies between 0 and the pixel's own error */
+  EXPECT("inside, positive", tsh_half_pel_correction(5, 10), 5);
+  EXPECT("above the error", tsh_half_pel_correction(15, 10), 10);
+  EXPECT("opposite sign, positive error", tsh_half_pel_correction(-5, 10), 0);
+  EXPECT("inside, negative", tsh_half_pel_correction(-5, -10), -5);
+  EXPECT("below the error", tsh_half_pel_correction(-15, -10), -10);
+  EXPECT("opposite sign, negative error", tsh_half_pel_correction(5, -10), 0);
+  EXPECT("no error", tsh_half_pel_correction(7, 0), 0);
+
+  /* the part of s that the correction accounts for */
+  EXPECT("s less a positive estimate", tsh_half_pel_error(20, 5), 15);
+  EXPECT("s less a negative estimate", tsh_half_pel_error(20, -5), 15);
+  EXPECT("estimate above s", tsh_half_pel_error(5, -20), 0);
+  EXPECT("estimate equal to s", tsh_half_pel_error(20, 20), 0);
+
+  /* positions of the zero-vector errors, never a neighbour's */
+  for (j = 0; j < TSH_OWN_HEIGHT; j++) {
+    for (i = 0; i < TSH_OWN_WIDTH; i++)
+      errors[j][i] = (int16_t)(-100 * j - i);
+  }
+  edges.first_column = 0;
+  edges.last_column = 0;
+  edges.first_row = 0;
+  edges.last_row = 0;
+  tsh_gather_signed_errors(errors, &edges, signed_grid);
+  EXPECT("inside", signed_grid[4][6], -305);
+  EXPECT("above-left", signed_grid[0][0], 0);
+  EXPECT("left", signed_grid[6][0], -500);
+  EXPECT("above", signed_grid[0][6], -5);
+  EXPECT("above-right", signed_grid[0][17], -16);
+  EXPECT("below-right", signed_grid[9][17], -816);
+  edges.last_column = 1;
+  edges.last_row = 1;
+  tsh_gather_signed_errors(errors, &edges, signed_grid);
+  EXPECT("right edge", signed_grid[4][17], -315);
+  EXPECT("bottom edge", signed_grid[9][4], -703);
+  EXPECT("bottom-right corner", signed_grid[9][17], -715);
+}
+
 void case_rounding(void)
 {
   EXPECT("k 0 above", tsh_blend(1000, 1100, 0), 1000);
@@ -1013,6 +1093,70 @@ void case_integer_pan(void)
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 112 && errors == case_errors; x++)
       EXPECT("pixel", frame_pixels[y * 128 + x], picture_pan(x, y, 1));
+  }
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+}
+
+/* a luma ramp along the row, constant chroma, and for seed 1 the ramp two codes above its
+   half-pixel prediction */
+static unsigned picture_half_pel(int x, int y, int seed)
+{
+  (void)y;
+  return seed ? (2148u << 12 | (unsigned)(1010 + 16 * x)) : (2048u << 12 | (unsigned)(1000 + 16 * x));
+}
+
+/* the same ramp one pixel on, two codes above its integer prediction */
+static unsigned picture_integer_offset(int x, int y, int seed)
+{
+  (void)y;
+  return seed ? (2148u << 12 | (unsigned)(1018 + 16 * x)) : (2048u << 12 | (unsigned)(1000 + 16 * x));
+}
+
+static void ramp_pair(uint64_t area, picture_t pair)
+{
+  start_motion(128, 128);
+  set_base(TSH_REG_BASE + 0x00, area);
+  set_base(TSH_REG_BASE + 0x08, area + 0x100000);
+  set_base(TSH_REG_BASE + 0x28, area + 0x10000000);
+  picture = pair;
+  send_frame(0, 128, 128);
+  expect_lines(0, 0, 128, 128);
+  check_output("restarted frame");
+  send_frame(1, 128, 128);
+  EXPECT("output pixels", collect_frame(128, 128), 128 * 128);
+  image_load();
+}
+
+/* K_MIN 16 at full confidence, so chroma moves 13 codes from M towards cur, and a signed
+   error of 2 everywhere lifts the half-pel luma prediction onto cur */
+void case_half_pel_pan(void)
+{
+  int errors;
+  int bx;
+  int by;
+  int x;
+  int y;
+
+  ramp_pair(0x7B00000000ull, picture_half_pel);
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 7; bx++)
+      EXPECT("half-pel record", record_at(0x7B10080000ull, bx, by), 0xFF010001u);
+  }
+  errors = case_errors;
+  for (y = 0; y < 128 && errors == case_errors; y++) {
+    for (x = 0; x < 112 && errors == case_errors; x++)
+      expect_pixel("half-pel block", x, y, (unsigned)(1010 + 16 * x), 2061);
+  }
+
+  ramp_pair(0x7C00000000ull, picture_integer_offset);
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 7; bx++)
+      EXPECT("integer record", record_at(0x7C10080000ull, bx, by), 0xFF010002u);
+  }
+  errors = case_errors;
+  for (y = 0; y < 128 && errors == case_errors; y++) {
+    for (x = 0; x < 112 && errors == case_errors; x++)
+      expect_pixel("integer block", x, y, (unsigned)(1016 + 16 * x), 2061);
   }
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }

@@ -60,11 +60,13 @@ void case_seams(void);
 void case_error_edges(void);
 void case_filter_arithmetic(void);
 void case_fallback(void);
+void case_half_pel_arithmetic(void);
 void case_rounding(void);
 void case_convex(void);
 void case_read_error_blocks(void);
 void case_error_table_full(void);
 void case_integer_pan(void);
+void case_half_pel_pan(void);
 
 /* correlation, statistics and scene cut cases */
 void case_window_spectra(void);
