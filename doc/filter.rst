@@ -181,10 +181,8 @@ that row has arrived.
      - Horizontal sums, (Σ + 8) >> 4 for columns 0 to 15 of both errors
 
 Rows of *M* produce rows 0 to 7 of *M* with *s* and *ŝ* into a ring of 12
-rows. For a half-pel block *s*\ :sub:`h` = max(0, *s* − \|\ *ŝ*\|) is written
-in place of *s*, between the stage 3 register and the ring. Rows of *Z*
-produce *Z* with *s*\ :sub:`0` into a queue of four rows, and their *ŝ* is
-dropped. Stage 2 also keeps column 15 of *e* for the next block's column −1
+rows. Rows of *Z* produce *Z* with *s*\ :sub:`0` into a queue of four rows,
+and their *ŝ* is dropped. Stage 2 also keeps column 15 of *e* for the next block's column −1
 and sends row 7 to the error row buffer. A row is taken only when its result
 will find room, which is counted from the rows in flight.
 
@@ -212,14 +210,15 @@ are there. Each lane of the group then runs through ten stages:
    * - Stage
      - Work
    * - 1
-     - ρ from the table of the block's frame at *cur* >> 6
+     - ρ and *τ* from the table of the block's frame at *cur* >> 6
    * - 2
-     - *s* · ρ and *s*\ :sub:`0` · ρ, *s*\ :sub:`0` < *s*, and *cur* − *M* in
-       luma
+     - *s* · ρ and *s*\ :sub:`0` · ρ, *s*\ :sub:`0` < *s*, *cur* − *M* in luma
+       and *ŝ* cored by *τ*
    * - 3
      - *t* and *t*\ :sub:`0`, the choice of *Z* or *M*, clamp(*t* − 256, 0,
        512), *cur* − *p* in luma and chroma, and for a half-pel block the
-       correction *c*, which is *ŝ* limited to lie between 0 and *cur* − *M*
+       correction *c*, which is the cored *ŝ* limited to lie between 0 and
+       *cur* − *M*
    * - 4
      - (*k*\ :sub:`hi` − *k*\ :sub:`lo`) times the clamped *t*, and *M* + *c*
        and *cur* − *M* − *c* in luma
@@ -257,7 +256,8 @@ Noise scale tables
 ------------------
 
 ρ = min(65535, floor(2^20 / max(1, σ))) is computed once per entry of
-NOISE_LUT and frame, without a divide operator. When a context's live bit
+NOISE_LUT and frame, without a divide operator, and *τ* = σ >> 5 is kept
+beside it. When a context's live bit
 rises, that is at the frame's commit, the table for its tag is computed from
 the tag's NOISE_LUT through ``lut``: a restoring divider produces two
 quotient bits per clock, starting from remainder 16 (σ ≤ 16 gives 65535
@@ -331,7 +331,7 @@ Storage
      - 3 and 4 words of 384 bits
      - flip-flops (``tsh_fifo``)
    * - Noise scale tables
-     - 2 × 64 × 16 bits
+     - 2 × 64 × 23 bits (ρ and *τ*)
      - flip-flops
 
 The error row buffer holds 23,040 bits at ``MAX_LINE_WIDTH`` 1920, which the
@@ -372,6 +372,9 @@ clocks later and the luma and chroma gains.
        block
    * - ``half_only_filter``
      - A block with the half-pel flag is a FILTER block
+   * - ``correction_range``
+     - The half-pel correction lies between 0 and *cur* − *M*, and is zero
+       outside half-pel blocks
    * - ``luma_gain_range``, ``chroma_gain_range``
      - *k* and *k*\ :sub:`c` never above 128
    * - ``processed_monotonic``, ``processed_behind_written``

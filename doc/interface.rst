@@ -588,16 +588,20 @@ half-pixel prediction attenuates the texture, and without the correction
 the attenuated output would become the next reference. The signed error
 *d* = *cur* − *M* is taken at the positions of *e*\ :sub:`0`, with this
 block's *M* in place of *Z*, and smoothed with the same weights into
-*ŝ* = (Σ *w* · *d* + 8) >> 4. The correction *c* = clamp(*ŝ*, min(0, *d*),
-max(0, *d*)), with *d* of the pixel itself, lies between 0 and *cur* − *M*.
-The luma prediction of the pixel is *p* = *M* + *c*, and the luma gain is
-that of a FILTER block computed from *s*\ :sub:`h` = max(0, *s* − \|\ *ŝ*\|) in
-place of *s*, that is with *t*\ :sub:`h` = min(4095, (*s*\ :sub:`h` × ρ) >> 8)
-and *k* = *k*\ (*t*\ :sub:`h`) + (((128 − *k*\ (*t*\ :sub:`h`)) ×
-(255 − confidence)) >> 8). The part of the error that the correction
-accounts for is removed from *s*, so the gain stays low where only noise
-is left. Chroma keeps *M* as its prediction. FALLBACK and PASS blocks are
-never corrected.
+*ŝ* = (Σ *w* · *d* + 8) >> 4. With *τ* = σ >> 5, half the pixel's σ in
+codes, *ŝ* is cored to *ŝ*\ :sub:`c` = *ŝ* − *τ* where *ŝ* > *τ*,
+*ŝ* + *τ* where *ŝ* < −*τ*, and 0 elsewhere. The correction
+*c* = clamp(*ŝ*\ :sub:`c`, min(0, *d*), max(0, *d*)), with *d* of the pixel
+itself, lies between 0 and *cur* − *M*, and the luma prediction of the pixel
+is *p* = *M* + *c*. The coring keeps the smoothed noise of *cur* out of the
+prediction in flat areas. The gain *k* is that of any FILTER block, from *s*
+and the block's confidence. Chroma keeps *M* as its prediction. FALLBACK and
+PASS blocks are never corrected. ρ and *τ* are taken at the level of *cur*,
+and every use of the prediction other than the luma blend, such as the
+errors kept for the neighbours, takes *M*.
+Note that the correction moves the luma towards *cur* by up to \|\ *d*\| −
+*τ* whatever STRENGTH holds, so at K_MAX = 0 a half-pel block still follows
+a change of more than *τ* in a smooth area.
 
 The output of a sample with prediction *p* is
 
@@ -609,8 +613,8 @@ chroma prediction of the same kind. Since 0 ≤ *k* ≤ 128, every output lies
 between *cur* and *p*. The corrected *p* of a half-pel block lies between
 *M* and *cur*, so its outputs lie between *cur* and *M* as well.
 
-The errors kept for the neighbours are the absolute errors *e* of the
-block's own *M*, also for a FALLBACK block and for a half-pel block.
+The errors kept for the neighbours are those of the block's own *M*, also
+for a FALLBACK block and a half-pel block.
 
 Correlation peaks
 ~~~~~~~~~~~~~~~~~
