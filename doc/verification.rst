@@ -1172,7 +1172,7 @@ width by height in pixels.
        PEAK_LATE on a pan
    * - ``band_pan``
      - default 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
-       512 x 256)
+       512 x 256), 80 (9, 0), 81 (−2, 5), 82 (−7, −3)
      - 256 x 128 unless given, nine frames of the band-limited texture
        panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
        sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
@@ -1182,7 +1182,24 @@ width by height in pixels.
      - The checks of ``filter_pan``. The gain of every filtered frame is
        reported (``measure psnr frame``).
      - Noise and vector targets on integer and sub-pixel pans of one
-       consistent scene
+       consistent scene, with the half-pel correction of the filter on
+       vectors with a half pixel in x only, in y only and in both
+   * - ``tracked_player``
+     - default 83 (7, 3), 84 (8, 4)
+     - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
+       and ``+VY`` half pixels per frame with noise of sigma 32 codes, and a
+       96 x 64 object from another part of the texture standing still at
+       (205, 93), about the frame centre, where it falls into the corners of
+       four windows. Timing, memory and polling of ``filter_pan``.
+     - An object block lies wholly inside the object, and a background block
+       and its source at the pan vector, widened by one pixel, lie wholly
+       outside. The other blocks are reported and not judged. For each
+       region separately, the luma PSNR gain of the last frame over the
+       pixels of its blocks at least 6 dB, and at least 95% of its blocks
+       within half a pixel of zero (object) or of the pan (background).
+       Both are reported for every filtered frame (``measure tracked``).
+     - Noise and vector targets on a static object over a pan, the zero
+       vector where the window's first peak is the pan
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),

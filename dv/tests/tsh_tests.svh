@@ -127,6 +127,209 @@ task automatic check_band_pan();
   if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
 endtask
 
+// A camera tracking a player: a textured object stands still in the middle of the frame
+// while the band-limited background pans by (vx2, vy2) half pixels a frame. The object
+// shows another part of the same texture, so only its motion tells it apart.
+localparam int TRACKED_WIDTH = 96;
+localparam int TRACKED_HEIGHT = 64;
+localparam real TRACKED_TEXTURE_X = 700.0;
+localparam real TRACKED_TEXTURE_Y = 300.0;
+
+typedef enum int {
+  REGION_OBJECT,
+  REGION_BACKGROUND,
+  REGION_EDGE
+} region_e;
+
+int tracked_x;
+int tracked_y;
+tsh_frame tracked_sent[$];
+
+function automatic tsh_frame tracked_frame(input int index, input int vx2, input int vy2,
+                                           input int noise);
+  tsh_frame frame;
+  frame = band_panned(index, vx2, vy2, noise);
+  frame.band_picture = new[frame_width * frame_height];
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      real u;
+      real v;
+      if (x >= tracked_x && x < tracked_x + TRACKED_WIDTH && y >= tracked_y &&
+          y < tracked_y + TRACKED_HEIGHT) begin
+        u = x + TRACKED_TEXTURE_X;
+        v = y + TRACKED_TEXTURE_Y;
+      end else begin
+        u = x + frame.band_x;
+        v = y + frame.band_y;
+      end
+      frame.band_picture[y*frame_width+x] = band_sample(0, u, v) |
+          band_sample(1 + (x & 1), u, v) << SAMPLE_BITS;
+    end
+  end
+  return frame;
+endfunction
+
+function automatic bit overlaps_object(input int x0, input int y0, input int x1, input int y1);
+  return x1 > tracked_x && x0 < tracked_x + TRACKED_WIDTH && y1 > tracked_y &&
+      y0 < tracked_y + TRACKED_HEIGHT;
+endfunction
+
+// An object block lies wholly inside the object. A background block and the pixels that its
+// true vector predicts it from, interpolation included, lie wholly outside. The rest straddle
+// the edge, or are covered or uncovered by the object, and are not judged.
+function automatic region_e block_region(input int bx, input int by);
+  int x0;
+  int y0;
+  x0 = bx * BLOCK_WIDTH;
+  y0 = by * BLOCK_HEIGHT;
+  if (x0 >= tracked_x && x0 + BLOCK_WIDTH <= tracked_x + TRACKED_WIDTH && y0 >= tracked_y &&
+      y0 + BLOCK_HEIGHT <= tracked_y + TRACKED_HEIGHT)
+    return REGION_OBJECT;
+  if (overlaps_object(x0, y0, x0 + BLOCK_WIDTH, y0 + BLOCK_HEIGHT)) return REGION_EDGE;
+  if (overlaps_object(x0 + (pan_vx >>> 1), y0 + (pan_vy >>> 1), x0 + (pan_vx >>> 1) +
+                      BLOCK_WIDTH + 1, y0 + (pan_vy >>> 1) + BLOCK_HEIGHT + 1))
+    return REGION_EDGE;
+  return REGION_BACKGROUND;
+endfunction
+
+// the first frame is restarted, so eight frames are filtered
+task automatic test_tracked_player();
+  pan_arguments(7, 3, 9, 32);
+  tracked_x = frame_width / 2 - TRACKED_WIDTH / 2 - 3;
+  tracked_y = frame_height / 2 - TRACKED_HEIGHT / 2 - 3;
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE, REG_STATUS, REG_FRAME_OUT};
+  start_polling();
+  track_region_vectors();
+  for (int k = 0; k < pan_frames; k++) begin
+    tracked_sent.push_back(tracked_frame(k, pan_vx, pan_vy, pan_noise));
+    send(tracked_sent[k]);
+  end
+endtask
+
+// vector shares of every frame by region, taken before a later frame reuses the slot
+real region_share[int][3];
+int region_blocks[3];
+
+function automatic void take_region_vectors(input int frame);
+  int good[3];
+  int total[3];
+  longint slot;
+  slot = vec_slot(frame + 1);
+  good  = '{0, 0, 0};
+  total = '{0, 0, 0};
+  for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+    for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+      logic [31:0] record;
+      region_e region;
+      int true_x;
+      int true_y;
+      int mv_x;
+      int mv_y;
+      region = block_region(bx, by);
+      true_x = (region == REGION_OBJECT) ? 0 : pan_vx;
+      true_y = (region == REGION_OBJECT) ? 0 : pan_vy;
+      record = vec_record(slot, bx, by);
+      mv_x = int'(signed'(record[7:0]));
+      mv_y = int'(signed'(record[15:8]));
+      total[region]++;
+      if (record[16] && mv_x >= true_x - 1 && mv_x <= true_x + 1 && mv_y >= true_y - 1 &&
+          mv_y <= true_y + 1)
+        good[region]++;
+    end
+  end
+  for (int region = 0; region < 3; region++) begin
+    region_blocks[region] = total[region];
+    region_share[frame][region] =
+        (total[region] > 0) ? 100.0 * real'(good[region]) / real'(total[region]) : 0.0;
+  end
+endfunction
+
+task automatic track_region_vectors();
+  fork
+    begin
+      for (int k = 0;; k++) begin
+        while (tsh_tb_top.u_sink.frames_received < k + 2) tick();
+        take_region_vectors(k);
+      end
+    end
+  join_none
+endtask
+
+// luma PSNR of output frame k and of its input over the pixels of one region's blocks
+task automatic measure_region_psnr(input tsh_frame noisy, input int index, input region_e region,
+                                   output real input_db, output real output_db);
+  logic [BEAT_BITS-1:0] frame_beats[$];
+  real input_error;
+  real output_error;
+  int beats_per_line;
+  int samples;
+  output_frame(index, frame_beats);
+  beats_per_line = frame_width / BEAT_PIXELS;
+  if (frame_beats.size() != beats_per_line * frame_height) begin
+    tb_fail($sformatf("output frame %0d has %0d beats", index, frame_beats.size()));
+  end
+  input_error = 0.0;
+  output_error = 0.0;
+  samples = 0;
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      int truth;
+      int seen;
+      int sent;
+      if (block_region(x / BLOCK_WIDTH, y / BLOCK_HEIGHT) != region) continue;
+      truth = noisy.band_picture[y*frame_width+x] & CODE_MAX;
+      sent = int'(noisy.pixel(x, y) & CODE_MAX);
+      seen = int'(frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:SAMPLE_BITS]);
+      input_error += real'((sent - truth) * (sent - truth));
+      output_error += real'((seen - truth) * (seen - truth));
+      samples++;
+    end
+  end
+  input_db  = psnr(input_error, samples);
+  output_db = psnr(output_error, samples);
+endtask
+
+task automatic check_tracked_player();
+  real input_db[3];
+  real output_db[3];
+  string failures;
+  string names[3] = '{"object", "background", "edge"};
+  take_region_vectors(pan_frames - 1);
+  for (int k = 1; k < pan_frames; k++) begin
+    for (int region = 0; region < 3; region++) begin
+      real region_input;
+      real region_output;
+      measure_region_psnr(tracked_sent[k], k, region_e'(region), region_input, region_output);
+      input_db[region]  = region_input;
+      output_db[region] = region_output;
+    end
+    $display(
+        "measure tracked frame %0d: object %0.2f dB gain, %0.1f%% vectors, background %0.2f dB gain, %0.1f%% vectors, edge %0.2f dB gain, %0.1f%% vectors",
+        k, output_db[REGION_OBJECT] - input_db[REGION_OBJECT], region_share[k][REGION_OBJECT],
+        output_db[REGION_BACKGROUND] - input_db[REGION_BACKGROUND],
+        region_share[k][REGION_BACKGROUND], output_db[REGION_EDGE] - input_db[REGION_EDGE],
+        region_share[k][REGION_EDGE]);
+  end
+  failures = "";
+  for (int region = 0; region < 2; region++) begin
+    real gain;
+    real share;
+    gain  = output_db[region] - input_db[region];
+    share = region_share[pan_frames-1][region];
+    $display(
+        "measure tracked %s: %0d blocks, pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB, %0.1f%% of the vectors within half a pixel against 95%%",
+        names[region], region_blocks[region], pan_vx, pan_vy, pan_frames - 1, input_db[region],
+        output_db[region], gain, share);
+    if (gain < 6.0) failures = {failures, $sformatf(", %s PSNR gain %0.2f dB", names[region], gain)};
+    if (share < 95.0)
+      failures = {failures, $sformatf(", %s %0.1f%% of the vectors", names[region], share)};
+  end
+  $display("measure tracked edge: %0d blocks, not judged", region_blocks[REGION_EDGE]);
+  if (failures != "") tb_fail({"tracked player", failures});
+endtask
+
 // textured pan, towards or away from the frame edges and up to the vector range
 task automatic test_pan();
   pan_arguments(6, 2, 6, 32);
@@ -1891,6 +2094,7 @@ task automatic run_test(input string name);
     "bypass": test_bypass();
     "filter_pan": test_filter_pan();
     "band_pan": test_band_pan();
+    "tracked_player": test_tracked_player();
     "short_lines": test_short_lines();
     "long_lines": test_long_lines();
     "truncated_long": test_truncated_long();
@@ -1941,6 +2145,7 @@ task automatic check_test(input string name);
     "write_error": check_write_error();
     "filter_pan": check_filter_pan();
     "band_pan": check_band_pan();
+    "tracked_player": check_tracked_player();
     "pan": check_pan();
     "fallback": check_fallback();
     "read_error": check_read_error();
