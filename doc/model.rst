@@ -501,10 +501,10 @@ sample from the image bit by bit.
        noise bound at and below 768
    * - Half-pel correction
      - Which modes and vectors are corrected, the floor of the signed
-       smoothing at both signs and at ±4095, the correction clamped to each
-       side of the pixel's own error, *s*\ :sub:`h` with either sign of *ŝ*,
-       and the positions of *d* around the block and at the last column and
-       row
+       smoothing at both signs and at ±4095, the coring by *τ* at, one past
+       and beyond the threshold on both sides and at the ends of σ, the
+       correction clamped to each side of the pixel's own error, and the
+       positions of *d* around the block and at the last column and row
    * - Output rounding
      - *k* = 0, 1, 64, 127 and 128 with the current sample above and below
        the prediction
@@ -516,11 +516,12 @@ sample from the image bit by bit.
        last column finds (2, 0) with SAD 0 and leaves unchanged, and no
        undefined byte is read
    * - Half-pel pan
-     - A luma ramp whose current frame lies two codes above its half-pixel
-       prediction. Every block but the last column finds (1, 0), the
-       correction lifts the luma prediction onto the current pixel, which
-       leaves unchanged, and chroma moves from *M* by K_MIN. The same ramp
-       two codes above an integer prediction at (2, 0) keeps *M* in luma.
+     - A luma ramp whose current frame lies six codes above its half-pixel
+       prediction, with σ of 6 codes. Every block but the last column finds
+       (1, 0), the luma prediction is lifted by the error cored by 3 codes
+       and blended with K_MIN, and chroma moves from *M* with K_MIN. The
+       same ramp six codes above an integer prediction at (2, 0) keeps *M*
+       in luma.
    * - Read error blocks
      - One errored tile on flat frames. Exactly the eight blocks whose
        search reads touch it pass with ERROR records, and the pixels next

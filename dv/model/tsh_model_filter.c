@@ -185,16 +185,21 @@ int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i
   return tsh_floor_shift(sum + 8, 4);
 }
 
+/* coring by half of sigma in codes */
+int tsh_core(int smoothed, unsigned sigma)
+{
+  int threshold = (int)(sigma >> 5);
+
+  if (smoothed > threshold)
+    return smoothed - threshold;
+  if (smoothed < -threshold)
+    return smoothed + threshold;
+  return 0;
+}
+
 int tsh_half_pel_correction(int smoothed, int error)
 {
   return tsh_clamp(smoothed, error < 0 ? error : 0, error > 0 ? error : 0);
-}
-
-unsigned tsh_half_pel_error(unsigned s, int smoothed)
-{
-  unsigned magnitude = (unsigned)absolute(smoothed);
-
-  return s > magnitude ? s - magnitude : 0;
 }
 
 /* predictions, unblended at column 16 and row 8 */
@@ -354,19 +359,18 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
       for (i = 0; i < TSH_BLOCK_WIDTH; i++) {
         const tsh_pixel_t *cur = pixel_at(rows, stride, x0 + i, y0 + j);
         tsh_pixel_t *result = &out[(size_t)j * stride + (size_t)(x0 + i)];
-        unsigned rho = tsh_noise_scale(ctx->noise_lut[cur->y >> 6]);
+        unsigned sigma = ctx->noise_lut[cur->y >> 6];
+        unsigned rho = tsh_noise_scale(sigma);
         unsigned s = tsh_smooth(grid, i, j);
+        int k = tsh_gain_of_error(tsh_normalized_error(s, rho), ctx->k_min, ctx->k_max);
         int luma = prediction.luma[j][i];
         int chroma = prediction.chroma[j][i];
-        int k;
 
-        /* the correction leaves chroma on M */
+        /* the correction moves the luma prediction alone, and the gain stays that of s */
         if (half_pel) {
-          int smoothed = tsh_smooth_signed(grid_signed, i, j);
-          luma += tsh_half_pel_correction(smoothed, own_signed[j][i]);
-          s = tsh_half_pel_error(s, smoothed);
+          luma += tsh_half_pel_correction(tsh_core(tsh_smooth_signed(grid_signed, i, j), sigma),
+                                          own_signed[j][i]);
         }
-        k = tsh_gain_of_error(tsh_normalized_error(s, rho), ctx->k_min, ctx->k_max);
 
         if (!fallback) {
           k = tsh_filter_gain(k, block->confidence);

@@ -175,8 +175,8 @@ void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
                               const tsh_block_edges_t *edges,
                               int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
 int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
+int tsh_core(int smoothed, unsigned sigma);
 int tsh_half_pel_correction(int smoothed, int error);
-unsigned tsh_half_pel_error(unsigned s, int smoothed);
 
 /* per-block results of the block row being processed */
 typedef struct {

@@ -812,11 +812,18 @@ void case_half_pel_arithmetic(void)
   EXPECT("opposite sign, negative error", tsh_half_pel_correction(5, -10), 0);
   EXPECT("no error", tsh_half_pel_correction(7, 0), 0);
 
-  /* the part of s that the correction accounts for */
-  EXPECT("s less a positive estimate", tsh_half_pel_error(20, 5), 15);
-  EXPECT("s less a negative estimate", tsh_half_pel_error(20, -5), 15);
-  EXPECT("estimate above s", tsh_half_pel_error(5, -20), 0);
-  EXPECT("estimate equal to s", tsh_half_pel_error(20, 20), 0);
+  /* coring by sigma >> 5 codes */
+  EXPECT("below the core", tsh_core(10, 512), 0);
+  EXPECT("at the core", tsh_core(16, 512), 0);
+  EXPECT("one above the core", tsh_core(17, 512), 1);
+  EXPECT("above the core", tsh_core(20, 512), 4);
+  EXPECT("at the negative core", tsh_core(-16, 512), 0);
+  EXPECT("one below the negative core", tsh_core(-17, 512), -1);
+  EXPECT("below the negative core", tsh_core(-20, 512), -4);
+  EXPECT("sigma below two codes", tsh_core(5, 31), 5);
+  EXPECT("sigma zero", tsh_core(-5, 0), -5);
+  EXPECT("highest sigma", tsh_core(4095, 4095), 3968);
+  EXPECT("highest sigma, negative", tsh_core(-4095, 4095), -3968);
 
   /* positions of the zero-vector errors, never a neighbour's */
   for (j = 0; j < TSH_OWN_HEIGHT; j++) {
@@ -1097,24 +1104,31 @@ void case_integer_pan(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
-/* a luma ramp along the row, constant chroma, and for seed 1 the ramp two codes above its
-   half-pixel prediction */
+/* a luma ramp along the row and constant chroma. Seed 1 lies six codes above the ramp's
+   half-pixel prediction, or above its integer prediction one pixel on. */
 static unsigned picture_half_pel(int x, int y, int seed)
 {
   (void)y;
-  return seed ? (2148u << 12 | (unsigned)(1010 + 16 * x)) : (2048u << 12 | (unsigned)(1000 + 16 * x));
+  return seed ? (2148u << 12 | (unsigned)(32 * x + 22)) : (2048u << 12 | (unsigned)(32 * x));
 }
 
-/* the same ramp one pixel on, two codes above its integer prediction */
 static unsigned picture_integer_offset(int x, int y, int seed)
 {
+  int luma = 32 * x + 38;
+
   (void)y;
-  return seed ? (2148u << 12 | (unsigned)(1018 + 16 * x)) : (2048u << 12 | (unsigned)(1000 + 16 * x));
+  if (luma > 4095)
+    luma = 4095;
+  return seed ? (2148u << 12 | (unsigned)luma) : (2048u << 12 | (unsigned)(32 * x));
 }
 
 static void ramp_pair(uint64_t area, picture_t pair)
 {
+  int n;
+
   start_motion(128, 128);
+  for (n = 0; n < TSH_NOISE_LUT_ENTRIES; n++)
+    reg_write(TSH_REG_NOISE_LUT + 4u * (unsigned)n, 96);
   set_base(TSH_REG_BASE + 0x00, area);
   set_base(TSH_REG_BASE + 0x08, area + 0x100000);
   set_base(TSH_REG_BASE + 0x28, area + 0x10000000);
@@ -1127,8 +1141,8 @@ static void ramp_pair(uint64_t area, picture_t pair)
   image_load();
 }
 
-/* K_MIN 16 at full confidence, so chroma moves 13 codes from M towards cur, and a signed
-   error of 2 everywhere lifts the half-pel luma prediction onto cur */
+/* At a sigma of 6 codes an error of 6 gives K_MIN 16 at full confidence. The half-pel
+   prediction is lifted by the error cored by 3 codes, and the integer one is not. */
 void case_half_pel_pan(void)
 {
   int errors;
@@ -1145,7 +1159,7 @@ void case_half_pel_pan(void)
   errors = case_errors;
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 112 && errors == case_errors; x++)
-      expect_pixel("half-pel block", x, y, (unsigned)(1010 + 16 * x), 2061);
+      expect_pixel("half-pel block", x, y, (unsigned)(32 * x + 19), 2061);
   }
 
   ramp_pair(0x7C00000000ull, picture_integer_offset);
@@ -1156,7 +1170,7 @@ void case_half_pel_pan(void)
   errors = case_errors;
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 112 && errors == case_errors; x++)
-      expect_pixel("integer block", x, y, (unsigned)(1016 + 16 * x), 2061);
+      expect_pixel("integer block", x, y, (unsigned)(32 * x + 33), 2061);
   }
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
