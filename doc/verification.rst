@@ -722,7 +722,9 @@ undecided fails the target.
      - k-induction, depth 11
      - smtbmc bitwuzla
      - Each output sample lies between the current sample and the
-       prediction that the lane uses
+       prediction that the lane uses, also with the half-pel correction, and
+       the correction lies between 0 and *cur* − *M* and is zero outside
+       half-pel FILTER pixels
    * - ``tsh_stats``
      - ``tsh_stats``
      - k-induction, depth 24
@@ -924,8 +926,8 @@ reading the RAM ports.
      - ``tsh_writer_chk.a_axis_raster_order``, ``a_axis_line_length``,
        ``a_axis_tuser``, ``a_axis_line_written`` and ``a_axis_hold``
    * - ``tsh_filter_lane``
-     - ``tsh_filter_chk.output_between_cur_and_mc`` and
-       ``lane_gains_clamped``
+     - ``tsh_filter_chk.output_between_cur_and_mc``, ``correction_range``
+       and ``lane_gains_clamped``
    * - ``tsh_cache_tags`` (tag store)
      - ``tsh_cache_tags_chk.rotation_clears_lines``,
        ``nothing_after_rotation``, ``live_line_allocated`` and
@@ -983,6 +985,15 @@ failed. The copies were made under ``build/`` and never committed.
      - The gating product of stage 7 shifted by 7 instead of 8, so the luma
        gain can pass 128
      - ``output_convex``
+   * - ``tsh_filter_lane``
+     - The luma difference of stage 4 not reduced by the half-pel
+       correction, so the blend starts from *M* + *c* but adds *k* times
+       *cur* − *M*
+     - ``output_convex`` at step 10
+   * - ``tsh_filter_lane``
+     - The half-pel correction formed without ``!fallback_s2``, so a
+       FALLBACK pixel can be corrected
+     - ``correction_range`` at step 3
    * - ``tsh_cache_tags`` (tag store)
      - The invalidation of ``state`` and ``pinned`` skips way 0, which is
        the first victim of an empty set
@@ -1048,7 +1059,7 @@ in one run of ``make formal`` on a machine shared with other builds.
      - 4 s
    * - ``tsh_filter_lane.sby prove``
      - Proved, k-induction at depth 11
-     - 9 s
+     - 122 s, run alone (see below)
    * - ``tsh_axi_wr_arb.sby prove``
      - Proved by PDR
      - 40 s
@@ -1094,7 +1105,10 @@ in one run of ``make formal`` on a machine shared with other builds.
 
 The task times are those of separate runs on a loaded machine. One run of
 the whole target with every harness above, except the arbiter's ``bmc``
-task (about 5 s), passed in 8 min 41 s at a load average of about 12.
+task (about 5 s), passed in 8 min 41 s at a load average of about 12. The
+filter lane proof was run again alone after the half-pel correction was
+added, at a load average of about 35, and took 122 s (62 s of processor
+time). The whole target has not been run again since.
 
 Not proved
 ~~~~~~~~~~

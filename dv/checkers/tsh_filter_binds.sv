@@ -11,6 +11,7 @@ bind tsh_filter tsh_filter_chk #(
     .records(records),
     .issue(u_out.issue),
     .issue_fallback(u_out.block.fallback),
+    .issue_half(u_out.block.half),
     .lane_cur(u_out.lane_cur),
     .lane_own(u_out.lane_own),
     .lane_zero(u_out.lane_zero),
@@ -20,6 +21,14 @@ bind tsh_filter tsh_filter_chk #(
     .issue_span(u_out.issue_ctrl.span),
     .out_valid(u_out.ctrl[10].valid),
     .lane_out(u_out.lane_out),
+    .correction_valid(u_out.ctrl[3].valid),
+    .correction_half(u_out.ctrl[3].half),
+    .correction({
+      u_out.g_lane[3].u_lane.s3_correction,
+      u_out.g_lane[2].u_lane.s3_correction,
+      u_out.g_lane[1].u_lane.s3_correction,
+      u_out.g_lane[0].u_lane.s3_correction
+    }),
     .luma_gain_valid(u_out.ctrl[7].valid),
     .luma_gain({
       u_out.g_lane[3].u_lane.s7_gain,

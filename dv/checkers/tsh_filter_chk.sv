@@ -16,6 +16,7 @@ module tsh_filter_chk
     // output stage: lane inputs at issue and lane outputs ten clocks later
     input logic issue,
     input logic issue_fallback,
+    input logic issue_half,
     input pixel_t lane_cur[LANES],
     input pixel_t lane_own[LANES],
     input pixel_t lane_zero[LANES],
@@ -25,6 +26,11 @@ module tsh_filter_chk
     input logic [7:0] issue_span,
     input logic out_valid,
     input pixel_t lane_out[LANES],
+
+    // half-pel correction of each lane three clocks after issue
+    input logic                             correction_valid,
+    input logic                             correction_half,
+    input logic [LANES*(SAMPLE_BITS+1)-1:0] correction,
 
     // luma gain after gating and chroma gain after the clamp
     input logic               luma_gain_valid,
@@ -48,6 +54,8 @@ module tsh_filter_chk
   localparam int unsigned TABLE_CLOCKS = 2 + NOISE_LUT_ENTRIES * 8;
   localparam int unsigned TABLE_WAIT_LIMIT = 2 * TABLE_CLOCKS;
   localparam int unsigned COMMIT_BITS = 8;
+  localparam int unsigned DIFF_BITS = SAMPLE_BITS + 1;
+  localparam int unsigned CORRECTION_STAGE = 2;
 
   default clocking @(posedge clk);
   endclocking
@@ -180,8 +188,30 @@ module tsh_filter_chk
   end
 
   issue_known :
-  assert property (issue |-> !$isunknown(issue_fallback))
+  assert property (issue |-> !$isunknown({issue_fallback, issue_half}))
   else $error("issue with an unknown mode");
+
+  half_only_filter :
+  assert property (issue && issue_half |-> !issue_fallback)
+  else $error("half-pel correction in a FALLBACK block");
+
+  // the correction lies between 0 and cur - M, and is zero outside half-pel blocks
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_correction
+    logic signed [DIFF_BITS-1:0] amount;
+    logic signed [DIFF_BITS-1:0] error;
+
+    assign amount = correction[lane*DIFF_BITS+:DIFF_BITS];
+    assign error = $signed(
+        {1'b0, cur_pipe[CORRECTION_STAGE][lane].y}
+    ) - $signed(
+        {1'b0, own_pipe[CORRECTION_STAGE][lane].y}
+    );
+
+    correction_range :
+    assert property (correction_valid |-> (error >= 0 ? (amount >= 0 && amount <= error)
+        : (amount <= 0 && amount >= error)) && (correction_half || amount == 0))
+    else $error("lane %0d correction %0d against cur - M %0d", lane, amount, error);
+  end
 
   // processed counts whole block rows, never falls and never passes written
   line_seq_t processed_past;

@@ -4,26 +4,31 @@ module tsh_filter_lane_formal
 (
     input logic clk,
 
-    input pixel_t       cur,
-    input pixel_t       own,
-    input pixel_t       zero,
-    input error_t       smooth,
-    input error_t       smooth_zero,
-    input rho_t         rho,
-    input logic         fallback,
-    input gain_t        low,
-    input gain_t        span,
-    input logic   [7:0] confidence,
-    input gain_t        chroma_gain
+    input pixel_t              cur,
+    input pixel_t              own,
+    input pixel_t              zero,
+    input error_t              smooth,
+    input error_t              smooth_zero,
+    input signed_error_t       smooth_signed,
+    input rho_t                rho,
+    input coring_t             coring,
+    input logic                fallback,
+    input logic                half,
+    input gain_t               low,
+    input gain_t               span,
+    input logic          [7:0] confidence,
+    input gain_t               chroma_gain
 );
 
   localparam int unsigned STAGES = 10;
   localparam int unsigned FILL_BITS = $clog2(STAGES + 1);
+  localparam int unsigned DIFF_BITS = SAMPLE_BITS + 1;
 
   typedef struct packed {
     pixel_t     cur;
     pixel_t     mc;
     logic       fallback;
+    logic       half;
     gain_t      low;
     gain_t      span;
     logic [7:0] confidence;
@@ -47,6 +52,7 @@ module tsh_filter_lane_formal
   assign entry.cur = cur;
   assign entry.mc = (fallback && smooth_zero < smooth) ? zero : own;
   assign entry.fallback = fallback;
+  assign entry.half = half;
   assign entry.low = low;
   assign entry.span = span;
   assign entry.confidence = confidence;
@@ -63,6 +69,16 @@ module tsh_filter_lane_formal
     end
   end
 
+  pixel_t own_pipe[STAGES+1];
+
+  assign own_pipe[0] = own;
+
+  always_ff @(posedge clk) begin
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      own_pipe[stage] <= own_pipe[stage-1];
+    end
+  end
+
   pixel_t out;
 
   tsh_filter_lane u_lane (
@@ -72,8 +88,11 @@ module tsh_filter_lane_formal
       .zero          (zero),
       .smooth        (smooth),
       .smooth_zero   (smooth_zero),
+      .smooth_signed (smooth_signed),
       .rho           (rho),
+      .coring        (coring),
       .fallback_s2   (pipe[2].fallback),
+      .half_s2       (pipe[2].half),
       .span_s3       (pipe[3].span),
       .low_s4        (pipe[4].low),
       .confidence_s5 (pipe[5].confidence),
@@ -89,6 +108,22 @@ module tsh_filter_lane_formal
 
   always_ff @(posedge clk) begin
     if (filled != FILL_BITS'(STAGES)) filled <= filled + 1'b1;
+  end
+
+  // the correction lies between 0 and cur - M, and only a half-pel FILTER pixel has one
+  logic signed [DIFF_BITS-1:0] correction;
+  logic signed [DIFF_BITS-1:0] own_error;
+
+  assign correction = u_lane.s3_correction;
+  assign own_error  = $signed({1'b0, pipe[3].cur.y}) - $signed({1'b0, own_pipe[3].y});
+
+  always_comb begin
+    if (filled >= FILL_BITS'(3)) begin
+      correction_range :
+      assert ((own_error >= 0 ? (correction >= 0 && correction <= own_error)
+          : (correction <= 0 && correction >= own_error))
+          && ((pipe[3].half && !pipe[3].fallback) || correction == '0));
+    end
   end
 
   always_comb begin

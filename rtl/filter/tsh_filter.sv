@@ -25,6 +25,7 @@ module tsh_filter
   logic lookup_table;
   logic [RHO_INDEX_BITS-1:0] lookup_index[LANES];
   rho_t lookup_rho[LANES];
+  coring_t lookup_coring[LANES];
 
   tsh_filter_recip u_recip (
       .clk          (clk),
@@ -36,7 +37,8 @@ module tsh_filter
       .ready        (table_ready),
       .lookup_table (lookup_table),
       .lookup_index (lookup_index),
-      .lookup_rho   (lookup_rho)
+      .lookup_rho   (lookup_rho),
+      .lookup_coring(lookup_coring)
   );
 
   // block rows start here
@@ -129,7 +131,7 @@ module tsh_filter
   block_t out_block;
   logic out_full;
   logic ring_valid;
-  pred_entry_t ring_head;
+  ring_entry_t ring_head;
   logic ring_pop;
   logic zero_valid;
   pred_entry_t zero_head;
@@ -196,6 +198,7 @@ module tsh_filter
       .lookup_table  (lookup_table),
       .lookup_index  (lookup_index),
       .lookup_rho    (lookup_rho),
+      .lookup_coring (lookup_coring),
       .cur_valid     (cur_valid),
       .cur_slot      (cur_slot),
       .cur_col       (cur_col),

@@ -142,6 +142,7 @@ module tsh_filter_gate
           filterable: filterable,
           drain: drain,
           fallback: head.mode == MODE_FALLBACK,
+          half: head.mode == MODE_FILTER && (head.record.mv.x[0] || head.record.mv.y[0]),
           has_row8: !no_row8,
           top: head.record.row == '0,
           left_edge: head.record.col == '0,

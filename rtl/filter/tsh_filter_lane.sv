@@ -9,10 +9,13 @@ module tsh_filter_lane
     input pixel_t zero,
     input error_t smooth,
     input error_t smooth_zero,
-    input rho_t   rho,
+    input signed_error_t smooth_signed,
+    input rho_t rho,
+    input coring_t coring,
 
     // block parameters per stage
     input logic        fallback_s2,
+    input logic        half_s2,
     input gain_t       span_s3,
     input gain_t       low_s4,
     input logic  [7:0] confidence_s5,
@@ -51,15 +54,19 @@ module tsh_filter_lane
   pixel_t s1_zero;
   error_t s1_smooth;
   error_t s1_smooth_zero;
-  rho_t   s1_rho;
+  signed_error_t s1_smooth_signed;
+  rho_t s1_rho;
+  coring_t s1_coring;
 
   always_ff @(posedge clk) begin
-    s1_cur         <= cur;
-    s1_own         <= own;
-    s1_zero        <= zero;
-    s1_smooth      <= smooth;
-    s1_smooth_zero <= smooth_zero;
-    s1_rho         <= rho;
+    s1_cur           <= cur;
+    s1_own           <= own;
+    s1_zero          <= zero;
+    s1_smooth        <= smooth;
+    s1_smooth_zero   <= smooth_zero;
+    s1_smooth_signed <= smooth_signed;
+    s1_rho           <= rho;
+    s1_coring        <= coring;
   end
 
   // stage 2: unscaled t
@@ -69,6 +76,23 @@ module tsh_filter_lane
   pixel_t s2_cur;
   pixel_t s2_own;
   pixel_t s2_zero;
+  diff_t s2_own_diff;
+  signed_error_t s2_smooth_signed;
+  signed_error_t coring_signed;
+  signed_error_t cored;
+
+  // the smoothed signed error moves towards zero by half of sigma
+  assign coring_signed = signed_error_t'({1'b0, s1_coring});
+
+  always_comb begin
+    if (s1_smooth_signed > coring_signed) begin
+      cored = s1_smooth_signed - coring_signed;
+    end else if (s1_smooth_signed < -coring_signed) begin
+      cored = s1_smooth_signed + coring_signed;
+    end else begin
+      cored = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     s2_scaled <= (PRODUCT_BITS - 8)'((PRODUCT_BITS'(s1_smooth) * PRODUCT_BITS'(s1_rho)) >> 8);
@@ -78,6 +102,8 @@ module tsh_filter_lane
     s2_cur <= s1_cur;
     s2_own <= s1_own;
     s2_zero <= s1_zero;
+    s2_own_diff <= diff_t'({1'b0, s1_cur.y}) - diff_t'({1'b0, s1_own.y});
+    s2_smooth_signed <= cored;
   end
 
   // stage 3: t, fallback, prediction
@@ -92,6 +118,8 @@ module tsh_filter_lane
   pixel_t s3_pred;
   diff_t s3_diff_y;
   diff_t s3_diff_c;
+  diff_t correction;
+  diff_t s3_correction;
 
   assign norm = normalize(s2_scaled);
   assign norm_zero = normalize(s2_scaled_zero);
@@ -102,6 +130,26 @@ module tsh_filter_lane
   assign norm_used = use_zero ? norm_zero : norm;
   assign predicted = use_zero ? s2_zero : s2_own;
 
+  // half-pel correction between 0 and cur - M, never with the zero prediction
+  always_comb begin
+    correction = '0;
+    if (half_s2 && !fallback_s2) begin
+      if (!s2_own_diff[DIFF_BITS-1]) begin
+        if (s2_smooth_signed > s2_own_diff) begin
+          correction = s2_own_diff;
+        end else if (!s2_smooth_signed[SIGNED_BITS-1]) begin
+          correction = s2_smooth_signed;
+        end
+      end else begin
+        if (s2_smooth_signed < s2_own_diff) begin
+          correction = s2_own_diff;
+        end else if (s2_smooth_signed[SIGNED_BITS-1]) begin
+          correction = s2_smooth_signed;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (norm_used <= NORM_KNEE) begin
       s3_over <= '0;
@@ -110,13 +158,14 @@ module tsh_filter_lane
     end else begin
       s3_over <= SPAN_BITS'(norm_used - NORM_KNEE);
     end
-    s3_both_high <= both_high;
-    s3_pred      <= predicted;
-    s3_diff_y    <= diff_t'({1'b0, s2_cur.y}) - diff_t'({1'b0, predicted.y});
-    s3_diff_c    <= diff_t'({1'b0, s2_cur.c}) - diff_t'({1'b0, predicted.c});
+    s3_both_high  <= both_high;
+    s3_pred       <= predicted;
+    s3_diff_y     <= diff_t'({1'b0, s2_cur.y}) - diff_t'({1'b0, predicted.y});
+    s3_diff_c     <= diff_t'({1'b0, s2_cur.c}) - diff_t'({1'b0, predicted.c});
+    s3_correction <= correction;
   end
 
-  // stage 4: k span
+  // stage 4: k span, corrected luma prediction
   logic [GAIN_BITS+SPAN_BITS-1:0] s4_ramp;
   logic s4_both_high;
   pixel_t s4_pred;
@@ -126,8 +175,9 @@ module tsh_filter_lane
   always_ff @(posedge clk) begin
     s4_ramp      <= (GAIN_BITS + SPAN_BITS)'(span_s3) * (GAIN_BITS + SPAN_BITS)'(s3_over);
     s4_both_high <= s3_both_high;
-    s4_pred      <= s3_pred;
-    s4_diff_y    <= s3_diff_y;
+    s4_pred.y    <= sample_t'(diff_t'({1'b0, s3_pred.y}) + s3_correction);
+    s4_pred.c    <= s3_pred.c;
+    s4_diff_y    <= s3_diff_y - s3_correction;
     s4_diff_c    <= s3_diff_c;
   end
 

@@ -12,15 +12,16 @@ module tsh_filter_out
     output logic   block_full,
 
     input  logic        ring_valid,
-    input  pred_entry_t ring_head,
+    input  ring_entry_t ring_head,
     output logic        ring_pop,
     input  logic        zero_valid,
     input  pred_entry_t zero_head,
     output logic        zero_pop,
 
-    output logic                      lookup_table,
-    output logic [RHO_INDEX_BITS-1:0] lookup_index[LANES],
-    input  rho_t                      lookup_rho  [LANES],
+    output logic                         lookup_table,
+    output logic    [RHO_INDEX_BITS-1:0] lookup_index [LANES],
+    input  rho_t                         lookup_rho   [LANES],
+    input  coring_t                      lookup_coring[LANES],
 
     output logic     cur_valid,
     output lb_slot_t cur_slot,
@@ -59,6 +60,7 @@ module tsh_filter_out
     lb_slot_t              slot;
     lb_col_t               col;
     logic                  fallback;
+    logic                  half;
     gain_t                 span;
     gain_t                 low;
     logic [7:0]            confidence;
@@ -223,6 +225,7 @@ module tsh_filter_out
   pixel_t lane_zero[LANES];
   error_t lane_smooth[LANES];
   error_t lane_smooth_zero[LANES];
+  signed_error_t lane_smooth_signed[LANES];
   pixel_row_t cur_pixels;
 
   assign k_min = ctx[block.tag].k_min;
@@ -236,13 +239,14 @@ module tsh_filter_out
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       int column;
-      column                 = int'(group) * LANES + lane;
-      lane_cur[lane]         = cur_pixels[column];
-      lane_own[lane]         = ring_head.pixels[column];
-      lane_smooth[lane]      = ring_head.smooth[column];
-      lane_zero[lane]        = zero_head.pixels[column];
-      lane_smooth_zero[lane] = zero_head.smooth[column];
-      lookup_index[lane]     = lane_cur[lane].y[SAMPLE_BITS-1-:RHO_INDEX_BITS];
+      column                   = int'(group) * LANES + lane;
+      lane_cur[lane]           = cur_pixels[column];
+      lane_own[lane]           = ring_head.pixels[column];
+      lane_smooth[lane]        = ring_head.smooth[column];
+      lane_zero[lane]          = zero_head.pixels[column];
+      lane_smooth_zero[lane]   = zero_head.smooth[column];
+      lane_smooth_signed[lane] = ring_head.smooth_signed[column];
+      lookup_index[lane]       = lane_cur[lane].y[SAMPLE_BITS-1-:RHO_INDEX_BITS];
     end
   end
 
@@ -252,6 +256,7 @@ module tsh_filter_out
           slot: slot_add(block.base_slot, row),
           col: lb_col_t'(block.col),
           fallback: block.fallback,
+          half: block.half,
           span: high - low,
           low: low,
           confidence: block.confidence,
@@ -277,6 +282,7 @@ module tsh_filter_out
       ctrl[stage].slot        <= ctrl[stage-1].slot;
       ctrl[stage].col         <= ctrl[stage-1].col;
       ctrl[stage].fallback    <= ctrl[stage-1].fallback;
+      ctrl[stage].half        <= ctrl[stage-1].half;
       ctrl[stage].span        <= ctrl[stage-1].span;
       ctrl[stage].low         <= ctrl[stage-1].low;
       ctrl[stage].confidence  <= ctrl[stage-1].confidence;
@@ -294,8 +300,11 @@ module tsh_filter_out
         .zero          (lane_zero[lane]),
         .smooth        (lane_smooth[lane]),
         .smooth_zero   (lane_smooth_zero[lane]),
+        .smooth_signed (lane_smooth_signed[lane]),
         .rho           (lookup_rho[lane]),
+        .coring        (lookup_coring[lane]),
         .fallback_s2   (ctrl[2].fallback),
+        .half_s2       (ctrl[2].half),
         .span_s3       (ctrl[3].span),
         .low_s4        (ctrl[4].low),
         .confidence_s5 (ctrl[5].confidence),

@@ -9,6 +9,13 @@ package tsh_filter_pkg;
   localparam int unsigned VSUM_BITS = ERROR_BITS + 2;
   localparam int unsigned HSUM_BITS = VSUM_BITS + 2;
 
+  // signed errors of half-pel blocks
+  localparam int unsigned SIGNED_BITS = SAMPLE_BITS + 1;
+  localparam int unsigned SIGNED_VSUM_BITS = SIGNED_BITS + 2;
+  localparam int unsigned SIGNED_HSUM_BITS = SIGNED_VSUM_BITS + 2;
+  localparam int unsigned CORING_SHIFT = 5;
+  localparam int unsigned CORING_BITS = NOISE_SIGMA_BITS - CORING_SHIFT;
+
   // error row words
   localparam int unsigned ERROR_WORD_ENTRIES = 4;
   localparam int unsigned ERROR_WORD_BITS = ERROR_WORD_ENTRIES * ERROR_BITS;
@@ -42,9 +49,13 @@ package tsh_filter_pkg;
   // index 0 is column -1
   typedef error_t [ERROR_COLUMNS-1:0] error_row_t;
   typedef error_t [BLOCK_WIDTH-1:0] smooth_row_t;
+  typedef logic signed [SIGNED_BITS-1:0] signed_error_t;
+  typedef signed_error_t [ERROR_COLUMNS-1:0] signed_row_t;
+  typedef signed_error_t [BLOCK_WIDTH-1:0] signed_smooth_row_t;
   typedef sample_t [BLOCK_WIDTH-1:0] luma_row_t;
   typedef pixel_t [BLOCK_WIDTH-1:0] pixel_row_t;
   typedef logic [RHO_BITS-1:0] rho_t;
+  typedef logic [CORING_BITS-1:0] coring_t;
   typedef logic [GAIN_BITS-1:0] gain_t;
   typedef logic [PORT_TAG_BITS-1:0] port_tag_t;
 
@@ -58,6 +69,7 @@ package tsh_filter_pkg;
     logic       filterable;
     logic       drain;
     logic       fallback;
+    logic       half;
     logic       has_row8;
     logic       top;
     logic       left_edge;
@@ -72,6 +84,13 @@ package tsh_filter_pkg;
     smooth_row_t smooth;
     pixel_row_t  pixels;
   } pred_entry_t;
+
+  // ring row, with the smoothed signed error
+  typedef struct packed {
+    smooth_row_t        smooth;
+    signed_smooth_row_t smooth_signed;
+    pixel_row_t         pixels;
+  } ring_entry_t;
 
   function automatic lb_slot_t slot_add(input lb_slot_t slot, input logic [3:0] lines);
     logic [LB_SLOT_BITS:0] sum;

@@ -13,9 +13,10 @@ module tsh_filter_recip
 
     output logic [CTX_DEPTH-1:0] ready,
 
-    input  logic                      lookup_table,
-    input  logic [RHO_INDEX_BITS-1:0] lookup_index[LANES],
-    output rho_t                      lookup_rho  [LANES]
+    input  logic                         lookup_table,
+    input  logic    [RHO_INDEX_BITS-1:0] lookup_index [LANES],
+    output rho_t                         lookup_rho   [LANES],
+    output coring_t                      lookup_coring[LANES]
 );
 
   localparam int unsigned QUOTIENT_BITS = RHO_BITS;
@@ -213,8 +214,9 @@ module tsh_filter_recip
     end
   end
 
-  // tables by tag parity
+  // tables by tag parity, with half of sigma for the half-pel coring
   rho_t [RHO_TABLES-1:0][RHO_ENTRIES-1:0] table_rho;
+  coring_t [RHO_TABLES-1:0][RHO_ENTRIES-1:0] table_coring;
   rho_t result;
 
   assign result = saturate ? '1
@@ -223,12 +225,14 @@ module tsh_filter_recip
   always_ff @(posedge clk) begin
     if (entry_done) begin
       table_rho[compute_table][index] <= result;
+      table_coring[compute_table][index] <= coring_t'(divisor >> CORING_SHIFT);
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lookup_rho[lane] = table_rho[lookup_table][lookup_index[lane]];
+      lookup_coring[lane] = table_coring[lookup_table][lookup_index[lane]];
     end
   end
 

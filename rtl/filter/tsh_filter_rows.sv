@@ -33,7 +33,7 @@ module tsh_filter_rows
     input  logic   out_full,
 
     output logic        ring_valid,
-    output pred_entry_t ring_head,
+    output ring_entry_t ring_head,
     input  logic        ring_pop,
     output logic        zero_valid,
     output pred_entry_t zero_head,
@@ -49,9 +49,15 @@ module tsh_filter_rows
 
   typedef logic [VSUM_BITS-1:0] vsum_t;
   typedef vsum_t [ERROR_COLUMNS-1:0] vsum_row_t;
+  typedef logic signed [SIGNED_VSUM_BITS-1:0] signed_vsum_t;
+  typedef signed_vsum_t [ERROR_COLUMNS-1:0] signed_vsum_row_t;
 
   function automatic error_t abs_diff(input sample_t a, input sample_t b);
     return (a >= b) ? a - b : b - a;
+  endfunction
+
+  function automatic signed_error_t signed_diff(input sample_t a, input sample_t b);
+    return signed_error_t'({1'b0, a}) - signed_error_t'({1'b0, b});
   endfunction
 
   // block sequence
@@ -175,8 +181,10 @@ module tsh_filter_rows
   block_col_t r1_col;
   logic [ROW_INDEX_BITS-1:0] r1_row;
   error_row_t r1_errors;
+  signed_row_t r1_signed;
   pixel_row_t r1_pixels;
   error_row_t row_errors;
+  signed_row_t row_signed;
   pixel_row_t pred_pixels;
 
   assign pred_pixels = pixel_row_t'(pred.data[BLOCK_WIDTH*PIXEL_BITS-1:0]);
@@ -196,6 +204,18 @@ module tsh_filter_rows
     end
   end
 
+  // signed errors stay inside the block
+  always_comb begin
+    sample_t right_luma;
+    right_luma = pred.data[BLOCK_WIDTH*PIXEL_BITS+:SAMPLE_BITS];
+    for (int column = 0; column < BLOCK_WIDTH; column++) begin
+      row_signed[column+1] = signed_diff(store_main[column], pred_pixels[column].y);
+    end
+    row_signed[ERROR_COLUMNS-1] = current.row_end ? row_signed[ERROR_COLUMNS-2] :
+        signed_diff(store_next, right_luma);
+    row_signed[0] = row_signed[1];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
@@ -212,6 +232,7 @@ module tsh_filter_rows
       r1_col      <= current.col;
       r1_row      <= row;
       r1_errors   <= row_errors;
+      r1_signed   <= row_signed;
       r1_pixels   <= pred_pixels;
     end
   end
@@ -221,20 +242,28 @@ module tsh_filter_rows
   error_row_t window_mid;
   error_row_t window_new;
   pixel_row_t pixels_held;
+  signed_row_t signed_top;
+  signed_row_t signed_mid;
+  signed_row_t signed_new;
   logic r2_valid;
   logic r2_zero;
   vsum_row_t r2_vsum;
+  signed_vsum_row_t r2_signed_vsum;
   pixel_row_t r2_pixels;
   vsum_row_t vsum;
+  signed_vsum_row_t signed_vsum;
   logic replicate_last;
 
   assign replicate_last = r1_row == LAST_ROW && !r1_has_row8;
   assign window_new = replicate_last ? window_mid : r1_errors;
+  assign signed_new = replicate_last ? signed_mid : r1_signed;
 
   always_comb begin
     for (int column = 0; column < ERROR_COLUMNS; column++) begin
       vsum[column] = vsum_t'(window_top[column]) + (vsum_t'(window_mid[column]) << 1)
           + vsum_t'(window_new[column]);
+      signed_vsum[column] = signed_vsum_t'(signed_top[column])
+          + (signed_vsum_t'(signed_mid[column]) <<< 1) + signed_vsum_t'(signed_new[column]);
     end
   end
 
@@ -252,12 +281,17 @@ module tsh_filter_rows
       if (r1_row == '0) begin
         window_mid <= r1_errors;
         window_top <= (r1_zero || r1_top) ? r1_errors : above;
+        signed_mid <= r1_signed;
+        signed_top <= r1_signed;
       end else begin
-        window_top <= window_mid;
-        window_mid <= window_new;
-        r2_zero    <= r1_zero;
-        r2_vsum    <= vsum;
-        r2_pixels  <= pixels_held;
+        window_top     <= window_mid;
+        window_mid     <= window_new;
+        signed_top     <= signed_mid;
+        signed_mid     <= signed_new;
+        r2_zero        <= r1_zero;
+        r2_vsum        <= vsum;
+        r2_signed_vsum <= signed_vsum;
+        r2_pixels      <= pixels_held;
       end
       if (!r1_zero) begin
         left_errors[r1_row] <= window_new[ERROR_COLUMNS-2];
@@ -302,15 +336,21 @@ module tsh_filter_rows
   // stage 3: horizontal taps
   logic r3_valid;
   logic r3_zero;
-  pred_entry_t r3_entry;
+  ring_entry_t r3_entry;
   smooth_row_t smooth;
+  signed_smooth_row_t smooth_signed;
 
   always_comb begin
     for (int column = 0; column < BLOCK_WIDTH; column++) begin
       logic [HSUM_BITS-1:0] sum;
+      logic signed [SIGNED_HSUM_BITS-1:0] signed_sum;
       sum = HSUM_BITS'(r2_vsum[column]) + (HSUM_BITS'(r2_vsum[column+1]) << 1)
           + HSUM_BITS'(r2_vsum[column+2]) + HSUM_BITS'(8);
       smooth[column] = error_t'(sum >> 4);
+      signed_sum = SIGNED_HSUM_BITS'(r2_signed_vsum[column])
+          + (SIGNED_HSUM_BITS'(r2_signed_vsum[column+1]) <<< 1)
+          + SIGNED_HSUM_BITS'(r2_signed_vsum[column+2]) + SIGNED_HSUM_BITS'(8);
+      smooth_signed[column] = signed_error_t'(signed_sum >>> 4);
     end
   end
 
@@ -325,12 +365,12 @@ module tsh_filter_rows
   always_ff @(posedge clk) begin
     if (r2_valid) begin
       r3_zero  <= r2_zero;
-      r3_entry <= '{smooth: smooth, pixels: r2_pixels};
+      r3_entry <= '{smooth: smooth, smooth_signed: smooth_signed, pixels: r2_pixels};
     end
   end
 
   // packed ring and zero queue
-  pred_entry_t [RING_ROWS-1:0] ring;
+  ring_entry_t [RING_ROWS-1:0] ring;
   logic [RING_BITS-1:0] ring_read;
   logic [RING_BITS-1:0] ring_write;
   logic [RING_COUNT_BITS-1:0] ring_count;
@@ -344,7 +384,6 @@ module tsh_filter_rows
   logic zero_push;
   logic reserve_ring;
   logic reserve_zero;
-
   assign ring_push = r3_valid && !r3_zero;
   assign zero_push = r3_valid && r3_zero;
   assign reserve_ring = accept && state == ROWS_OWN && row != '0;
@@ -387,7 +426,7 @@ module tsh_filter_rows
       ring[ring_write] <= r3_entry;
     end
     if (zero_push) begin
-      zero_rows[zero_write] <= r3_entry;
+      zero_rows[zero_write] <= '{smooth: r3_entry.smooth, pixels: r3_entry.pixels};
     end
   end
 
