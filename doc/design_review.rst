@@ -531,3 +531,62 @@ top-level tests named.
      - Window rows are counted for each slot and frame ends on their own.
        Only a window row of its slot holds a start.
      - ``truncated_long``
+
+Half-pel correction
+-------------------
+
+The correction of the luma prediction in half-pel blocks was reviewed from
+its written rule and the requirements alone, by a reader who had no part in
+it. The rule was changed for the first two rows before the RTL was tested,
+and the others were settled in its text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The first rule took the gain from *s* − \|\ *ŝ*\|, which is zero
+       wherever the error has one sign over the window. A bright line moving
+       against a half-pel pan (*cur* − *M* = 3,000 codes) then got
+       *k* = K_MIN and kept 1,312 codes of error, and its chroma took the
+       background's colour, where the unchanged rule passes *cur*.
+     - high
+     - The gain is the unchanged gain from *s*, so a large error still
+       drives *k* to K_MAX.
+     - ``band_pan`` and ``objects`` bit-exact with the model. No directed
+       test of an object moving against a half-pel pan was added
+   * - The correction passes the smoothed noise of *cur* into the
+       prediction, so a flat static picture whose blocks take half-pel
+       vectors gained 6.6 dB instead of 12.6 dB.
+     - high
+     - *ŝ* is cored by half of σ before the limit. In the prototype of the
+       rule the flat picture gains 10.8 dB, 1.8 dB less than without the
+       correction, which is the remaining cost.
+     - Prototype of the reference model only. No flat half-pel test is in
+       the suite
+   * - At K_MAX = 0 the correction still moves the luma towards *cur*, so
+       STRENGTH no longer bounds the output.
+     - medium
+     - None in the logic. The interface specification states that STRENGTH
+       bounds *k* only.
+     - None
+   * - With the first rule the lower luma gain also lowered the chroma gain,
+       while the chroma prediction is not corrected.
+     - medium
+     - Fixed with the first row, because *k* and *k*\ :sub:`c` are the
+       unchanged ones.
+     - ``band_pan`` bit-exact with the model
+   * - The storage of *ŝ* in the prediction ring was not budgeted.
+     - low
+     - The ring holds 12 rows of one block in flip-flops, so *ŝ* adds 2,496
+       flip-flops and no SRAM, whatever MAX_LINE_WIDTH is.
+     - None needed
+   * - The rule did not say which level ρ takes, nor which value the other
+       users of the prediction take.
+     - low
+     - ρ and *τ* are taken at the level of *cur*, and every use other than
+       the luma blend takes *M*.
+     - None needed
