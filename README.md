@@ -61,7 +61,9 @@ still fails.
   static-background fallback.
 - The recursive filter out = mc + k(cur - mc), with k from the 3x3-smoothed
   error normalized by the noise table, K_MIN, K_MAX, the block confidence
-  and the chroma gain, every output a convex combination of cur and mc.
+  and the chroma gain, every output a convex combination of cur and mc. In
+  blocks with a half-pel vector the luma prediction is first moved towards
+  cur by the smoothed signed error, cored by half of sigma.
 - A radix-2^2 single-delay-feedback FFT engine with a 32x32 transpose
   buffer, raised-cosine window and block floating point, shared by the
   forward and inverse transforms of every 32x32 window of decimated luma.
@@ -141,9 +143,10 @@ default parameters without coverage instrumentation.
 | Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128 PEAK_LATE alone, whose one window row leaves the peaks to their own timing. Every beat matched the model | `make test` (test `narrow`, seeds 71 and 79) |
 | Noise sigma from the spread of the published histogram, static flat and 25%-contrast textured scenes at sigma 16, 32 and 48 | the input sigma within the tolerance of the test (2.57, 3.37 and 4.17 codes) | 15.81, 31.57 and 48.02 (flat), 15.70, 31.82 and 47.77 (textured), every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
 | A scene cut, a vector read error in the restarted frame and SLVERR on a reference read in the frame after it | the restarted frame reads no reference, vectors or peaks | 0 bytes read from the errored vector slot, 0 peak requests, 14 blocks of the next frame degraded, ERROR shows REF_READ alone | `make test` (test `cut_errors`, seed 72) |
-| PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
-| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
-| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, and by (7.5, -3.5) on 512 x 256 | at least 6 dB | 7.09 dB on the integer pan. Missed on the half-pel pans with 2.57, 2.47, 3.14 and 2.41 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
+| PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.07 dB (42.28 dB in, 49.35 dB out) | `make test` (test `filter_pan`, seed 4) |
+| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
+| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, and by (7.5, -3.5) on 512 x 256 | at least 6 dB | 7.12 dB on the integer pan. Missed on the half-pel pans with 4.90, 4.36, 5.59 and 4.62 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
+| The same on a second band-limited texture panned by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) pixels a frame on 256 x 128 | at least 6 dB | 6.27 dB on (-1, 2.5). Missed on the other two with 5.20 and 4.80 dB (see the known issues) | `make test` (test `band_pan`, seeds 80 to 82) |
 | The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.46 and 6.47 dB | `make test` (test `pan_restart`, seed 45) |
 | Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
@@ -218,30 +221,29 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Targets missed
 
-- On half-pel pans the PSNR gain after eight frames misses 6 dB although
-  every vector is right: 2.57, 2.47, 3.14 and 2.41 dB on the band-limited
-  pans (`band_pan` seeds 71 to 74), and 1.55 dB on the pan whose half-pixel
-  frames are 2 x 2 averages of a texture with pixel-scale detail
-  (`filter_pan` seed 43), all known failures. The integer pans gain 7.09
-  and 7.03 dB. The bilinear half-pel prediction that the requirements fix
-  attenuates the texture by less than one sigma a frame (0.85 at 1/8 cycle
-  in both axes), so the gain stays near K_MIN, the blurred prediction
-  becomes the next reference and the loss builds up in the recursion. From
-  a noise-free input the output of seed 71 ends 26.6 codes rms off the
-  picture. Two attempts were made in modified copies of the reference model
-  outside the repository, and neither is in the design. The first tried a
-  tighter gate for every pixel (the integer pan fell to 1.65 dB) and a
-  6-tap half-pel interpolator, which the requirements do not allow and
-  which still left seed 72 at 5.55 dB. The second changed the filter alone
-  in blocks whose vector has a half-pel component. A gain floor, a gate
-  offset or a finer noise scale reached at most 3.79, 3.44, 4.42 and
-  3.60 dB on seeds 71 to 74, and a gain from the true blur error of each
-  pixel, which no hardware can know, 5.29, 4.71, 5.96 and 4.90 dB. The best
-  rule found, a correction from the 3x3-smoothed signed error limited to
-  lie between the prediction and cur, reached 6.28, 5.40, 7.00 and 5.84 dB
-  with the integer pans kept, and still misses seeds 72 and 74, so the
-  filter is unchanged. With bilinear interpolation a band limit of about
-  1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
+- On most half-pel pans the PSNR gain after eight frames misses 6 dB
+  although every vector is right: 4.90, 4.36, 5.59 and 4.62 dB on the
+  band-limited pans (`band_pan` seeds 71 to 74), 5.20 and 4.80 dB on two of
+  the three pans of a second texture (`band_pan` seeds 80 and 82), and
+  1.92 dB on the pan whose half-pixel frames are 2 x 2 averages of a texture
+  with pixel-scale detail (`filter_pan` seed 43), all known failures. The
+  third pan of the second texture (`band_pan` seed 81) gains 6.27 dB, and
+  the integer pans 7.12 and 7.07 dB. The bilinear half-pel prediction that
+  the requirements fix attenuates the texture by less than one sigma a
+  frame (0.85 at 1/8 cycle in both axes), and the attenuated output becomes
+  the next reference, so the loss builds up in the recursion. The filter
+  corrects the luma prediction of half-pel blocks by the smoothed signed
+  error, cored by half of sigma (see the interface specification, section
+  Filter). Without it the same pans gained 2.57, 2.47, 3.14, 2.41, 3.36,
+  4.55, 2.54 and 1.55 dB. The correction costs a flat, static, noisy
+  picture whose blocks take half-pel vectors about 1.8 dB (10.8 against
+  12.6 dB in a prototype of the reference model, with no such test in the
+  suite). Coring by a quarter of sigma gave up to 0.4 dB more on the pans
+  and 2.2 dB less on the flat picture, and taking the gain from the error
+  that the correction leaves gave about 0.4 dB more on the pans but let an
+  object moving against the pan smear. With bilinear interpolation a band
+  limit of about 1/16 of the sampling rate is needed for the (2.5, 1.5) pan
+  to reach 6 dB.
 - Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
   seed 401, a (+8, +4) pan) are held off by the correlation for about 9,375
   clocks a frame from frame 10, so a frame takes about 132,300 clocks. The
