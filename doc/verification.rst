@@ -366,7 +366,7 @@ Runs
      - Content
    * - ``make test-model``
      - yes
-     - Self-test of the C model, 45 cases against values worked out by hand
+     - Self-test of the C model, 47 cases against values worked out by hand
        or computed independently in the test
    * - ``make test-ram``
      - yes
@@ -814,7 +814,9 @@ undecided fails the target.
      - k-induction, depth 11
      - smtbmc bitwuzla
      - Each output sample lies between the current sample and the
-       prediction that the lane uses
+       prediction that the lane uses, also with the half-pel correction, and
+       the correction lies between 0 and *cur* − *M* and is zero outside
+       half-pel FILTER pixels
    * - ``tsh_stats``
      - ``tsh_stats``
      - k-induction, depth 24
@@ -1016,8 +1018,8 @@ reading the RAM ports.
      - ``tsh_writer_chk.a_axis_raster_order``, ``a_axis_line_length``,
        ``a_axis_tuser``, ``a_axis_line_written`` and ``a_axis_hold``
    * - ``tsh_filter_lane``
-     - ``tsh_filter_chk.output_between_cur_and_mc`` and
-       ``lane_gains_clamped``
+     - ``tsh_filter_chk.output_between_cur_and_mc``, ``correction_range``
+       and ``lane_gains_clamped``
    * - ``tsh_cache_tags`` (tag store)
      - ``tsh_cache_tags_chk.rotation_clears_lines``,
        ``nothing_after_rotation``, ``live_line_allocated`` and
@@ -1075,6 +1077,15 @@ failed. The copies were made under ``build/`` and never committed.
      - The gating product of stage 7 shifted by 7 instead of 8, so the luma
        gain can pass 128
      - ``output_convex``
+   * - ``tsh_filter_lane``
+     - The luma difference of stage 4 not reduced by the half-pel
+       correction, so the blend starts from *M* + *c* but adds *k* times
+       *cur* − *M*
+     - ``output_convex`` at step 10
+   * - ``tsh_filter_lane``
+     - The half-pel correction formed without ``!fallback_s2``, so a
+       FALLBACK pixel can be corrected
+     - ``correction_range`` at step 3
    * - ``tsh_cache_tags`` (tag store)
      - The invalidation of ``state`` and ``pinned`` skips way 0, which is
        the first victim of an empty set
@@ -1140,7 +1151,7 @@ in one run of ``make formal`` on a machine shared with other builds.
      - 4 s
    * - ``tsh_filter_lane.sby prove``
      - Proved, k-induction at depth 11
-     - 9 s
+     - 122 s, run alone (see below)
    * - ``tsh_axi_wr_arb.sby prove``
      - Proved by PDR
      - 40 s
@@ -1186,7 +1197,10 @@ in one run of ``make formal`` on a machine shared with other builds.
 
 The task times are those of separate runs on a loaded machine. One run of
 the whole target with every harness above, except the arbiter's ``bmc``
-task (about 5 s), passed in 8 min 41 s at a load average of about 12.
+task (about 5 s), passed in 8 min 41 s at a load average of about 12. The
+filter lane proof was run again alone after the half-pel correction was
+added, at a load average of about 35, and took 122 s (62 s of processor
+time). The whole target has not been run again since.
 
 Not proved
 ~~~~~~~~~~
@@ -1264,7 +1278,7 @@ width by height in pixels.
        PEAK_LATE on a pan
    * - ``band_pan``
      - default 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
-       512 x 256)
+       512 x 256), 80 (9, 0), 81 (−2, 5), 82 (−7, −3)
      - 256 x 128 unless given, nine frames of the band-limited texture
        panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
        sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
@@ -1274,7 +1288,24 @@ width by height in pixels.
      - The checks of ``filter_pan``. The gain of every filtered frame is
        reported (``measure psnr frame``).
      - Noise and vector targets on integer and sub-pixel pans of one
-       consistent scene
+       consistent scene, with the half-pel correction of the filter on
+       vectors with a half pixel in x only, in y only and in both
+   * - ``tracked_player``
+     - default 83 (7, 3), 84 (8, 4)
+     - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
+       and ``+VY`` half pixels per frame with noise of sigma 32 codes, and a
+       96 x 64 object from another part of the texture standing still at
+       (205, 93), about the frame centre, where it falls into the corners of
+       four windows. Timing, memory and polling of ``filter_pan``.
+     - An object block lies wholly inside the object, and a background block
+       and its source at the pan vector, widened by one pixel, lie wholly
+       outside. The other blocks are reported and not judged. For each
+       region separately, the luma PSNR gain of the last frame over the
+       pixels of its blocks at least 6 dB, and at least 95% of its blocks
+       within half a pixel of zero (object) or of the pan (background).
+       Both are reported for every filtered frame (``measure tracked``).
+     - Noise and vector targets on a static object over a pan, the zero
+       vector where the window's first peak is the pan
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
