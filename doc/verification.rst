@@ -526,7 +526,7 @@ These runs moved to ``make test-long`` and are not run in CI:
   On the slower CI host both runs were stopped by the earlier 900-s
   wall-clock limit.
 
-The known failures (``filter_pan`` 43 and ``band_pan`` 71 to 74) run on the
+The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82, and ``tracked_player`` 83 and 84) run on the
 raster build, because a failed run is left out of the coverage merge. The
 min and max testbenches and the top-level testbenches of the mutant copies
 are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
@@ -1291,7 +1291,7 @@ width by height in pixels.
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
    * - ``tracked_player``
-     - default 83 (7, 3), 84 (8, 4)
+     - raster 83 (7, 3), 84 (8, 4)
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
        and ``+VY`` half pixels per frame with noise of sigma 32 codes, and a
        96 x 64 object from another part of the texture standing still at
