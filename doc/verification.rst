@@ -1277,8 +1277,8 @@ width by height in pixels.
      - Noise and vector targets after eight filtered frames, CONFIDENCE and
        PEAK_LATE on a pan
    * - ``band_pan``
-     - default 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
-       512 x 256), 80 (9, 0), 81 (−2, 5), 82 (−7, −3)
+     - default 70 (6, 2) and 81 (−2, 5), raster 71 (5, 3), 72 (1, 1),
+       73 (−3, 5), 74 (15, −7, 512 x 256), 80 (9, 0) and 82 (−7, −3)
      - 256 x 128 unless given, nine frames of the band-limited texture
        panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
        sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
