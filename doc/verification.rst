@@ -2207,18 +2207,26 @@ except where the row names another target.
        tile cache document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
-     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
-       (from reset and after a cut)
-     - Met on integer pans, where ``filter_pan`` 4 gains 7.03 dB,
-       ``band_pan`` 70 7.09 dB and ``pan_restart`` 6.46 dB from reset and
-       6.47 dB after the cut. Missed on every half-pel pan, known failures:
-       ``filter_pan`` 43 at 1.55 dB, and ``band_pan`` 71 to 74 at 2.57,
-       2.47, 3.14 and 2.41 dB.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
+       ``tracked_player`` 83 and 84, ``pan_restart`` (from reset and after a
+       cut)
+     - Met on integer pans, where ``filter_pan`` 4 gains 7.07 dB,
+       ``band_pan`` 70 7.12 dB and ``pan_restart`` 6.46 dB from reset and
+       6.47 dB after the cut (the last two measured before the half-pel
+       correction). With the correction ``band_pan`` 81 meets it at 6.27 dB.
+       Missed on the other half-pel pans, known failures: ``filter_pan`` 43
+       at 1.92 dB, ``band_pan`` 71 to 74 at 4.90, 4.36, 5.59 and 4.62 dB and 80
+       and 82 at 5.20 and 4.80 dB. Missed in one region of each tracked-player
+       sequence: the half-pel background of 83 at 5.62 dB and the object of
+       84 at 5.23 dB.
    * - At least 95% of vectors within half a pixel of the true motion
-     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74, ``pan_restart``
-     - Met. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73 reach 100%,
-       ``band_pan`` 74 99.9%, and ``pan_restart`` 99.2% from reset and
-       98.8% after the cut.
+     - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
+       ``tracked_player`` 83 and 84, ``pan_restart``
+     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73
+       and 80 to 82 reach 100%, ``band_pan`` 74 99.9%, and ``pan_restart``
+       99.2% from reset and 98.8% after the cut. Both regions of
+       ``tracked_player`` 83 and the background of 84 reach 100%. Missed on
+       the object of 84 with 94.3%, which loses the zero vector.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
@@ -2233,11 +2241,13 @@ except where the row names another target.
 Not verified yet
 ----------------
 
-* Six lines of the test list are known failures, each with its reason in
-  the known issues of the overview. ``filter_pan`` default 43 gains 1.55 dB
-  on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74 gain 2.41 to
-  3.14 dB on half-pel pans of the band-limited texture, and ``traffic``
-  raster 59 holds the input off on the range-limit objects.
+* Ten lines of the test list are known failures, each with its reason in
+  the known issues of the overview. ``filter_pan`` default 43 gains 1.92 dB
+  on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74, 80 and 82
+  gain 4.36 to 5.59 dB on half-pel pans of the band-limited texture,
+  ``tracked_player`` default 83 and 84 miss the gain of the half-pel
+  background and the gain and vectors of the static object, and
+  ``traffic`` raster 59 holds the input off on the range-limit objects.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a

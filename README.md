@@ -141,11 +141,12 @@ default parameters without coverage instrumentation.
 | Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128 PEAK_LATE alone, whose one window row leaves the peaks to their own timing. Every beat matched the model | `make test` (test `narrow`, seeds 71 and 79) |
 | Noise sigma from the spread of the published histogram, static flat and 25%-contrast textured scenes at sigma 16, 32 and 48 | the input sigma within the tolerance of the test (2.57, 3.37 and 4.17 codes) | 15.81, 31.57 and 48.02 (flat), 15.70, 31.82 and 47.77 (textured), every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
 | A scene cut, a vector read error in the restarted frame and SLVERR on a reference read in the frame after it | the restarted frame reads no reference, vectors or peaks | 0 bytes read from the errored vector slot, 0 peak requests, 14 blocks of the next frame degraded, ERROR shows REF_READ alone | `make test` (test `cut_errors`, seed 72) |
-| PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.03 dB (42.28 dB in, 49.31 dB out) | `make test` (test `filter_pan`, seed 4) |
-| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.55 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
-| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, and by (7.5, -3.5) on 512 x 256 | at least 6 dB | 7.09 dB on the integer pan. Missed on the half-pel pans with 2.57, 2.47, 3.14 and 2.41 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
+| PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.07 dB (42.28 dB in, 49.35 dB out) | `make test` (test `filter_pan`, seed 4) |
+| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB with the half-pel correction (1.55 dB without it), missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
+| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x 256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128 | at least 6 dB | 7.12 dB on the integer pan. With the half-pel correction 4.90, 4.36, 5.59 and 4.62 dB on the half-pel pans, missed, and 5.20, 6.27 and 4.80 dB on the last three, of which only the (-1, 2.5) pan meets the target. Without the correction 2.57, 2.47, 3.14, 2.41, 3.36, 4.55 and 2.54 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74 and 80 to 82) |
+| The same and the vectors within half a pixel, counted apart for a 96 x 64 textured object standing still at the centre of 512 x 256 and for the band-limited background panned by (3.5, 1.5) or (4, 2) pixels a frame | at least 6 dB and 95% in each region | (3.5, 1.5): object 6.99 dB and 100%, background 5.62 dB and 100%. (4, 2): object 5.23 dB and 94.3%, background 6.73 dB and 100%. Both missed (see the known issues). Without the half-pel correction the (3.5, 1.5) background gained 3.13 dB | `make test` (test `tracked_player`, seeds 83 and 84) |
 | The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.46 and 6.47 dB | `make test` (test `pan_restart`, seed 45) |
-| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
+| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73 and 80 to 82, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
 | FFT engine busy share at 1080p480 (120 windows a frame) | fits the frame time | 80.5% of the 666,667-clock frame, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61) |
@@ -218,30 +219,40 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Targets missed
 
-- On half-pel pans the PSNR gain after eight frames misses 6 dB although
-  every vector is right: 2.57, 2.47, 3.14 and 2.41 dB on the band-limited
-  pans (`band_pan` seeds 71 to 74), and 1.55 dB on the pan whose half-pixel
-  frames are 2 x 2 averages of a texture with pixel-scale detail
-  (`filter_pan` seed 43), all known failures. The integer pans gain 7.09
-  and 7.03 dB. The bilinear half-pel prediction that the requirements fix
-  attenuates the texture by less than one sigma a frame (0.85 at 1/8 cycle
-  in both axes), so the gain stays near K_MIN, the blurred prediction
-  becomes the next reference and the loss builds up in the recursion. From
-  a noise-free input the output of seed 71 ends 26.6 codes rms off the
-  picture. Two attempts were made in modified copies of the reference model
-  outside the repository, and neither is in the design. The first tried a
-  tighter gate for every pixel (the integer pan fell to 1.65 dB) and a
-  6-tap half-pel interpolator, which the requirements do not allow and
-  which still left seed 72 at 5.55 dB. The second changed the filter alone
-  in blocks whose vector has a half-pel component. A gain floor, a gate
-  offset or a finer noise scale reached at most 3.79, 3.44, 4.42 and
-  3.60 dB on seeds 71 to 74, and a gain from the true blur error of each
-  pixel, which no hardware can know, 5.29, 4.71, 5.96 and 4.90 dB. The best
-  rule found, a correction from the 3x3-smoothed signed error limited to
-  lie between the prediction and cur, reached 6.28, 5.40, 7.00 and 5.84 dB
-  with the integer pans kept, and still misses seeds 72 and 74, so the
-  filter is unchanged. With bilinear interpolation a band limit of about
-  1/16 of the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB.
+- On most half-pel pans the PSNR gain after eight frames misses 6 dB
+  although every vector is right. The bilinear half-pel prediction that the
+  requirements fix attenuates the texture by less than one sigma a frame
+  (0.85 at 1/8 cycle in both axes), so the gain stays near K_MIN, the
+  blurred prediction becomes the next reference and the loss builds up in
+  the recursion. The filter therefore corrects the luma prediction of
+  FILTER blocks with a half-pel vector by their 3x3-smoothed signed error,
+  cored by half of sigma and limited to lie between the prediction and cur
+  (interface specification, section Filter). With the correction the
+  band-limited pans gain 4.90, 4.36, 5.59 and 4.62 dB (`band_pan` seeds 71
+  to 74, 2.57, 2.47, 3.14 and 2.41 dB without it) and 5.20, 6.27 and
+  4.80 dB on the pans of seeds 80 to 82 (3.36, 4.55 and 2.54 dB without
+  it), so seed 81 meets the target. The pan whose half-pixel frames are
+  2 x 2 averages of a texture with pixel-scale detail gains 1.92 dB
+  (`filter_pan` seed 43, 1.55 dB without it), and the integer pans gain
+  7.12 and 7.07 dB. Every line that misses 6 dB is a known failure. These
+  figures come from the lines of the test list run on the raster build,
+  which has the same parameters, and `pan_restart` and the half-pel lines
+  of `pan` have not been run again with the correction. Before the correction, a tighter gate for
+  every pixel, a 6-tap half-pel interpolator and a gain floor, gate offset
+  or finer noise scale in half-pel blocks were tried in modified copies of
+  the reference model, and none reached 6 dB on every seed. The tighter
+  gate cut the integer pan to 1.65 dB, and the 6-tap interpolator, which
+  the requirements do not allow, left seed 72 at 5.55 dB. With bilinear
+  interpolation a band limit of about 1/16 of the sampling rate is needed
+  for the (2.5, 1.5) pan to reach 6 dB.
+- The tracked-player sequences (`tracked_player` seeds 83 and 84, known
+  failures) each miss a target in one region. On the (3.5, 1.5) pixel pan
+  the background, whose blocks take half-pel vectors, gains 5.62 dB with
+  the half-pel correction (3.13 dB without it) and 100% of its vectors
+  right, while the object gains 6.99 dB with 100%. On the (4, 2) pan the
+  background gains 6.73 dB and the object 5.23 dB with 94.3% of its
+  vectors, because it loses the zero vector (see Weaknesses found and
+  left). The 28 blocks on the object's edge are reported and not judged.
 - Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
   seed 401, a (+8, +4) pan) are held off by the correlation for about 9,375
   clocks a frame from frame 10, so a frame takes about 132,300 clocks. The
@@ -385,10 +396,18 @@ run in every `make test` and are reported as failures without failing it.
   build's 1,802,624 bits would be 52,624 over.
 - A window whose first peak is at or above 8,192 gives its blocks no
   zero-vector candidate, although the requirements list the zero vector
-  among every block's candidates. A static overlay inside a strongly
+  among every block's candidates. A static object inside a strongly
   panning window then gets only the pan, temporal and neighbour vectors,
-  each refined by at most three half pixels. No test has a static overlay
-  on a pan, so the effect on the picture is not measured.
+  each refined by at most three half pixels. On the (4, 2) pixel pan of
+  `tracked_player` seed 84 the 35 blocks of the object lose the zero vector
+  in the second searched frame, where every window of the object has a
+  first peak of 14,700 to 19,100 and fails the zero test and the frame has
+  no temporal candidates. Three of the four windows never pass the zero
+  test, so their blocks only walk their own vector towards zero by about
+  two half pixels a frame, and two blocks never reach it (94.3% of the
+  object's vectors and 5.23 dB after eight frames, a known failure). On the
+  (3.5, 1.5) pan of seed 83 every window passes the zero test and the
+  object keeps its vectors.
 - The requirements estimate the FFT engine at about 37% for 120 windows a
   frame at one point per clock. A forward and an inverse 32 x 32 transform
   take 4,096 points a window at that rate, 73.7% of the 1080p480 frame
