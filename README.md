@@ -61,7 +61,9 @@ still fails.
   static-background fallback.
 - The recursive filter out = mc + k(cur - mc), with k from the 3x3-smoothed
   error normalized by the noise table, K_MIN, K_MAX, the block confidence
-  and the chroma gain, every output a convex combination of cur and mc.
+  and the chroma gain, every output a convex combination of cur and mc. In
+  blocks with a half-pel vector the luma prediction is first moved towards
+  cur by the smoothed signed error, cored by half of sigma.
 - A radix-2^2 single-delay-feedback FFT engine with a 32x32 transpose
   buffer, raised-cosine window and block floating point, shared by the
   forward and inverse transforms of every 32x32 window of decimated luma.
@@ -220,31 +222,30 @@ run in every `make test` and are reported as failures without failing it.
 ### Targets missed
 
 - On most half-pel pans the PSNR gain after eight frames misses 6 dB
-  although every vector is right. The bilinear half-pel prediction that the
-  requirements fix attenuates the texture by less than one sigma a frame
-  (0.85 at 1/8 cycle in both axes), so the gain stays near K_MIN, the
-  blurred prediction becomes the next reference and the loss builds up in
-  the recursion. The filter therefore corrects the luma prediction of
-  FILTER blocks with a half-pel vector by their 3x3-smoothed signed error,
-  cored by half of sigma and limited to lie between the prediction and cur
-  (interface specification, section Filter). With the correction the
-  band-limited pans gain 4.90, 4.36, 5.59 and 4.62 dB (`band_pan` seeds 71
-  to 74, 2.57, 2.47, 3.14 and 2.41 dB without it) and 5.20, 6.27 and
-  4.80 dB on the pans of seeds 80 to 82 (3.36, 4.55 and 2.54 dB without
-  it), so seed 81 meets the target. The pan whose half-pixel frames are
-  2 x 2 averages of a texture with pixel-scale detail gains 1.92 dB
-  (`filter_pan` seed 43, 1.55 dB without it), and the integer pans gain
-  7.12 and 7.07 dB. Every line that misses 6 dB is a known failure. These
-  figures come from the lines of the test list run on the raster build,
-  which has the same parameters, and `pan_restart` and the half-pel lines
-  of `pan` have not been run again with the correction. Before the correction, a tighter gate for
-  every pixel, a 6-tap half-pel interpolator and a gain floor, gate offset
-  or finer noise scale in half-pel blocks were tried in modified copies of
-  the reference model, and none reached 6 dB on every seed. The tighter
-  gate cut the integer pan to 1.65 dB, and the 6-tap interpolator, which
-  the requirements do not allow, left seed 72 at 5.55 dB. With bilinear
-  interpolation a band limit of about 1/16 of the sampling rate is needed
-  for the (2.5, 1.5) pan to reach 6 dB.
+  although every vector is right: 4.90, 4.36, 5.59 and 4.62 dB on the
+  band-limited pans (`band_pan` seeds 71 to 74), 5.20 and 4.80 dB on two
+  pans of further textures (`band_pan` seeds 80 and 82), and
+  1.92 dB on the pan whose half-pixel frames are 2 x 2 averages of a texture
+  with pixel-scale detail (`filter_pan` seed 43), all known failures. The
+  third new pan (`band_pan` seed 81) gains 6.27 dB, and the integer pans
+  7.12 and 7.07 dB. The bilinear half-pel prediction that
+  the requirements fix attenuates the texture by less than one sigma a
+  frame (0.85 at 1/8 cycle in both axes), and the attenuated output becomes
+  the next reference, so the loss builds up in the recursion. The filter
+  corrects the luma prediction of half-pel blocks by the smoothed signed
+  error, cored by half of sigma (see the interface specification, section
+  Filter). Without it the same pans gained 2.57, 2.47, 3.14, 2.41, 3.36,
+  4.55, 2.54 and 1.55 dB. The correction costs a flat, static, noisy
+  picture whose blocks take half-pel vectors about 1.8 dB (10.8 against
+  12.6 dB in a prototype of the reference model, with no such test in the
+  suite). Coring by a quarter of sigma gave up to 0.4 dB more on the pans
+  and 2.2 dB less on the flat picture, and taking the gain from the error
+  that the correction leaves gave about 0.4 dB more on the pans but let an
+  object moving against the pan smear. With bilinear interpolation a band
+  limit of about 1/16 of the sampling rate is needed for the (2.5, 1.5) pan
+  to reach 6 dB. The figures come from the lines of the test list run on
+  the raster build, which has the same parameters. `pan_restart` and the
+  half-pel lines of `pan` were not run again with the correction.
 - The tracked-player sequences (`tracked_player` seeds 83 and 84, known
   failures) each miss a target in one region. On the (3.5, 1.5) pixel pan
   the background, whose blocks take half-pel vectors, gains 5.62 dB with
