@@ -153,11 +153,11 @@ runs the same sequences on 256 active lines.
 | Noise sigma from the spread of the published histogram, static flat and 25%-contrast textured scenes at sigma 16, 32 and 48 | the input sigma within the tolerance of the test (2.57, 3.37 and 4.17 codes) | 15.81, 31.57 and 48.02 (flat), 15.70, 31.82 and 47.77 (textured), every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
 | A scene cut, a vector read error in the restarted frame and SLVERR on a reference read in the frame after it | the restarted frame reads no reference, vectors or peaks | 0 bytes read from the errored vector slot, 0 peak requests, 14 blocks of the next frame degraded, ERROR shows REF_READ alone | `make test` (test `cut_errors`, seed 72) |
 | PSNR gain after eight frames at sigma 32, 256 x 128 textured pan of (3, 1) pixels a frame | at least 6 dB | 7.07 dB (42.28 dB in, 49.35 dB out) | `make test` (test `filter_pan`, seed 4) |
-| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
-| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, and by (7.5, -3.5) on 512 x 256 | at least 6 dB | 7.12 dB on the integer pan. Missed on the half-pel pans with 4.90, 4.36, 5.59 and 4.62 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
-| The same on a second band-limited texture panned by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) pixels a frame on 256 x 128 | at least 6 dB | 6.27 dB on (-1, 2.5). Missed on the other two with 5.20 and 4.80 dB (see the known issues) | `make test` (test `band_pan`, seeds 80 to 82) |
+| The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB with the half-pel correction (1.55 dB without it), missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
+| The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x 256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128 | at least 6 dB | 7.12 dB on the integer pan. With the half-pel correction 4.90, 4.36, 5.59 and 4.62 dB on the half-pel pans, missed, and 5.20, 6.27 and 4.80 dB on the last three, of which only the (-1, 2.5) pan meets the target. Without the correction 2.57, 2.47, 3.14, 2.41, 3.36, 4.55 and 2.54 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74 and 80 to 82) |
+| The same and the vectors within half a pixel, counted apart for a 96 x 64 textured object standing still at the centre of 512 x 256 and for the band-limited background panned by (3.5, 1.5) or (4, 2) pixels a frame | at least 6 dB and 95% in each region | (3.5, 1.5): object 6.99 dB and 100%, background 5.62 dB and 100%. (4, 2): object 5.23 dB and 94.3%, background 6.73 dB and 100%. Both missed (see the known issues). Without the half-pel correction the (3.5, 1.5) background gained 3.13 dB | `make test` (test `tracked_player`, seeds 83 and 84) |
 | The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.46 and 6.47 dB | `make test` (test `pan_restart`, seed 45) |
-| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
+| Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73 and 80 to 82, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
 | FFT engine busy share at the 1080p480 raster (30 windows a frame of 1920 x 256, 120 of 1920 x 1080) | fits the frame time | 85.1% of the 157,630-clock frame of 256 lines, 4,473 clocks per window, and 80.5% of the 666,667-clock frame of 1,080 lines, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61, 256 lines) and `make test-long` (1,080 lines) |
@@ -232,12 +232,12 @@ run in every `make test` and are reported as failures without failing it.
 
 - On most half-pel pans the PSNR gain after eight frames misses 6 dB
   although every vector is right: 4.90, 4.36, 5.59 and 4.62 dB on the
-  band-limited pans (`band_pan` seeds 71 to 74), 5.20 and 4.80 dB on two of
-  the three pans of a second texture (`band_pan` seeds 80 and 82), and
+  band-limited pans (`band_pan` seeds 71 to 74), 5.20 and 4.80 dB on two
+  pans of further textures (`band_pan` seeds 80 and 82), and
   1.92 dB on the pan whose half-pixel frames are 2 x 2 averages of a texture
   with pixel-scale detail (`filter_pan` seed 43), all known failures. The
-  third pan of the second texture (`band_pan` seed 81) gains 6.27 dB, and
-  the integer pans 7.12 and 7.07 dB. The bilinear half-pel prediction that
+  third new pan (`band_pan` seed 81) gains 6.27 dB, and the integer pans
+  7.12 and 7.07 dB. The bilinear half-pel prediction that
   the requirements fix attenuates the texture by less than one sigma a
   frame (0.85 at 1/8 cycle in both axes), and the attenuated output becomes
   the next reference, so the loss builds up in the recursion. The filter
@@ -252,7 +252,17 @@ run in every `make test` and are reported as failures without failing it.
   that the correction leaves gave about 0.4 dB more on the pans but let an
   object moving against the pan smear. With bilinear interpolation a band
   limit of about 1/16 of the sampling rate is needed for the (2.5, 1.5) pan
-  to reach 6 dB.
+  to reach 6 dB. The figures come from the lines of the test list run on
+  the raster build, which has the same parameters. `pan_restart` and the
+  half-pel lines of `pan` were not run again with the correction.
+- The tracked-player sequences (`tracked_player` seeds 83 and 84, known
+  failures) each miss a target in one region. On the (3.5, 1.5) pixel pan
+  the background, whose blocks take half-pel vectors, gains 5.62 dB with
+  the half-pel correction (3.13 dB without it) and 100% of its vectors
+  right, while the object gains 6.99 dB with 100%. On the (4, 2) pan the
+  background gains 6.73 dB and the object 5.23 dB with 94.3% of its
+  vectors, because it loses the zero vector (see Weaknesses found and
+  left). The 28 blocks on the object's edge are reported and not judged.
 - Frames of 1920 x 256 back to back at one beat a clock (`back_to_back`
   seed 401, a (+8, +4) pan, 30 frames in `make test-long` and 12 in
   `make test`) are held off by the correlation for about 9,375 clocks a
@@ -405,10 +415,18 @@ run in every `make test` and are reported as failures without failing it.
   build's 1,802,624 bits would be 52,624 over.
 - A window whose first peak is at or above 8,192 gives its blocks no
   zero-vector candidate, although the requirements list the zero vector
-  among every block's candidates. A static overlay inside a strongly
+  among every block's candidates. A static object inside a strongly
   panning window then gets only the pan, temporal and neighbour vectors,
-  each refined by at most three half pixels. No test has a static overlay
-  on a pan, so the effect on the picture is not measured.
+  each refined by at most three half pixels. On the (4, 2) pixel pan of
+  `tracked_player` seed 84 the 35 blocks of the object lose the zero vector
+  in the second searched frame, where every window of the object has a
+  first peak of 14,700 to 19,100 and fails the zero test and the frame has
+  no temporal candidates. Three of the four windows never pass the zero
+  test, so their blocks only walk their own vector towards zero by about
+  two half pixels a frame, and two blocks never reach it (94.3% of the
+  object's vectors and 5.23 dB after eight frames, a known failure). On the
+  (3.5, 1.5) pan of seed 83 every window passes the zero test and the
+  object keeps its vectors.
 - The requirements estimate the FFT engine at about 37% for 120 windows a
   frame at one point per clock. A forward and an inverse 32 x 32 transform
   take 4,096 points a window at that rate, 73.7% of the 1080p480 frame
