@@ -2,8 +2,8 @@ PNR_BUILD ?= $(SYN_ROOT)/build/pnr
 PNR_CORES ?= 2
 PNR_TIMEOUT ?= 4h
 
-# units below 60,000 cells, routed to the end as their own tops, largest first
-PNR_UNITS ?= tsh_search tsh_fft tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
+# units below 50,000 cells, routed to the end as their own tops at the default parameters
+PNR_UNITS ?= tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
 PNR_UNIT_STAGE ?= finish
 
 # The whole design is about 1.3 million cells, which this flow cannot route in
@@ -16,9 +16,18 @@ pnr_utilization.tsh_axi_arb := 14
 pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
 
+# The pin placer packs the interface pins of the ingress at the minimum of two
+# tracks, 995 of its 1,322 pins on one die edge beside three of its macros,
+# where the detailed route did not converge. Four tracks spread them over the
+# other edges.
+pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
+pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
+pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
+
 pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(PNR_BUILD)/$1 \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_BUILD)/$1 \
-  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
+  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) \
+  $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
 
 .PHONY: pnr pnr-top pnr-summary
 
