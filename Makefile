@@ -44,6 +44,7 @@ include dv/coverage/coverage.mk
 include dv/protocol/model.mk
 include syn/synth.mk
 include syn/pnr.mk
+include dv/gate/gate.mk
 
 test: test-model test-ram test-cache test-fft test-numpy test-top
 

@@ -1,5 +1,7 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_BUILD ?= $(SYN_ROOT)/build/syn
+SYN_MIN_BUILD ?= $(SYN_ROOT)/build/syn_min
+SYN_MIN_PARAMS := MAX_LINE_WIDTH 640 CACHE_KB 16 MAX_OUTSTANDING_READS 8
 SYN_CONFIG ?= $(SYN_ROOT)/syn/config.mk
 SYNTH_CORES ?= 2
 SYNTH_TIMEOUT ?= 3h
@@ -20,7 +22,7 @@ syn_flow = TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) $(MAKE) --no-print-directory -C 
   $(SYNTH_FLOW_ARGS)
 syn_reports = $(SYN_BUILD)/$1/reports/asap7/$1/base
 
-.PHONY: synth synth-top synth-summary synth-check-flow
+.PHONY: synth synth-top synth-top-min synth-summary synth-check-flow
 synth-check-flow:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
 	  { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
@@ -52,3 +54,8 @@ synth-summary:
 
 synth-top: synth-run-tsh_top
 	@python3 $(SYN_ROOT)/syn/summary.py --instances $(SYN_BUILD) tsh_top
+
+# the min build, whose netlist the gate-level runs take
+synth-top-min:
+	@$(MAKE) --no-print-directory synth-top SYN_BUILD=$(SYN_MIN_BUILD) \
+	  "VERILOG_TOP_PARAMS=$(SYN_MIN_PARAMS)"
