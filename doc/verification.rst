@@ -414,15 +414,59 @@ Runs
        the unit hierarchy kept, with cell and macro area per unit
    * - ``make pnr``, ``make pnr-top``
      - no
-     - The ASAP7 layout flow on the units below 60,000 cells as their own
+     - The ASAP7 layout flow on the units below 50,000 cells as their own
        tops, and on the whole design as far as ``PNR_TOP_STAGE``, with the
        stage reached, setup and hold slack at both corners, core area,
        utilization, macros and router violations per design
+   * - ``make gate-x``, ``make gate-test``
+     - no
+     - The synthesized netlist of the min build from X in Icarus Verilog,
+       and one top-level test on it under Verilator (see Gate-level
+       simulation)
    * - ``make coverage``
      - yes
      - Line, branch and cover point figures merged from the ``test-top``
        runs of the instrumented default build, against 90% of the lines and
        branches of rtl/ (see Coverage)
+
+Gate-level simulation
+---------------------
+
+The gate-level runs take the netlist of ``make synth-top-min``, the whole
+design at 640 pixels, ``CACHE_KB`` 16 and 8 reads, with the unit hierarchy
+kept. The default netlist of about 1.3 million cells is not simulated.
+Icarus Verilog took 323 MB to compile the 30,789 cells of the ingress
+netlist, which puts the whole default design at about 9 GB, more than the
+shared machine leaves free beside the layout runs. The standard cells are simulated
+from the ASAP7 models of the OpenROAD-flow-scripts platform
+(``platforms/asap7/verilog/stdcell``): every ``*RVT*.v`` file and
+``empty.v`` in Icarus, and in Verilator the same files without the
+sequential one, whose flip-flops come from ``dff.v``, because Verilator does
+not run the sequential tables. The macros are simulated from the models in
+``rtl/common/macros``. The make targets read the cell models where the flow
+installs them, and no cell model is kept in the repository.
+
+``make gate-x`` holds the block in reset for 16 clocks from the all-X state
+of Icarus, with the stream and bus peers idle and every input known, and
+then checks for 256 clocks that ``s_axis_tready``, ``m_axis_tvalid``, the
+valids and readies of the AXI master, ``pready`` and ``irq`` are known. It
+also checks that the outputs which the interface specification gives as low
+after reset (section Reset) are low in the first clock.
+
+``make gate-test`` runs one test of the top-level list (``GATE_TEST``) on the
+netlist through the run script of ``make test``. The testbench is built from
+a copy of the top-level one (``dv/gate/variant.sh``) with these changes:
+
+* The peak table monitor and the line buffer occupancy read the nets of the
+  top's interface instances, which the netlist keeps under escaped names
+  (``\peaks.req_valid``).
+* The tests read no signal inside a unit. The line buffer capacity of
+  ``throughput`` and the decimated-luma queue figures of ``write_stall`` are
+  constants in the copy, so those two tests must not be run on a netlist.
+* Only the port checkers are bound (AXI, both streams and APB), with the
+  parameters of the min build. The unit checkers and their cover properties
+  bind into RTL modules and are left out, and so is the top checker of the
+  event buses.
 
 CI time
 -------
@@ -2191,8 +2235,7 @@ except where the row names another target.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
-     - Met, 1,802,624 macro bits in the whole design, on the RTL before the
-       stepped cache lookup and the run reads, which changed no memory.
+     - Met, 1,802,624 macro bits in the whole design on main at 87e3039.
        Standard-cell area is reported per unit from the same run.
    * - FFT at least 60 dB SQNR against double precision, checked with NumPy
      - ``make test-numpy`` (``check_fft``)

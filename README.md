@@ -116,10 +116,23 @@ what it needs and calls it.
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`, the 2160p120 engine load and 48 frames of 1920 x 1080 back to back), outside CI |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
-| `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
+| `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-top-min` the whole design at the min build (640 pixels, `CACHE_KB` 16, 8 reads), `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
-| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
+| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 50,000 cells as their own tops at the default parameters (`PNR_UNITS`), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
 | `pnr-top` | The same flow on the whole design, which at about 1.3 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI). Its 285 macros are placed in shelves by unit by `syn/macro_place.tcl` |
+| `gate-x` | The netlist of `synth-top-min` in Icarus Verilog from X, with the platform's ASAP7 cell models and the macro models of `rtl/common/macros`, held in reset for 16 clocks with idle peers. Fails when a valid or ready of either bus, `pready` or `irq` is unknown in the 256 clocks after reset, or when an output that the interface specification gives as low after reset is not low (`dv/gate`, outside CI) |
+| `gate-test` | One top-level test (`GATE_TEST`, by default `pan` seed 39, four frames of 640 x 128 panned by (7, -1) half pixels) on the same netlist under Verilator, against the model. The testbench is the top-level one with the port checkers of the AXI, stream and APB ports and without the unit checkers, which bind into RTL modules (outside CI) |
+
+The gate-level targets simulate the standard cells from the ASAP7 models
+that OpenROAD-flow-scripts installs in `$FLOW_HOME/platforms/asap7/verilog/stdcell`,
+which are the unmodified Verilog models of the asap7sc7p5t_28 library
+(github.com/The-OpenROAD-Project/asap7sc7p5t_28, folder `Verilog`) with the
+flow's own `empty.v` and `dff.v`. Icarus reads every `*RVT*.v` file and
+`empty.v`. Verilator reads the same files without
+`asap7sc7p5t_SEQ_RVT_TT_220101.v` and takes the flip-flops from `dff.v`
+instead, because it does not run the UDP tables of the sequential cells.
+The macros are simulated from `rtl/common/macros`. No cell model is kept in
+the repository.
 
 ## Measured results
 
@@ -153,37 +166,37 @@ default parameters without coverage instrumentation.
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61) |
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,007 line points and 97.2% of 1,986 branch points, every unit at 91.7% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
-| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script, on the RTL before the correlation hold-off | `make synth-top` |
+| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,054.5 ps over 43 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag (`u_cache/u_luma_port/u_wait.errored`), no negative path. The worst path between two units, from the cache's luma tags (`u_cache/u_luma_tags/decide_base`) to the matcher's prefetch queue, has +1,114.3 ps. Mapped with the ABC speed script, on main at 87e3039 | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
-run of `make synth-top`, which synthesizes the whole design with the unit
-hierarchy kept. It is mapped with the ABC area script. The speed script,
-which takes about 95 minutes on the cache alone, was not run on the whole
-design. The run was made on the RTL before the correlation's hold-off,
-which changed the correlation scheduler, the decimated luma writer and the
-framer. Those units have not been synthesized since.
+run of `make synth-top` on main at 87e3039, which synthesizes the whole
+design with the unit hierarchy kept and maps it with the ABC speed script
+(93 minutes on two cores). The flow flattens a unit whose own logic is
+below its keep size into the top, so the rows of the filter, the matcher,
+the ingress, control, the writer and the arbiter add up the report's rows
+of their sub-units (`syn/summary.py --instances`).
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits |
 | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 52,105.9 | 433,551 | 37,704 | 78 | 500,352 |
-| tsh_filter | 23,617.0 | 170,608 | 27,755 | 4 | 32,768 |
-| tsh_corr | 17,665.0 | 141,054 | 13,820 | 34 | 155,648 |
-| tsh_mcfetch | 12,549.0 | 96,921 | 13,528 | 7 | 28,672 |
-| tsh_matcher | 11,154.1 | 81,083 | 13,052 | 4 | 5,888 |
-| tsh_search | 8,700.2 | 75,478 | 5,561 | 0 | 0 |
-| tsh_linebuf | 8,544.6 | 86,609 | 2,961 | 120 | 983,040 |
-| tsh_fft | 8,419.5 | 73,502 | 4,023 | 32 | 47,104 |
-| tsh_ingress | 4,386.0 | 30,723 | 5,698 | 5 | 40,960 |
-| tsh_ctrl | 4,077.0 | 29,500 | 4,279 | 0 | 0 |
-| tsh_writer | 3,659.8 | 28,104 | 4,044 | 0 | 0 |
-| tsh_stats | 1,935.4 | 15,344 | 1,733 | 1 | 8,192 |
-| tsh_axi_arb | 1,215.0 | 8,837 | 1,375 | 0 | 0 |
-| top's own logic | 296.3 | 1,828 | 441 | 0 | 0 |
-| Total | 158,324.8 | 1,273,142 | 135,974 | 285 | 1,802,624 |
+| tsh_cache | 52,490.2 | 443,005 | 37,704 | 78 | 500,352 |
+| tsh_filter | 22,915.3 | 164,941 | 27,755 | 4 | 32,768 |
+| tsh_corr | 15,386.8 | 118,945 | 14,140 | 34 | 155,648 |
+| tsh_mcfetch | 12,401.5 | 91,426 | 13,528 | 7 | 28,672 |
+| tsh_matcher | 10,740.7 | 76,814 | 13,052 | 4 | 5,888 |
+| tsh_linebuf | 8,514.7 | 85,711 | 2,961 | 120 | 983,040 |
+| tsh_search | 7,180.1 | 55,529 | 5,561 | 0 | 0 |
+| tsh_fft | 6,587.4 | 52,836 | 4,023 | 32 | 47,104 |
+| tsh_ingress | 4,318.7 | 30,649 | 5,738 | 5 | 40,960 |
+| tsh_ctrl | 3,642.1 | 26,952 | 4,279 | 0 | 0 |
+| tsh_writer | 3,498.2 | 26,343 | 4,044 | 0 | 0 |
+| tsh_stats | 1,689.0 | 12,840 | 1,733 | 1 | 8,192 |
+| tsh_axi_arb | 1,215.5 | 9,441 | 1,375 | 0 | 0 |
+| top's own logic | 284.7 | 1,789 | 441 | 0 | 0 |
+| Total | 150,864.9 | 1,197,221 | 136,334 | 285 | 1,802,624 |
 
 Layout of the units as their own tops with `syn/config.mk` and
 `syn/constraint.sdc`, at 320 MHz with the WC and BC corners, each run by
