@@ -168,7 +168,7 @@ default parameters without coverage instrumentation.
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,054.5 ps over 43 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag (`u_cache/u_luma_port/u_wait.errored`), no negative path. The worst path between two units, from the cache's luma tags (`u_cache/u_luma_tags/decide_base`) to the matcher's prefetch queue, has +1,114.3 ps. Mapped with the ABC speed script, on main at 87e3039 | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
-| Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
+| Layout of every unit, whole below 50,000 cells, at the min build or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack on an earlier tree. The ingress reached global routing on main at 87e3039 with no negative slack at either corner, and the other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32, see the known issues) of 38 | `make mutants` |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
@@ -200,27 +200,37 @@ of their sub-units (`syn/summary.py --instances`).
 
 Layout of the units as their own tops with `syn/config.mk` and
 `syn/constraint.sdc`, at 320 MHz with the WC and BC corners, each run by
-`make pnr-run-<unit>` of `make pnr`. The slacks are in ps and are taken at
-the last stage reached, after global routing with its parasitics or from
-the detailed route. DRC is the number of router violations left after
-detailed routing.
+`make pnr-run-<unit>` of `make pnr`. Units below 50,000 cells are run whole
+at the default parameters. The larger units are to be run at the min build
+(640 pixels, `CACHE_KB` 16, 8 reads), and those still past 50,000 cells
+there by their sub-modules as their own tops. The slacks are in ps and are
+taken at the last stage reached, after global routing with its parasitics
+or from the detailed route. DRC is the number of router violations left
+after detailed routing. The tree is the one whose RTL was laid out.
 
-| Unit | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| tsh_stats | routed to the end | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
-| tsh_axi_arb | routed to the end | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
-| tsh_search | global route, ended in detailed routing | +854.7 / 0.0 | +1,860.9 / 0.0 | +102.5 / +47.7 | 17,970.7 | 41.8% | not routed |
-| tsh_fft | not run | | | | | | |
-| tsh_ingress | global route, stopped in detailed routing | +948.1 / 0.0 | +1,683.8 / 0.0 | +92.9 / +11.9 | 14,132.7 | 41.9% | not routed |
-| tsh_writer | global route, detailed routing not run | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
-| tsh_ctrl | global route, detailed routing not run | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+| Unit | Size | Tree | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| tsh_ingress | whole, default | main at 87e3039 | global route with the pins at two tracks. Detailed route with the pins at four tracks running | +875.7 / 0.0 | +1,651.2 / 0.0 | +96.4 / 0.0 | 14,248.5 | 42.5% | not routed yet |
+| tsh_writer | whole, default | an earlier tree | global route, detailed routing not run. Queued on 87e3039 | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
+| tsh_ctrl | whole, default | an earlier tree | global route, detailed routing not run. Queued on 87e3039 | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+| tsh_stats | whole, default | an earlier tree | routed to the end. Queued on 87e3039 | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
+| tsh_axi_arb | whole, default | an earlier tree | routed to the end. Queued on 87e3039 | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_search | sub-modules (55,529 cells at every size) | | not run | | | | | | |
+| tsh_fft | sub-modules (52,836 cells at every size) | | not run | | | | | | |
+| tsh_linebuf | min build | | not run | | | | | | |
+| tsh_matcher | min build | | not run | | | | | | |
+| tsh_mcfetch | sub-modules (91,426 cells at every size) | | not run | | | | | | |
+| tsh_corr | min build | | not run | | | | | | |
+| tsh_filter | min build | | not run | | | | | | |
+| tsh_cache | min build | | not run | | | | | | |
 
-The arbiter was run on an earlier tree, whose arbiter sources differ from
-the current ones only in package constants that the arbiter does not read.
-The search engine's figures are from the report step of `make pnr` on its
-global route, run after its detailed route had ended unfinished.
-Its die is set by its 3,376 pins, not by its cells, and the writer's and
-the statistics unit's core utilization is lowered for the same reason.
+The writer's, the statistics unit's and the arbiter's core utilization is
+lowered because their pins need a wider die perimeter than their cells do,
+and the ingress, the writer and control place their pins four tracks apart
+(see the known issues). The search engine, the FFT engine and the MC fetch
+have no parameter of the build, so their size is the same at the min build.
+The search engine's earlier global route (75,478 cells then) ended
+unfinished in detailed routing and is not repeated whole.
 
 ## Known issues
 
@@ -333,20 +343,33 @@ run in every `make test` and are reported as failures without failing it.
   capacitance limits, gives -153.3 ps of setup slack at the slow corner,
   where one inverter of the matcher's `u_above/final_col` drives the 72
   write-mask pins of one macro. The placement steps buffer such nets.
-- Of the units below 60,000 cells, only the statistics unit and the AXI
-  arbiter have been routed to the end (`make pnr`). The ingress reached
-  global routing with positive slack at both corners. Its detailed route had
-  7,691 violations after the first iteration and 5,802 at 40% of the second,
-  at 10.9 GB, when a memory guard on the machine stopped it, because the
-  free memory had fallen below 1.8 GB. The writer and
-  control were taken to global routing only (`PNR_UNIT_STAGE=grt`), because
-  a detailed route of either beside the whole design's floorplan and the
-  ingress route would have passed the memory left on the shared machine. The
-  search engine's run (75,478 cells) ended unfinished in the first
-  iteration of detailed routing, with 7,260 violations at 80% and 15.0 GB,
-  together with every other layout run then on the machine, and the FFT
-  engine, queued behind it, was not run. The synthesized netlist has not
-  been simulated, neither from X in Icarus nor by a top-level test.
+- No unit has been routed to the end on main at 87e3039 (`make pnr`). The
+  statistics unit and the AXI arbiter were routed with 0 DRC and no negative
+  slack on an earlier tree, and are queued again. The writer and control
+  reached global routing on an earlier tree only. The units past 50,000
+  cells at the default parameters have not been laid out at the min build
+  or by sub-modules, and the search engine's earlier run (75,478 cells)
+  ended unfinished in detailed routing.
+- The ingress's earlier detailed route did not converge (7,691 violations
+  after the first iteration, 5,802 at 40% of the second, at 10.9 GB when a
+  memory guard stopped it). Its global route on 87e3039 has no overflow on
+  any layer, with 14.5% of the routing resource used and 42.5% core
+  utilization, so neither congestion nor utilization explains it. The pin
+  placer had put 995 of its 1,322 pins on the bottom edge of the 121.4 um
+  die at its minimum of two tracks (105 pins in 10 um), the edge on which
+  the macro placer also put three of its five macros. The layout now places
+  the pins four tracks apart (`PLACE_PINS_ARGS` in `syn/pnr.mk`), which puts
+  625, 355, 284 and 58 pins on the four edges with at most 53 in 10 um, and
+  the global route again has no overflow (15.6%). Its detailed route with
+  these pins was still running when these figures were written, so the
+  cause is not confirmed. The writer and control take the same pin spacing.
+- The synthesized netlist has not yet passed `make gate-x` or
+  `make gate-test`. Both take the min build's netlist, whose synthesis
+  (`make synth-top-min`) was still running when these figures were written,
+  and neither has run on a netlist yet. The testbench variant of
+  `make gate-test` was built by Verilator against a port-compatible stub
+  of `tsh_top` only. The default netlist is not simulated at the gate level
+  at all (see the Verification plan, section Gate-level simulation).
 - The cache's rotation is proved at `CACHE_KB` 16 only, and the rule that a
   fill completes only a line with a fill in flight, which the tag store
   proof assumes, is checked in simulation and not proved. Its MSHR proof
