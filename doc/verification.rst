@@ -2281,9 +2281,11 @@ Not verified yet
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. Of
   the 38 mutants, 32 are killed, 3 proved equivalent and 2 waived, and
-  mutant 32 survives (see Test mutants, section Survivors). There
-  is no gate-level test of the synthesized netlist, and ``make pnr`` does
-  not exist yet.
+  mutant 32 survives (see Test mutants, section Survivors).
+* ``make gate-x`` and ``make gate-test`` had not yet run on a netlist when
+  these figures were written, because the min build's synthesis was still
+  running, and ``make pnr`` has not routed any unit of main at 87e3039 to
+  the end (see the known issues of the overview).
 
 Correlation path checks
 -----------------------
