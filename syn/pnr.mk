@@ -16,10 +16,10 @@ pnr_utilization.tsh_axi_arb := 14
 pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
 
-# The pin placer packs the interface pins of the ingress at the minimum of two
-# tracks, 995 of its 1,322 pins on one die edge beside three of its macros,
-# where the detailed route did not converge. Four tracks spread them over the
-# other edges.
+# At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
+# pins on one die edge beside three of its macros, and the detailed route
+# was left with thousands of violations although the global route had no
+# overflow. Four tracks spread the pins over all four edges.
 pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
