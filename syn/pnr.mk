@@ -29,7 +29,7 @@ pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(
   NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) \
   $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
 
-.PHONY: pnr pnr-top pnr-summary
+.PHONY: pnr pnr-min pnr-top pnr-summary
 
 # A stage that fails leaves the earlier stages' results, which the report
 # then reads, so one unit's failure never stops the others.
@@ -43,6 +43,23 @@ pnr-run-%: synth-check-flow
 
 pnr: $(addprefix pnr-run-,$(PNR_UNITS))
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS)
+
+# larger units at the min build, each with the parameters it has
+PNR_MIN_BUILD ?= $(SYN_ROOT)/build/pnr_min
+PNR_MIN_UNITS ?= tsh_linebuf tsh_matcher tsh_corr tsh_filter tsh_cache
+pnr_min_params.tsh_linebuf := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_matcher := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_corr := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_filter := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_cache := CACHE_KB 16 MAX_OUTSTANDING_READS 8
+
+pnr-min-run-%:
+	@[ -n "$(pnr_min_params.$*)" ] || { echo "pnr: no min build parameters for $*"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-run-$* PNR_BUILD=$(PNR_MIN_BUILD) \
+	  "VERILOG_TOP_PARAMS=$(pnr_min_params.$*)"
+
+pnr-min: $(addprefix pnr-min-run-,$(PNR_MIN_UNITS))
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_MIN_BUILD) $(PNR_MIN_UNITS)
 
 pnr-top: pnr-run-tsh_top
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) tsh_top

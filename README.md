@@ -118,7 +118,7 @@ what it needs and calls it.
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-top-min` the whole design at the min build (640 pixels, `CACHE_KB` 16, 8 reads), `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
-| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 50,000 cells as their own tops at the default parameters (`PNR_UNITS`), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
+| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 50,000 cells as their own tops at the default parameters (`PNR_UNITS`), to the end of routing or to `PNR_UNIT_STAGE`. `pnr-min` runs the larger units with parameters at the min build (`PNR_MIN_UNITS`). `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
 | `pnr-top` | The same flow on the whole design, which at about 1.3 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI). Its 285 macros are placed in shelves by unit by `syn/macro_place.tcl` |
 | `gate-x` | The netlist of `synth-top-min` in Icarus Verilog from X, with the platform's ASAP7 cell models and the macro models of `rtl/common/macros`, held in reset for 16 clocks with idle peers. Fails when a valid or ready of either bus, `pready` or `irq` is unknown in the 256 clocks after reset, or when an output that the interface specification gives as low after reset is not low (`dv/gate`, outside CI) |
 | `gate-test` | One top-level test (`GATE_TEST`, by default `pan` seed 39, four frames of 640 x 128 panned by (7, -1) half pixels) on the same netlist under Verilator, against the model. The testbench is the top-level one with the port checkers of the AXI, stream and APB ports and without the unit checkers, which bind into RTL modules (outside CI) |
