@@ -412,10 +412,11 @@ Runs
      - no
      - Synthesis of every unit as its own top, and of the whole design with
        the unit hierarchy kept, with cell and macro area per unit
-   * - ``make pnr``, ``make pnr-top``
+   * - ``make pnr``, ``make pnr-min``, ``make pnr-top``
      - no
      - The ASAP7 layout flow on the units below 50,000 cells as their own
-       tops, and on the whole design as far as ``PNR_TOP_STAGE``, with the
+       tops, on the larger units at the min build, and on the whole design
+       as far as ``PNR_TOP_STAGE``, with the
        stage reached, setup and hold slack at both corners, core area,
        utilization, macros and router violations per design
    * - ``make gate-x``, ``make gate-test``
