@@ -210,11 +210,11 @@ after detailed routing. The tree is the one whose RTL was laid out.
 
 | Unit | Size | Tree | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| tsh_ingress | whole, default | main at 87e3039 | global route with the pins at two tracks. Detailed route with the pins at four tracks running | +875.7 / 0.0 | +1,651.2 / 0.0 | +96.4 / 0.0 | 14,248.5 | 42.5% | not routed yet |
-| tsh_writer | whole, default | an earlier tree | global route, detailed routing not run. Queued on 87e3039 | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
-| tsh_ctrl | whole, default | an earlier tree | global route, detailed routing not run. Queued on 87e3039 | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
-| tsh_stats | whole, default | an earlier tree | routed to the end. Queued on 87e3039 | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
-| tsh_axi_arb | whole, default | an earlier tree | routed to the end. Queued on 87e3039 | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_ingress | whole, default | main at 87e3039 | global route with the pins two tracks apart (`PNR_UNIT_STAGE=grt`). The detailed route with the pins four tracks apart had not finished | +875.7 / 0.0 | +1,651.2 / 0.0 | +96.4 / 0.0 | 14,248.5 | 42.5% | not routed yet |
+| tsh_writer | whole, default | an earlier tree | global route, detailed routing not run. Not yet run on 87e3039 | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
+| tsh_ctrl | whole, default | an earlier tree | global route, detailed routing not run. Not yet run on 87e3039 | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+| tsh_stats | whole, default | an earlier tree | routed to the end. Not yet run on 87e3039 | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
+| tsh_axi_arb | whole, default | an earlier tree | routed to the end. Not yet run on 87e3039 | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
 | tsh_search | sub-modules (55,529 cells at every size) | | not run | | | | | | |
 | tsh_fft | sub-modules (52,836 cells at every size) | | not run | | | | | | |
 | tsh_linebuf | min build | | not run | | | | | | |
@@ -345,12 +345,12 @@ run in every `make test` and are reported as failures without failing it.
   write-mask pins of one macro. The placement steps buffer such nets.
 - No unit has been routed to the end on main at 87e3039 (`make pnr`). The
   statistics unit and the AXI arbiter were routed with 0 DRC and no negative
-  slack on an earlier tree, and are queued again. The writer and control
+  slack on an earlier tree. The writer and control
   reached global routing on an earlier tree only. The units past 50,000
   cells at the default parameters have not been laid out at the min build
   or by sub-modules, and the search engine's earlier run (75,478 cells)
   ended unfinished in detailed routing.
-- The ingress's earlier detailed route did not converge (7,691 violations
+- The ingress's earlier detailed route did not finish (7,691 violations
   after the first iteration, 5,802 at 40% of the second, at 10.9 GB when a
   memory guard stopped it). Its global route on 87e3039 has no overflow on
   any layer, with 14.5% of the routing resource used and 42.5% core
