@@ -436,8 +436,8 @@ Gate-level simulation
 The gate-level runs take the netlist of ``make synth-top-min``, the whole
 design at 640 pixels, ``CACHE_KB`` 16 and 8 reads, with the unit hierarchy
 kept. The default netlist of about 1.3 million cells is not simulated.
-Icarus Verilog took 323 MB to compile the 30,789 cells of the ingress
-netlist (21 MB of it for the cell and macro models), about 10 KB a cell,
+In a compile by hand, Icarus Verilog took 323 MB for the 30,789 cells of
+the ingress netlist (21 MB of it for the cell and macro models), about 10 KB a cell,
 which puts the whole default design at about 12 GB, more than the shared
 machine leaves free beside the layout runs. The standard cells are simulated
 from the ASAP7 models of the OpenROAD-flow-scripts platform

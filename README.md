@@ -352,8 +352,8 @@ run in every `make test` and are reported as failures without failing it.
   ended unfinished in detailed routing.
 - The ingress's earlier detailed route did not finish (7,691 violations
   after the first iteration, 5,802 at 40% of the second, at 10.9 GB when a
-  memory guard stopped it). Its global route on 87e3039 has no overflow on
-  any layer, with 14.5% of the routing resource used and 42.5% core
+  memory guard stopped it). Its global route on 87e3039 (`make pnr-run-tsh_ingress`) has no
+  overflow on any layer, with 14.5% of the routing resource used and 42.5% core
   utilization, so neither congestion nor utilization explains it. The pin
   placer had put 995 of its 1,322 pins on the bottom edge of the 121.4 um
   die at its minimum of two tracks (105 pins in 10 um), the edge on which
