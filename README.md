@@ -361,8 +361,8 @@ run in every `make test` and are reported as failures without failing it.
   the pins four tracks apart (`PLACE_PINS_ARGS` in `syn/pnr.mk`), which puts
   625, 355, 284 and 58 pins on the four edges with at most 53 in 10 um, and
   the global route again has no overflow (15.6%). Its detailed route with
-  these pins was still running when these figures were written, so the
-  cause is not confirmed. The writer and control take the same pin spacing.
+  these pins had reached 10% of its first iteration with no violation, at
+  3.1 GB, when these figures were written, so the cause is not confirmed. The writer and control take the same pin spacing.
 - The synthesized netlist has not yet passed `make gate-x` or
   `make gate-test`. Both take the min build's netlist, whose synthesis
   (`make synth-top-min`) was still running when these figures were written,
