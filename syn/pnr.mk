@@ -2,8 +2,8 @@ PNR_BUILD ?= $(SYN_ROOT)/build/pnr
 PNR_CORES ?= 2
 PNR_TIMEOUT ?= 4h
 
-# units below 60,000 cells, routed to the end as their own tops, largest first
-PNR_UNITS ?= tsh_search tsh_fft tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
+# units below 50,000 cells, routed to the end as their own tops at the default parameters
+PNR_UNITS ?= tsh_ingress tsh_writer tsh_ctrl tsh_stats tsh_axi_arb
 PNR_UNIT_STAGE ?= finish
 
 # The whole design is about 1.3 million cells, which this flow cannot route in
@@ -16,11 +16,20 @@ pnr_utilization.tsh_axi_arb := 14
 pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
 
+# At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
+# pins on one die edge beside three of its macros, and the detailed route
+# was left with thousands of violations although the global route had no
+# overflow. Four tracks spread the pins over all four edges.
+pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
+pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
+pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
+
 pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(PNR_BUILD)/$1 \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_BUILD)/$1 \
-  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
+  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) \
+  $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
 
-.PHONY: pnr pnr-top pnr-summary
+.PHONY: pnr pnr-min pnr-top pnr-summary
 
 # A stage that fails leaves the earlier stages' results, which the report
 # then reads, so one unit's failure never stops the others.
@@ -34,6 +43,23 @@ pnr-run-%: synth-check-flow
 
 pnr: $(addprefix pnr-run-,$(PNR_UNITS))
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS)
+
+# larger units at the min build, each with the parameters it has
+PNR_MIN_BUILD ?= $(SYN_ROOT)/build/pnr_min
+PNR_MIN_UNITS ?= tsh_linebuf tsh_matcher tsh_corr tsh_filter tsh_cache
+pnr_min_params.tsh_linebuf := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_matcher := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_corr := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_filter := MAX_LINE_WIDTH 640
+pnr_min_params.tsh_cache := CACHE_KB 16 MAX_OUTSTANDING_READS 8
+
+pnr-min-run-%:
+	@[ -n "$(pnr_min_params.$*)" ] || { echo "pnr: no min build parameters for $*"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-run-$* PNR_BUILD=$(PNR_MIN_BUILD) \
+	  "VERILOG_TOP_PARAMS=$(pnr_min_params.$*)"
+
+pnr-min: $(addprefix pnr-min-run-,$(PNR_MIN_UNITS))
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_MIN_BUILD) $(PNR_MIN_UNITS)
 
 pnr-top: pnr-run-tsh_top
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) tsh_top

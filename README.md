@@ -123,10 +123,23 @@ the Verification plan, section Watchdog).
 | `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`), outside CI: the 1080-line frames of the 1080p480 raster tests, whose CI lines run 256 active lines (`throughput`, `traffic` 50 to 53 and 55 to 58, `write_stall`, `fft_busy` 61 and 63, `pan_reads`), the range-limit objects (`traffic` 59), 30 frames of `back_to_back` 401, which CI runs for 12, 1920 x 1080 back to back for 12 and 48 frames (402 and 404) and the 2160p120 engine load (`fft_busy` 62) |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
-| `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-summary` prints the table |
+| `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-top-min` the whole design at the min build (640 pixels, `CACHE_KB` 16, 8 reads), `synth-summary` prints the table |
 | `synth-cache` | Yosys generic synthesis of the cache alone, cells per instance (`dv/unit/cache/cache.mk`) |
-| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 60,000 cells as their own tops (`PNR_UNITS`, largest first), to the end of routing or to `PNR_UNIT_STAGE`. `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
+| `pnr` | The stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc`, at 320 MHz with input and output delays on every port and the WC and BC corners, on the units below 50,000 cells as their own tops at the default parameters (`PNR_UNITS`), to the end of routing or to `PNR_UNIT_STAGE`. `pnr-min` runs the larger units with parameters at the min build (`PNR_MIN_UNITS`). `syn/pnr_report.tcl` reads the last stage of each, and the summary gives the stage, setup and hold WNS and TNS at both corners, core area, utilization, macros and router violations, and fails on a missing report, an unparsed line or a unit not closed (outside CI) |
 | `pnr-top` | The same flow on the whole design, which at about 1.3 million cells cannot be routed in this machine's memory, as far as `PNR_TOP_STAGE` (global route by default, outside CI). Its 285 macros are placed in shelves by unit by `syn/macro_place.tcl` |
+| `gate-x` | The netlist of `synth-top-min` in Icarus Verilog from X, with the platform's ASAP7 cell models and the macro models of `rtl/common/macros`, held in reset for 16 clocks with idle peers. Fails when a valid or ready of either bus, `pready` or `irq` is unknown in the 256 clocks after reset, or when an output that the interface specification gives as low after reset is not low (`dv/gate`, outside CI) |
+| `gate-test` | One top-level test (`GATE_TEST`, by default `pan` seed 39, four frames of 640 x 128 panned by (7, -1) half pixels) on the same netlist under Verilator, against the model. The testbench is the top-level one with the port checkers of the AXI, stream and APB ports and without the unit checkers, which bind into RTL modules (outside CI) |
+
+The gate-level targets simulate the standard cells from the ASAP7 models
+that OpenROAD-flow-scripts installs in `$FLOW_HOME/platforms/asap7/verilog/stdcell`,
+which are the unmodified Verilog models of the asap7sc7p5t_28 library
+(github.com/The-OpenROAD-Project/asap7sc7p5t_28, folder `Verilog`) with the
+flow's own `empty.v` and `dff.v`. Icarus reads every `*RVT*.v` file and
+`empty.v`. Verilator reads the same files without
+`asap7sc7p5t_SEQ_RVT_TT_220101.v` and takes the flip-flops from `dff.v`
+instead, because it does not run the UDP tables of the sequential cells.
+The macros are simulated from `rtl/common/macros`. No cell model is kept in
+the repository.
 
 ## Measured results
 
@@ -165,61 +178,71 @@ runs the same sequences on 256 active lines.
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass, from line 131 of 256 lines (at 4,480 at most 69 of 128 decimated luma beats queued and the line buffer at most 18 of 20 slots) and from line 515 of 1,080. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61, 256 lines) and `make test-long` (1,080 lines) |
 | Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,007 line points and 97.2% of 1,986 branch points, every unit at 91.7% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
-| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,266.7 ps over 45 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag. The worst path between two units, from the cache's luma tags to the matcher's prefetch queue, has +1,268.0 ps. Mapped with the ABC area script, on the RTL before the correlation hold-off | `make synth-top` |
+| Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,054.5 ps over 43 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag (`u_cache/u_luma_port/u_wait.errored`), no negative path. The worst path between two units, from the cache's luma tags (`u_cache/u_luma_tags/decide_base`) to the matcher's prefetch queue, has +1,114.3 ps. Mapped with the ABC speed script, on main at 87e3039 | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
-| Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
+| Layout of every unit, whole below 50,000 cells, at the min build or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack on an earlier tree. The ingress reached global routing on main at 87e3039 with no negative slack at either corner, and the other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 33 killed, 3 proved equivalent and 2 waived of 38. Row 32 was run alone after the ingress checker's window-event check, the other rows before it | `make mutants` (`dv/mutants/run_mutants.sh 32` for row 32) |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
-run of `make synth-top`, which synthesizes the whole design with the unit
-hierarchy kept. It is mapped with the ABC area script. The speed script,
-which takes about 95 minutes on the cache alone, was not run on the whole
-design. The run was made on the RTL before the correlation's hold-off,
-which changed the correlation scheduler, the decimated luma writer and the
-framer. Those units have not been synthesized since.
+run of `make synth-top` on main at 87e3039, which synthesizes the whole
+design with the unit hierarchy kept and maps it with the ABC speed script
+(93 minutes on two cores). The flow flattens a unit whose own logic is
+below its keep size into the top, so the rows of the filter, the matcher,
+the ingress, control, the writer and the arbiter add up the report's rows
+of their sub-units (`syn/summary.py --instances`).
 
 | Unit | Area (um^2) | Cells | Flip-flops | Macros | Macro bits |
 | --- | --- | --- | --- | --- | --- |
-| tsh_cache | 52,105.9 | 433,551 | 37,704 | 78 | 500,352 |
-| tsh_filter | 23,617.0 | 170,608 | 27,755 | 4 | 32,768 |
-| tsh_corr | 17,665.0 | 141,054 | 13,820 | 34 | 155,648 |
-| tsh_mcfetch | 12,549.0 | 96,921 | 13,528 | 7 | 28,672 |
-| tsh_matcher | 11,154.1 | 81,083 | 13,052 | 4 | 5,888 |
-| tsh_search | 8,700.2 | 75,478 | 5,561 | 0 | 0 |
-| tsh_linebuf | 8,544.6 | 86,609 | 2,961 | 120 | 983,040 |
-| tsh_fft | 8,419.5 | 73,502 | 4,023 | 32 | 47,104 |
-| tsh_ingress | 4,386.0 | 30,723 | 5,698 | 5 | 40,960 |
-| tsh_ctrl | 4,077.0 | 29,500 | 4,279 | 0 | 0 |
-| tsh_writer | 3,659.8 | 28,104 | 4,044 | 0 | 0 |
-| tsh_stats | 1,935.4 | 15,344 | 1,733 | 1 | 8,192 |
-| tsh_axi_arb | 1,215.0 | 8,837 | 1,375 | 0 | 0 |
-| top's own logic | 296.3 | 1,828 | 441 | 0 | 0 |
-| Total | 158,324.8 | 1,273,142 | 135,974 | 285 | 1,802,624 |
+| tsh_cache | 52,490.2 | 443,005 | 37,704 | 78 | 500,352 |
+| tsh_filter | 22,915.3 | 164,941 | 27,755 | 4 | 32,768 |
+| tsh_corr | 15,386.8 | 118,945 | 14,140 | 34 | 155,648 |
+| tsh_mcfetch | 12,401.5 | 91,426 | 13,528 | 7 | 28,672 |
+| tsh_matcher | 10,740.7 | 76,814 | 13,052 | 4 | 5,888 |
+| tsh_linebuf | 8,514.7 | 85,711 | 2,961 | 120 | 983,040 |
+| tsh_search | 7,180.1 | 55,529 | 5,561 | 0 | 0 |
+| tsh_fft | 6,587.4 | 52,836 | 4,023 | 32 | 47,104 |
+| tsh_ingress | 4,318.7 | 30,649 | 5,738 | 5 | 40,960 |
+| tsh_ctrl | 3,642.1 | 26,952 | 4,279 | 0 | 0 |
+| tsh_writer | 3,498.2 | 26,343 | 4,044 | 0 | 0 |
+| tsh_stats | 1,689.0 | 12,840 | 1,733 | 1 | 8,192 |
+| tsh_axi_arb | 1,215.5 | 9,441 | 1,375 | 0 | 0 |
+| top's own logic | 284.7 | 1,789 | 441 | 0 | 0 |
+| Total | 150,864.9 | 1,197,221 | 136,334 | 285 | 1,802,624 |
 
 Layout of the units as their own tops with `syn/config.mk` and
 `syn/constraint.sdc`, at 320 MHz with the WC and BC corners, each run by
-`make pnr-run-<unit>` of `make pnr`. The slacks are in ps and are taken at
-the last stage reached, after global routing with its parasitics or from
-the detailed route. DRC is the number of router violations left after
-detailed routing.
+`make pnr-run-<unit>` of `make pnr`. Units below 50,000 cells are run whole
+at the default parameters. The larger units are to be run at the min build
+(640 pixels, `CACHE_KB` 16, 8 reads), and those still past 50,000 cells
+there by their sub-modules as their own tops. The slacks are in ps and are
+taken at the last stage reached, after global routing with its parasitics
+or from the detailed route. DRC is the number of router violations left
+after detailed routing. The tree is the one whose RTL was laid out.
 
-| Unit | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| tsh_stats | routed to the end | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
-| tsh_axi_arb | routed to the end | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
-| tsh_search | global route, ended in detailed routing | +854.7 / 0.0 | +1,860.9 / 0.0 | +102.5 / +47.7 | 17,970.7 | 41.8% | not routed |
-| tsh_fft | not run | | | | | | |
-| tsh_ingress | global route, stopped in detailed routing | +948.1 / 0.0 | +1,683.8 / 0.0 | +92.9 / +11.9 | 14,132.7 | 41.9% | not routed |
-| tsh_writer | global route, detailed routing not run | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
-| tsh_ctrl | global route, detailed routing not run | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+| Unit | Size | Tree | Stage reached | Setup WNS / TNS WC | Setup WNS / TNS BC | Hold WNS WC / BC | Core (um^2) | Utilization | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| tsh_ingress | whole, default | main at 87e3039 | global route with the pins two tracks apart (`PNR_UNIT_STAGE=grt`). The detailed route with the pins four tracks apart had not finished | +875.7 / 0.0 | +1,651.2 / 0.0 | +96.4 / 0.0 | 14,248.5 | 42.5% | not routed yet |
+| tsh_writer | whole, default | an earlier tree | global route, detailed routing not run. Not yet run on 87e3039 | +1,287.2 / 0.0 | +1,989.4 / 0.0 | +74.0 / +33.0 | 23,477.9 | 16.5% | not routed |
+| tsh_ctrl | whole, default | an earlier tree | global route, detailed routing not run. Not yet run on 87e3039 | +1,193.0 / 0.0 | +1,667.7 / 0.0 | +89.4 / +38.4 | 8,955.8 | 41.7% | not routed |
+| tsh_stats | whole, default | an earlier tree | routed to the end. Not yet run on 87e3039 | +1,184.2 / 0.0 | +1,750.9 / 0.0 | +63.7 / +11.4 | 5,605.7 | 36.2% | 0 |
+| tsh_axi_arb | whole, default | an earlier tree | routed to the end. Not yet run on 87e3039 | +1,245.5 / 0.0 | +1,540.8 / 0.0 | +95.9 / +44.7 | 8,591.6 | 16.7% | 0 |
+| tsh_search | sub-modules (55,529 cells at every size) | | not run | | | | | | |
+| tsh_fft | sub-modules (52,836 cells at every size) | | not run | | | | | | |
+| tsh_linebuf | min build | | not run | | | | | | |
+| tsh_matcher | min build | | not run | | | | | | |
+| tsh_mcfetch | sub-modules (91,426 cells at every size) | | not run | | | | | | |
+| tsh_corr | min build | | not run | | | | | | |
+| tsh_filter | min build | | not run | | | | | | |
+| tsh_cache | min build | | not run | | | | | | |
 
-The arbiter was run on an earlier tree, whose arbiter sources differ from
-the current ones only in package constants that the arbiter does not read.
-The search engine's figures are from the report step of `make pnr` on its
-global route, run after its detailed route had ended unfinished.
-Its die is set by its 3,376 pins, not by its cells, and the writer's and
-the statistics unit's core utilization is lowered for the same reason.
+The writer's, the statistics unit's and the arbiter's core utilization is
+lowered because their pins need a wider die perimeter than their cells do,
+and the ingress, the writer and control place their pins four tracks apart
+(see the known issues). The search engine, the FFT engine and the MC fetch
+have no parameter of the build, so their size is the same at the min build.
+The search engine's earlier global route (75,478 cells then) ended
+unfinished in detailed routing and is not repeated whole.
 
 ## Known issues
 
@@ -347,20 +370,33 @@ run in every `make test` and are reported as failures without failing it.
   capacitance limits, gives -153.3 ps of setup slack at the slow corner,
   where one inverter of the matcher's `u_above/final_col` drives the 72
   write-mask pins of one macro. The placement steps buffer such nets.
-- Of the units below 60,000 cells, only the statistics unit and the AXI
-  arbiter have been routed to the end (`make pnr`). The ingress reached
-  global routing with positive slack at both corners. Its detailed route had
-  7,691 violations after the first iteration and 5,802 at 40% of the second,
-  at 10.9 GB, when a memory guard on the machine stopped it, because the
-  free memory had fallen below 1.8 GB. The writer and
-  control were taken to global routing only (`PNR_UNIT_STAGE=grt`), because
-  a detailed route of either beside the whole design's floorplan and the
-  ingress route would have passed the memory left on the shared machine. The
-  search engine's run (75,478 cells) ended unfinished in the first
-  iteration of detailed routing, with 7,260 violations at 80% and 15.0 GB,
-  together with every other layout run then on the machine, and the FFT
-  engine, queued behind it, was not run. The synthesized netlist has not
-  been simulated, neither from X in Icarus nor by a top-level test.
+- No unit has been routed to the end on main at 87e3039 (`make pnr`). The
+  statistics unit and the AXI arbiter were routed with 0 DRC and no negative
+  slack on an earlier tree. The writer and control
+  reached global routing on an earlier tree only. The units past 50,000
+  cells at the default parameters have not been laid out at the min build
+  or by sub-modules, and the search engine's earlier run (75,478 cells)
+  ended unfinished in detailed routing.
+- The ingress's earlier detailed route did not finish (7,691 violations
+  after the first iteration, 5,802 at 40% of the second, at 10.9 GB when a
+  memory guard stopped it). Its global route on 87e3039 (`make pnr-run-tsh_ingress`) has no
+  overflow on any layer, with 14.5% of the routing resource used and 42.5% core
+  utilization, so neither congestion nor utilization explains it. The pin
+  placer had put 995 of its 1,322 pins on the bottom edge of the 121.4 um
+  die at its minimum of two tracks (105 pins in 10 um), the edge on which
+  the macro placer also put three of its five macros. The layout now places
+  the pins four tracks apart (`PLACE_PINS_ARGS` in `syn/pnr.mk`), which puts
+  625, 355, 284 and 58 pins on the four edges with at most 53 in 10 um, and
+  the global route again has no overflow (15.6%). Its detailed route with
+  these pins had reached 10% of its first iteration with no violation, at
+  3.1 GB, when these figures were written, so the cause is not confirmed. The writer and control take the same pin spacing.
+- The synthesized netlist has not yet passed `make gate-x` or
+  `make gate-test`. Both take the min build's netlist, whose synthesis
+  (`make synth-top-min`) was still running when these figures were written,
+  and neither has run on a netlist yet. The testbench variant of
+  `make gate-test` was built by Verilator against a port-compatible stub
+  of `tsh_top` only. The default netlist is not simulated at the gate level
+  at all (see the Verification plan, section Gate-level simulation).
 - The cache's rotation is proved at `CACHE_KB` 16 only, and the rule that a
   fill completes only a line with a fill in flight, which the tag store
   proof assumes, is checked in simulation and not proved. Its MSHR proof
