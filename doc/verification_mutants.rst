@@ -404,7 +404,21 @@ the current RTL with ``TSH_MUTANT_JOBS=2``, in 6 minutes on a machine shared
 with other builds (a load average of about 6 on 8 cores). An earlier whole
 run of rows 1 to 35 took 37 minutes under a heavier load. Every named test
 passed without a mutant, the three proofs closed and every result matched
-the table, so the target passed with mutant 32 listed as survived.
+the table, so the target passed with mutant 32 listed as survived. Under
+the rule on unresolved rows the same counts now fail it.
+
+The named tests were checked for cheaper kills. On the switched copy of
+the default build at ``-O1``, the shortest top-level tests
+(``first_frame_layout`` 1 at about 4 to 5 s of processor time on the shared
+machine, ``en_clear`` 1 at 7 to 9 s, ``short_lines`` 5 and ``long_lines`` 6
+at about 12 s and ``short_frames`` 16 at about 37 s) were run, in that
+order, against every top-level row whose test is longer: rows 1, 5, 7, 10,
+14, 15, 17, 19, 21, 22, 24, 27, 29 and 30, each up to the test that the
+table names for it. None of them failed with any of those mutants, so every
+row keeps its test. Rows 6, 8 and 26 already name ``first_frame_layout`` 1
+or ``en_clear`` 1, the proved rows 2, 11 and 23 and the survivor 32 were
+not checked, and neither were the rows of the max build (9 and 37) and
+row 33, whose fault only a write error response reaches.
 
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
