@@ -408,17 +408,17 @@ the table, so the target passed with mutant 32 listed as survived. Under
 the rule on unresolved rows the same counts now fail it.
 
 The named tests were checked for cheaper kills. On the switched copy of
-the default build at ``-O1``, the shortest top-level tests
-(``first_frame_layout`` 1 at about 4 to 5 s of processor time on the shared
-machine, ``en_clear`` 1 at 7 to 9 s, ``short_lines`` 5 and ``long_lines`` 6
-at about 12 s and ``short_frames`` 16 at about 37 s) were run, in that
-order, against every top-level row whose test is longer: rows 1, 5, 7, 10,
-14, 15, 17, 19, 21, 22, 24, 27, 29 and 30, each up to the test that the
-table names for it. None of them failed with any of those mutants, so every
-row keeps its test. Rows 6, 8 and 26 already name ``first_frame_layout`` 1
-or ``en_clear`` 1, the proved rows 2, 11 and 23 and the survivor 32 were
-not checked, and neither were the rows of the max build (9 and 37) and
-row 33, whose fault only a write error response reaches.
+the default build at ``-O1``, the shortest top-level tests were run in
+order of their processor time on the shared machine: ``first_frame_layout``
+1 (about 4 to 5 s), ``en_clear`` 1 (7 to 9 s), ``short_lines`` 5 and
+``long_lines`` 6 (about 12 s) and ``short_frames`` 16 (about 37 s). Rows 7,
+14, 19, 21, 24, 29 and 30 (named test ``short_lines`` 5) ran the first two,
+row 17 (``long_lines`` 6) the first three, rows 5 and 15 the first three,
+and rows 1, 10, 22 and 27 all five. None of them failed with any of those
+mutants, so every row keeps its test. Rows 6, 8 and 26 already name
+``first_frame_layout`` 1 or ``en_clear`` 1. The proved rows 2, 11 and 23,
+the survivor 32, the rows of the max build (9 and 37) and row 33, whose
+fault only a write error response reaches, were not checked.
 
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
