@@ -536,7 +536,52 @@ machine the default parameters took 395 s of processor time to build at
 in 55.8 s against 43.8 s. The raster build stays at ``-O2``, because its
 runs would lose about as much as its build would save.
 
-The 2-core time of this tree is given below once measured.
+The largest costs of ``make ci`` are builds. On the shared machine
+(cores 2 to 7 at a load average of 25 to 35), with ``pan`` 32 at 71.1 s of
+processor time, the instrumented default testbench took 839 s to build
+(11.8 times ``pan`` 32), the raster build 886 s, and ``elab`` 122 s on
+each of its seven builds, 59% of it in Yosys's ``check``. The 256-line
+raster runs took 94 to 116 s each (``write_stall`` about 40 s), and
+``back_to_back`` 401 288 s. The formal tasks, run three at a time on the
+same cores, took the wall-clock times below (processor time as SymbiYosys
+reports it in brackets). Their depths and engines are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Time (s)
+   * - ``tsh_axi_arb.sby`` prove, cover, bmc
+     - 81 (10), 17 (2), 85 (11)
+   * - ``tsh_stats.sby`` prove, cover
+     - 38 (5), 59 (9)
+   * - ``tsh_filter_lane.sby`` prove
+     - 166 (36)
+   * - ``tsh_axi_wr_arb.sby`` prove, cover
+     - 334 (45), 8 (1)
+   * - ``tsh_raster_out.sby`` prove, cover
+     - 636 (84), 19 (3)
+   * - ``tsh_linebuf.sby`` prove, cover
+     - not finished after 1,200, 130 (19)
+   * - ``tsh_cache_tags.sby`` prove_chroma, prove_luma, cover
+     - 29 (4), 195 (27), 24 (4)
+   * - ``tsh_cache_tags.sby`` prove_cache, cover_cache
+     - 217 (38), 452 (92)
+   * - ``tsh_cache_mshr.sby`` prove, cover
+     - not finished after 420 and 120
+
+On a clean clone of this tree, pinned to cores 0 and 1 (``taskset -c 0,1``)
+with an empty HOME and the other six cores loaded as above, ``.ci/run`` was
+started at 05:45. By 06:33, when the
+last figures went into this document, it had not finished and ``make ci``
+had printed no totals. ``make mutants`` had finished in 2,613 s of
+processor time (user and system), with every row matching the table and
+the target failing, as intended, on three rows neither killed nor proved.
+The default testbench build had taken 1,598 s of wall time and the raster
+build 794 s, both sharing the two cores with the mutant builds, and the
+min and max builds were running, so ``test-top``, ``pan`` 32, ``formal``,
+the cache tests and ``elab`` had not started. The run's total, its ratio
+to ``pan`` 32 and the 2-core wall time are therefore not known.
 
 Coverage
 --------

@@ -166,7 +166,8 @@ runs the same sequences on 256 active lines.
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32) of 38, so three rows are unresolved and the target fails (see the known issues) | `make mutants` |
-| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
+| Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 175 times from the parts measured (see the known issues) | `make ci` |
+| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:33, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top`, which synthesizes the whole design with the unit
@@ -387,11 +388,21 @@ run in every `make test` and are reported as failures without failing it.
   wrappers (`dv/coverage/exclusions.list`). Coverage instrumentation makes
   a run about three times slower, which is why the 1080p480 runs and the
   known failures use the raster build.
-- The 2-core time of `.ci/run` (60.1 minutes) was measured on the tree
-  before the cache proofs, the correlation hold-off, the returned mutants
-  and the back-to-back tests, with the other six cores loaded. The released
-  tree takes 8,649 s of processor time against 7,101 s for that tree, so a
-  2-core run of it needs at least about 72 minutes. It was not timed.
+- `make ci` has not been shown to pass its check of at most 100 times the
+  processor time of `pan` seed 32, and the figures measured so far put it
+  near 175 times. On the shared machine, with `pan` 32 at 71.1 s, the
+  instrumented default and the raster testbench builds took 839 s and
+  886 s (11.8 and 12.5 times `pan` 32), `elab` 122 s on each of its seven
+  builds, and the 1080p480 raster runs of `make test` about 1,800 s in
+  all. In the 2-core run below, `make mutants` took 2,613 s, of which
+  `wide_objects` 302 on the max build takes about 530 s for its run
+  without a mutant and with mutants 9 and 37. The builds, `elab` and
+  `lint` stay on every build. The instrumented runs of the default build
+  are the next candidates, because many of them may add nothing to the
+  coverage merge and could run on the raster build, but that was not
+  measured. No processor time is left for the tests being added.
+- The 2-core run of `.ci/run` on this tree was started at 05:45 and had
+  not finished by 06:33, when `make mutants` had finished in 2,613 s of processor time and the testbench builds were still running (see the Verification plan, section CI time).
 
 ### Weaknesses found and left
 
