@@ -389,12 +389,11 @@ run in every `make test` and are reported as failures without failing it.
   a run about three times slower, which is why the 1080p480 runs and the
   known failures use the raster build.
 - `make ci` has not been shown to pass its check of at most 100 times the
-  processor time of `pan` seed 32, and the figures measured so far put it
-  near 175 times. On the shared machine, with `pan` 32 at 71.1 s, the
+  processor time of `pan` seed 32, and an estimate from the parts measured
+  so far puts it near 175 times. On the shared machine, with `pan` 32 at 71.1 s, the
   instrumented default and the raster testbench builds took 839 s and
   886 s (11.8 and 12.5 times `pan` 32), `elab` 122 s on each of its seven
-  builds, and the 1080p480 raster runs of `make test` about 1,800 s in
-  all. In the 2-core run below, `make mutants` took 2,613 s, of which
+  builds, and the thirteen shortened raster runs 1,363 s in all. In the 2-core run below, `make mutants` took 2,613 s, of which
   `wide_objects` 302 on the max build takes about 530 s for its run
   without a mutant and with mutants 9 and 37. The builds, `elab` and
   `lint` stay on every build. The instrumented runs of the default build
