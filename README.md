@@ -166,7 +166,7 @@ runs the same sequences on 256 active lines.
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32) of 38, so three rows are unresolved and the target fails (see the known issues) | `make mutants` |
-| Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 175 times from the parts measured (see the known issues) | `make ci` |
+| Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 180 to 200 times from the parts measured (see the known issues) | `make ci` |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:33, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
@@ -390,7 +390,7 @@ run in every `make test` and are reported as failures without failing it.
   known failures use the raster build.
 - `make ci` has not been shown to pass its check of at most 100 times the
   processor time of `pan` seed 32, and an estimate from the parts measured
-  so far puts it near 175 times. On the shared machine, with `pan` 32 at 71.1 s, the
+  so far puts it at about 180 to 200 times. On the shared machine, with `pan` 32 at 71.1 s, the
   instrumented default and the raster testbench builds took 839 s and
   886 s (11.8 and 12.5 times `pan` 32), `elab` 122 s on each of its seven
   builds, and the thirteen shortened raster runs 1,363 s in all. In the 2-core run below, `make mutants` took 2,613 s, of which
