@@ -500,14 +500,16 @@ machine, and the 1,080-line figures when those lines were part of
        746 in all, the input held off for about 9,375 clocks a frame from
        frame 10, ERROR reads PEAK_LATE alone
 
-The reference traffic changes by less than 0.02 frame sizes. The FFT
+The reference traffic is lower on 256 lines on every pan but (−16, +24),
+by at most 0.056 frame sizes, and 0.015 higher on that one. The FFT
 engine's share rises, because its windows need the same clocks each and
 a 256-line frame has no lines below its last window row, where a 1080-line
 frame has 56, so the shorter run checks the engine's rate more tightly.
 Reads in flight fall, because the 45 blank lines, in which no block is
 searched, are a larger part of the frame. The write stall of ``write_stall``
 begins three lines into a window row at both sizes (line 131 of 256, line
-515 of 1,080).
+515 of 1,080). The 256-line runs of ``fft_busy`` 63 and ``pan_reads`` 403
+on the min build have not been run yet.
 
 These runs moved to ``make test-long`` and are not run in CI:
 
