@@ -564,24 +564,24 @@ reports it in brackets). Their depths and engines are unchanged.
    * - ``tsh_raster_out.sby`` prove, cover
      - 636 (84), 19 (3)
    * - ``tsh_linebuf.sby`` prove, cover
-     - not finished after 1,200, 130 (19)
+     - not finished after 1,560, 130 (19)
    * - ``tsh_cache_tags.sby`` prove_chroma, prove_luma, cover
      - 29 (4), 195 (27), 24 (4)
    * - ``tsh_cache_tags.sby`` prove_cache, cover_cache
      - 217 (38), 452 (92)
    * - ``tsh_cache_mshr.sby`` prove, cover
-     - not finished after 420 and 120
+     - 805 (174), 166 (33)
 
 On a clean clone of this tree, pinned to cores 0 and 1 (``taskset -c 0,1``)
 with an empty HOME and the other six cores loaded as above, ``.ci/run`` was
-started at 05:45. By 06:33, when the
+started at 05:45. By 06:34, when the
 last figures went into this document, it had not finished and ``make ci``
 had printed no totals. ``make mutants`` had finished in 2,613 s of
 processor time (user and system), with every row matching the table and
 the target failing, as intended, on three rows neither killed nor proved.
 The default testbench build had taken 1,598 s of wall time and the raster
-build 794 s, both sharing the two cores with the mutant builds, and the
-min and max builds were running, so ``test-top``, ``pan`` 32, ``formal``,
+build 794 s, both sharing the two cores with the mutant builds, the min
+build had finished and the max build was running, so ``test-top``, ``pan`` 32, ``formal``,
 the cache tests and ``elab`` had not started. The run's total, its ratio
 to ``pan`` 32 and the 2-core wall time are therefore not known.
 

@@ -167,7 +167,7 @@ runs the same sequences on 256 active lines.
 | Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32) of 38, so three rows are unresolved and the target fails (see the known issues) | `make mutants` |
 | Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 180 to 200 times from the parts measured (see the known issues) | `make ci` |
-| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:33, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
+| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:34, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top`, which synthesizes the whole design with the unit
@@ -401,7 +401,7 @@ run in every `make test` and are reported as failures without failing it.
   coverage merge and could run on the raster build, but that was not
   measured. No processor time is left for the tests being added.
 - The 2-core run of `.ci/run` on this tree was started at 05:45 and had
-  not finished by 06:33, when `make mutants` had finished in 2,613 s of processor time and the testbench builds were still running (see the Verification plan, section CI time).
+  not finished by 06:34, when `make mutants` had finished in 2,613 s of processor time and the testbench builds were still running (see the Verification plan, section CI time).
 
 ### Weaknesses found and left
 
