@@ -413,6 +413,19 @@ build with ``+MUTANT=32`` fails ``truncated_long`` 7 sooner, after 29.5 us
 of simulated time against 51.6 us, so the table names that test. The other
 rows were not run again for it.
 
+The named tests were checked for cheaper kills. On the switched copy of
+the default build at ``-O1``, the shortest top-level tests were run in
+order of their processor time on the shared machine: ``first_frame_layout``
+1 (about 4 to 5 s), ``en_clear`` 1 (7 to 9 s), ``short_lines`` 5 and
+``long_lines`` 6 (about 12 s) and ``short_frames`` 16 (about 37 s). Rows 7,
+14, 19, 21, 24, 29 and 30 (named test ``short_lines`` 5) ran the first two,
+row 17 (``long_lines`` 6) the first three, rows 5 and 15 the first three,
+and rows 1, 10, 22 and 27 all five. None of them failed with any of those
+mutants, so every row keeps its test. Rows 6, 8 and 26 already name
+``first_frame_layout`` 1 or ``en_clear`` 1. The proved rows 2, 11 and 23,
+row 32, the rows of the max build (9 and 37) and row 33, whose
+fault only a write error response reaches, were not checked.
+
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
 reset of the beat counter of a second vector record burst) is reached only
