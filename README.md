@@ -147,7 +147,7 @@ default parameters without coverage instrumentation.
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB, missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, and by (7.5, -3.5) on 512 x 256 | at least 6 dB | 7.12 dB on the integer pan. Missed on the half-pel pans with 4.90, 4.36, 5.59 and 4.62 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74) |
 | The same on a second band-limited texture panned by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) pixels a frame on 256 x 128 | at least 6 dB | 6.27 dB on (-1, 2.5). Missed on the other two with 5.20 and 4.80 dB (see the known issues) | `make test` (test `band_pan`, seeds 80 to 82) |
-| The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.46 and 6.47 dB | `make test` (test `pan_restart`, seed 45) |
+| The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.52 and 6.53 dB | `make test` (test `pan_restart`, seed 45) |
 | Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
