@@ -169,7 +169,7 @@ runs the same sequences on 256 active lines.
 | The same on a half-pel pan of (2.5, 1.5) pixels a frame of the same texture, half-pixel frames made by 2 x 2 averaging | at least 6 dB | 1.92 dB with the half-pel correction (1.55 dB without it), missed (see the known issues) | `make test` (test `filter_pan`, seed 43) |
 | The same on a band-limited texture (luma up to 1/8 of the sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x 256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128 | at least 6 dB | 7.12 dB on the integer pan. With the half-pel correction 4.90, 4.36, 5.59 and 4.62 dB on the half-pel pans, missed, and 5.20, 6.27 and 4.80 dB on the last three, of which only the (-1, 2.5) pan meets the target. Without the correction 2.57, 2.47, 3.14, 2.41, 3.36, 4.55 and 2.54 dB (see the known issues) | `make test` (test `band_pan`, seeds 70 to 74 and 80 to 82) |
 | The same and the vectors within half a pixel, counted apart for a 96 x 64 textured object standing still at the centre of 512 x 256 and for the band-limited background panned by (3.5, 1.5) or (4, 2) pixels a frame | at least 6 dB and 95% in each region | (3.5, 1.5): object 6.99 dB and 100%, background 5.62 dB and 100%. (4, 2): object 5.23 dB and 94.3%, background 6.73 dB and 100%. Both missed (see the known issues). Without the half-pel correction the (3.5, 1.5) background gained 3.13 dB | `make test` (test `tracked_player`, seeds 83 and 84) |
-| The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.46 and 6.47 dB | `make test` (test `pan_restart`, seed 45) |
+| The same, pan with peaks taken after a restart and after a cut | at least 6 dB | 6.52 and 6.53 dB | `make test` (test `pan_restart`, seed 45) |
 | Vectors within half a pixel of the true motion after eight frames | at least 95% | 100% on both `filter_pan` pans and on `band_pan` 70 to 73 and 80 to 82, 99.9% on `band_pan` 74, 99.2% and 98.8% on `pan_restart` | `make test` (tests `filter_pan`, `band_pan`, `pan_restart`) |
 | FFT SQNR against double precision, lowest window of each stimulus class | at least 60 dB | 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8 dB (random), 80.9 dB (full scale), exact (constant); inverse path at least 74.9 dB | `make test` (`test-numpy`) |
 | First phase-correlation peak against double precision on clean integer and sub-pixel shifts | within half a pel | within 0.5 half pel on every clear peak | `make test` (`test-numpy`) |
@@ -180,16 +180,10 @@ runs the same sequences on 256 active lines.
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,054.5 ps over 43 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag (`u_cache/u_luma_port/u_wait.errored`), no negative path. The worst path between two units, from the cache's luma tags (`u_cache/u_luma_tags/decide_base`) to the matcher's prefetch queue, has +1,114.3 ps. Mapped with the ABC speed script, on main at 87e3039 | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
-<<<<<<< HEAD
 | Layout of every unit, whole below 50,000 cells, at the min build or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack on an earlier tree. The ingress reached global routing on main at 87e3039 with no negative slack at either corner, and the other units are not routed (see the layout table below and the known issues) | `make pnr` |
 | Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 33 killed, 3 proved equivalent and 2 waived of 38. Row 32 was run alone after the ingress checker's window-event check, the other rows before it | `make mutants` (`dv/mutants/run_mutants.sh 32` for row 32) |
-| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 8 cores: 20.8 minutes (1,250 s, 8,649 s of processor time). 2 cores (`taskset -c 0,1`): 60.1 minutes (3,603 s) on the tree before the cache proofs, the correlation hold-off, the returned mutants and the back-to-back tests, with the other six cores loaded (see the Verification plan, section CI time) | `.ci/run` |
-=======
-| Layout of the units below 60,000 cells as their own tops, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack. The other units are not routed (see the layout table below and the known issues) | `make pnr` |
-| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 32 killed, 3 proved equivalent, 2 waived and 1 survived (mutant 32) of 38, so three rows are unresolved and the target fails (see the known issues) | `make mutants` |
 | Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 180 to 200 times from the parts measured (see the known issues) | `make ci` |
 | `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:34, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
->>>>>>> wt-ci
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top` on main at 87e3039, which synthesizes the whole
