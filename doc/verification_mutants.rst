@@ -402,10 +402,12 @@ run of rows 1 to 35 took 37 minutes under a heavier load. Every named test
 passed without a mutant, the three proofs closed and every result matched
 the table, at that run with mutant 32 listed as survived. Row 32 was then
 run alone (``dv/mutants/run_mutants.sh 32``) against ``short_frames`` 16
-with the window-event check of the ingress checker and is killed. The same
-build with ``+MUTANT=32`` fails ``truncated_long`` 7 sooner, after 29.5 us
-of simulated time against 51.6 us, so the table names that test. The other
-rows were not run again for it.
+with the window-event check of the ingress checker and is killed, both on
+the RTL of that check and on the RTL after the later rewrite of the
+hold-off counters, names and comments. The same builds with
+``+MUTANT=32`` fail ``truncated_long`` 7 sooner, after 29.5 us of simulated
+time against 51.6 us, and without it pass that test, so the table names
+it. The other rows were not run again for it.
 
 Four mutants of the draw by unit shares passed every test that existed when
 they were drawn and are killed by checks written for them. Mutant 9 (the
