@@ -403,8 +403,9 @@ passed without a mutant, the three proofs closed and every result matched
 the table, at that run with mutant 32 listed as survived. Row 32 was then
 run alone (``dv/mutants/run_mutants.sh 32``) against ``short_frames`` 16
 with the window-event check of the ingress checker and is killed, both on
-the RTL of that check and on the RTL after the later rewrite of the
-hold-off counters, names and comments. The same builds with
+the RTL of that check and on the RTL after the later rewrites of the
+hold-off counters, the block job type, the functions, the names and the
+comments. The same builds with
 ``+MUTANT=32`` fail ``truncated_long`` 7 sooner, after 29.5 us of simulated
 time against 51.6 us, and without it pass that test, so the table names
 it. The other rows were not run again for it.
