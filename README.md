@@ -312,8 +312,12 @@ run in every `make test` and are reported as failures without failing it.
   whole tile, but few more than one, because adjacent tile columns of a
   region are allocated in different lookup steps, and a run of lower and
   upper halves of two tile rows is not contiguous in the page layout. A
-  page order with the lower halves after the upper halves was not
-  evaluated.
+  third attempt, a page order with the upper halves of a page's tiles
+  before their lower halves, a run builder with four open reads per group
+  and read-ahead to the right of a missed line, reached 58.7 clocks per
+  block, because under full load a set rarely has the invalid or dead way
+  that read-ahead may take, and its reads carried 1.21 lines. It was not
+  run at the top level and is not in the design.
 - The stepped lookup removes the all-set compare, but it made the cache
   larger after mapping: 50,366.7 um^2, 419,317 cells and 35,812 flip-flops
   against 46,619.4 um^2, 381,570 cells and 35,832 flip-flops before, with
@@ -342,11 +346,6 @@ run in every `make test` and are reported as failures without failing it.
   line of 96 bytes does not divide 64 KiB, the set counts are powers of two
   for the class banks, and the 32,384 bits left in the SRAM budget are less
   than the 32,768 of the missing 4 KiB.
-
-- `make mutants` fails, and with it `make ci`, because three rows of the
-  mutant table are neither killed nor proved, and the target allows at
-  most two such rows: rows 3 and 34 are waived and row 32 survives (see
-  the weaknesses below).
 
 ### Not yet built or not yet measured
 
