@@ -620,18 +620,38 @@ reports it in brackets). Their depths and engines are unchanged.
    * - ``tsh_cache_mshr.sby`` prove, cover
      - 805 (174), 166 (33)
 
-On a clean clone of this tree, pinned to cores 0 and 1 (``taskset -c 0,1``)
-with an empty HOME and the other six cores loaded as above, ``.ci/run`` was
-started at 05:45. By 06:34, when the
-last figures went into this document, it had not finished and ``make ci``
-had printed no totals. ``make mutants`` had finished in 2,613 s of
-processor time (user and system), with every row matching the table and
-the target failing, as intended, on three rows neither killed nor proved.
-The default testbench build had taken 1,598 s of wall time and the raster
-build 794 s, both sharing the two cores with the mutant builds, the min
-build had finished and the max build was running, so ``test-top``, ``pan`` 32, ``formal``,
-the cache tests and ``elab`` had not started. The run's total, its ratio
-to ``pan`` 32 and the 2-core wall time are therefore not known.
+On a clean clone of the released tree with an empty HOME, pinned to six
+cores (``taskset -c 0-5``) while a layout and two syntheses ran on the other
+two, ``.ci/run`` passed in 41.0 minutes. ``make ci`` took 13,427.3 s of
+processor time, 213.8 times the 62.8 s of ``pan`` 32 in the same run, so
+it misses its target of 100. The parts took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Processor time (s)
+   * - testbench builds
+     - 2,588.7
+   * - ``test-top``
+     - 5,609.8
+   * - ``mutants``
+     - 2,397.2
+   * - ``formal``
+     - 974.4
+   * - ``elab``
+     - 891.9
+   * - cache testbench builds and tests
+     - 669.5
+   * - ``test-ram``, ``lint``, ``test-numpy``, the FFT testbench, ``test-model`` and ``coverage``
+     - 295.6
+
+At that processor time a run on two cores cannot take less than about 112
+minutes, against under 100. A 2-core run of the released tree was not
+timed. An earlier 2-core run of the tree before the half-pel correction
+and the ingress checker, with the other six cores at a load average of 25
+to 35, had finished ``make mutants`` in 2,613 s of processor time and the
+testbench builds after about 50 minutes, and was not run to its end.
 
 Coverage
 --------

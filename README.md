@@ -176,14 +176,14 @@ runs the same sequences on 256 active lines.
 | FFT engine busy share at the 1080p480 raster (30 windows a frame of 1920 x 256, 120 of 1920 x 1080) | fits the frame time | 85.1% of the 157,630-clock frame of 256 lines, 4,473 clocks per window, and 80.5% of the 666,667-clock frame of 1,080 lines, about 129,700 clocks to spare, 4,475 clocks per window at most on average | `make test` (test `fft_busy`, seed 61, 256 lines) and `make test-long` (1,080 lines) |
 | FFT engine busy share at 2160p120 (480 windows a frame, 4096-pixel build) | fits the frame time | 79.9% of the 2,666,667-clock frame, about 536,610 clocks to spare, 4,438 clocks per window. Not run again on the current RTL | `make test-long` (test `fft_busy`, seed 62) |
 | Longest memory write stall absorbed at the 1080p480 raster without holding off the input | stated by the specification | 4,480 and 4,520 clocks pass, from line 131 of 256 lines (at 4,480 at most 69 of 128 decimated luma beats queued and the line buffer at most 18 of 20 slots) and from line 515 of 1,080. The longest has not been measured again | `make test` (tests `write_stall`, seeds 60 and 61, 256 lines) and `make test-long` (1,080 lines) |
-| Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,007 line points and 97.2% of 1,986 branch points, every unit at 91.7% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | 98.7% of 1,054 line points and 97.2% of 1,994 branch points, every unit at 91.6% or more. 63 of 68 cover points hit (see the known issues) | `make coverage` |
 | SRAM macro capacity | at most 1,835,008 bits (1.75 x 2^20) | 1,802,624 bits in 285 macros | `make synth-top` |
 | Worst setup slack of the whole design at the slow corner, before placement, 320 MHz, data pins only | at least 0 | +1,054.5 ps over 43 logic levels, from the cache's frame width register (`u_cache/width`) to the luma port's error flag (`u_cache/u_luma_port/u_wait.errored`), no negative path. The worst path between two units, from the cache's luma tags (`u_cache/u_luma_tags/decide_base`) to the matcher's prefetch queue, has +1,114.3 ps. Mapped with the ABC speed script, on main at 87e3039 | `make synth-top` |
 | Layout of the whole design, 320 MHz, WC and BC corners | no negative setup or hold slack at either corner | floorplan only, not placed. Without wires and with only the drivers of overloaded nets sized, setup +1,266.8 ps (WC) and +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in all, see the known issues), core 596,835.0 um^2 at 40.5% utilization, 285 macros | `make pnr-top` |
 | Layout of every unit, whole below 50,000 cells, at the min build or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners | routed, no DRC, no negative setup or hold slack | the statistics unit and the AXI arbiter routed to the end with 0 DRC and no negative slack on an earlier tree. The ingress reached global routing on main at 87e3039 with no negative slack at either corner, and the other units are not routed (see the layout table below and the known issues) | `make pnr` |
-| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 33 killed, 3 proved equivalent and 2 waived of 38. Row 32 was run alone after the ingress checker's window-event check, the other rows before it | `make mutants` (`dv/mutants/run_mutants.sh 32` for row 32) |
-| Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times, the check of `make ci` | not measured in full, about 180 to 200 times from the parts measured (see the known issues) | `make ci` |
-| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 2 cores (`taskset -c 0,1`), started at 05:45 on this tree: not finished by 06:34, with `make mutants` done (2,613 s of processor time) and the testbench builds running, so no total and no `pan` seed 32 time (see the Verification plan, section CI time). 8 cores: not run on this tree | `.ci/run` |
+| Test mutants of `dv/mutants/mutants.tsv` killed or proved equivalent | every mutant, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived and 0 not run of 38 | `make mutants` |
+| Processor time of `make ci` against `pan` seed 32 of the same run | at most 100 times | 213.8 times, missed: 13,427.3 s against 62.8 s for `pan` 32, of which the testbench builds 2,588.7 s, `test-top` 5,609.8 s, `mutants` 2,397.2 s, `formal` 974.4 s and `elab` 891.9 s (see the known issues) | `make ci` |
+| `.ci/run` on a clean clone, empty HOME | at most 35 minutes on 8 cores, and under 100 minutes on 2 | 6 cores (`taskset -c 0-5`): passed in 41.0 minutes, with a layout and two syntheses running on the other two cores. 2 cores: not timed, and at 13,427 s of processor time it cannot take less than about 112 minutes, missed (see the known issues) | `.ci/run` |
 
 Standard-cell area per unit at the slow corner, before placement, from one
 run of `make synth-top` on main at 87e3039, which synthesizes the whole
@@ -433,25 +433,27 @@ run in every `make test` and are reported as failures without failing it.
 - Coverage leaves out eight functions whose arms end in `return`, which
   Verilator 5.052 does not count (seven of the reference tile cache and
   `divide_step` of the recursive filter), and four constant functions of
-  the RAM wrappers (`dv/coverage/exclusions.list`). The coverage figures
-  above were measured with 23 such functions left out and have not been
-  measured again. Coverage instrumentation makes
+  the RAM wrappers (`dv/coverage/exclusions.list`). Coverage instrumentation makes
   a run about three times slower, which is why the 1080p480 runs and the
   known failures use the raster build.
-- `make ci` has not been shown to pass its check of at most 100 times the
-  processor time of `pan` seed 32, and an estimate from the parts measured
-  so far puts it at about 180 to 200 times. On the shared machine, with `pan` 32 at 71.1 s, the
-  instrumented default and the raster testbench builds took 839 s and
-  886 s (11.8 and 12.5 times `pan` 32), `elab` 122 s on each of its seven
-  builds, and the thirteen shortened raster runs 1,363 s in all. In the 2-core run below, `make mutants` took 2,613 s, of which
-  `wide_objects` 302 on the max build takes about 530 s for its run
-  without a mutant and with mutants 9 and 37. The builds, `elab` and
-  `lint` stay on every build. The instrumented runs of the default build
-  are the next candidates, because many of them may add nothing to the
-  coverage merge and could run on the raster build, but that was not
-  measured. No processor time is left for the tests being added.
-- The 2-core run of `.ci/run` on this tree was started at 05:45 and had
-  not finished by 06:34, when `make mutants` had finished in 2,613 s of processor time and the testbench builds were still running (see the Verification plan, section CI time).
+- The processor time of `make ci` is 213.8 times that of `pan` seed 32 in
+  the same run (13,427.3 s against 62.8 s, `.ci/run` on six cores of a
+  machine that ran a layout and two syntheses on its other two), against
+  at most 100. `make ci` prints the figures and reports the ratio as missed
+  without failing. The testbench builds took 2,588.7 s, `test-top`
+  5,609.8 s, `mutants` 2,397.2 s (about 530 s of it `wide_objects` 302 on
+  the max build), `formal` 974.4 s and `elab` 891.9 s on its seven builds.
+  The instrumented runs of the default build are the next candidates,
+  because many of them may add nothing to the coverage merge and could run
+  on the raster build, but that was not measured.
+- For the same reason `.ci/run` on two cores cannot take less than about
+  112 minutes, against under 100, and close to the 120 minutes that CI
+  allows. A 2-core run of the final tree was not timed.
+- The range-limit objects (`traffic` 59) run in `make test-long` only, so
+  in `make test` the hold-off target between 2 and 2.5 frame sizes is
+  checked on the multi-object sequence of `traffic` 54 (1.38 frame sizes)
+  only. A 256-line frame holds too few of its objects to reach 2 frame
+  sizes.
 
 ### Weaknesses found and left
 
