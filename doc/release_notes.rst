@@ -1,0 +1,1271 @@
+Release notes
+=============
+
+This release of Topshell-TNR contains every unit of the microarchitecture,
+built and wired into ``tsh_top``. The block filters 12-bit 4:2:2 YCbCr video
+at four pixels per clock on one 320 MHz clock. It takes its motion vectors
+from phase-plane correlation of decimated luma and keeps its reference frame
+in DDR as 16 x 8 tiles. The known issues at the end of this chapter list
+what is not yet complete, every target that is missed or not measured, and
+every test that still fails.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Function in this release
+   * - Ingress
+     - ``tsh_ingress``
+     - Checks the video input against the programmed format. Short lines
+       are padded and long lines cut. A short frame is ended after its last
+       line and the next frame is accepted at once, and a long frame is cut
+       at the programmed height. The luma is decimated by 4 and written to
+       the DEC slot of the frame.
+   * - Pixel line buffer
+     - ``tsh_linebuf``
+     - Holds 20, 40 or 80 lines by frame width in 20 single-port SRAM
+       banks, written and read at four pixels per clock. Backpressure from
+       the output reaches the input and no pixel is lost.
+   * - Candidate matcher and SAD search engine
+     - ``tsh_matcher``, ``tsh_search``
+     - Searches every 16 x 8 block over up to eight candidates, then runs a
+       four-point integer refinement and two half-pel steps, with a
+       smoothness penalty to the median of the vectors above. The
+       candidates are the zero vector where the window admits the static
+       fallback or has only a weak first peak, the previous frame's vector
+       once two searched frames precede, the window's phase-correlation
+       peaks and the best peaks of the nearest windows. Two blocks are
+       searched interleaved, 64 absolute differences per clock.
+   * - Reference tile cache
+     - ``tsh_cache``
+     - Holds 640 half-tile lines in SRAM macros (``CACHE_KB`` 64, 60 KiB of
+       line data). Region lookups are walked a few sets per class bank a
+       clock, and repeated lines of a block are dropped. The read ports
+       probe only the sets of their lines, pins are kept as block numbers
+       and victims are chosen by position. A read covers a run of up to
+       eight lines that are contiguous in DDR (24 beats) with one MSHR per
+       read. A fill buffer writes into idle banks, a per-frame table keeps
+       the errored lines, and all lines are invalidated at each buffer
+       rotation.
+   * - MC fetch
+     - ``tsh_mcfetch``
+     - Forms the motion-compensated prediction with bilinear half-pel luma
+       and quarter-sample chroma, clamping at the frame edges, and blends
+       two-pixel seams from the vectors of the neighbours above and on the
+       left. It also forms the zero-vector prediction of the
+       static-background fallback.
+   * - Recursive filter
+     - ``tsh_filter``
+     - Computes out = mc + k(cur - mc), with k from the 3x3-smoothed error
+       normalized by the noise table, K_MIN, K_MAX, the block confidence
+       and the chroma gain, so that every output is a convex combination of
+       cur and mc. In blocks with a half-pel vector the luma prediction is
+       first moved towards cur by the smoothed signed error, cored by half
+       of sigma.
+   * - FFT engine
+     - ``tsh_fft``
+     - One radix-2\ :sup:`2` single-delay-feedback core with a 32 x 32
+       transpose buffer, raised-cosine window and block floating point,
+       shared by the forward and inverse transforms of every 32 x 32
+       window of decimated luma.
+   * - Correlation and peak unit
+     - ``tsh_corr``
+     - Normalizes the window spectra by a table-seeded reciprocal square
+       root and stores them in DDR, forms the cross-power with the previous
+       frame's spectra, and refines four phase-plane peaks per window by a
+       parabolic fit on a serial divider into a double-buffered peak table.
+   * - Noise and scene statistics
+     - ``tsh_stats``
+     - Counts a temporal-difference histogram of flat, still blocks, where
+       still means a zero-vector SAD within five noise sigmas of the best
+       SAD, and the confidence statistics of the frame, both published
+       atomically per frame. A detected scene cut passes the rest of the
+       cut frame through and restarts the next frame however late in the
+       cut frame the cut is found.
+   * - Writer
+     - ``tsh_writer``
+     - Writes the reference frame to DDR as 16 x 8 luma and chroma tiles of
+       packed 12-bit samples, rotating over three buffers, each read back
+       from the address at which it was written. The decimated luma, the
+       spectra and the vector field have two slots each.
+   * - Control
+     - ``tsh_ctrl``
+     - APB4 register file with every register shadowed and committed at
+       the input start of frame, 40-bit bases entered as pairs, restart
+       rules, sticky error flags and one interrupt line.
+   * - AXI arbiter
+     - ``tsh_axi_arb``
+     - One AXI4 master with an ID pool for reads, pixel-path priority with
+       a bounded wait for the other readers, and in-order writes on one ID.
+
+Tree and builds
+---------------
+
+``rtl/tsh.f`` lists the RTL sources in compile order, and
+``rtl/lint/waivers.vlt`` holds the lint waivers with their reasons. The
+testbench, the C reference model, the unit testbenches, the NumPy checks,
+the formal harnesses, the mutant table, the coverage lists, the Murphi
+models, the gate-level runs and the test lists are placed in ``dv/``.
+``syn/`` contains the synthesis and layout configuration (``syn/config.mk``,
+``syn/constraint.sdc``) and the report scripts, and ``sw/tsh_regs.h`` is the
+register header for software. ``.ci/run`` installs what CI needs and calls
+``make ci``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+   * - ``MAX_LINE_WIDTH``
+     - 640 to 4096
+     - 1920
+   * - ``CACHE_KB``
+     - 16 to 128
+     - 64
+   * - ``MAX_OUTSTANDING_READS``
+     - 8 to 32
+     - 24
+
+The min build has 640 pixels, ``CACHE_KB`` 16 and 8 reads, and the max
+build 4096 pixels, ``CACHE_KB`` 128 and 32 reads. The raster build has the
+default parameters without the coverage instrumentation, which makes a run
+about three times slower, so the 1080p480 runs and the known failures use
+it.
+
+Make targets
+------------
+
+``make ci`` runs ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and
+``mutants``. At the end it prints its own processor time (user and system
+time of every sub-target), the processor and wall time of ``pan`` seed 32 in
+the same run and their ratio. A ratio above 100 is reported as missed,
+because it is a listed known issue, and does not fail the run. ``pan`` 32
+runs first and alone in ``test-top``, and its wall time also sets the
+wall-clock stop of the other top-level tests at 40 times (see the
+Verification plan, section Watchdog).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - In ``make ci``
+     - What it runs
+   * - ``lint``
+     - yes
+     - Verilator ``-Wall`` and slang on the default build and the builds
+       at the edges of every parameter range. Every waiver in
+       ``rtl/lint/waivers.vlt`` has its reason.
+   * - ``elab``
+     - yes
+     - Yosys with read_slang on the same builds, failing on any latch,
+       combinational loop, undriven or multiply driven net.
+   * - ``test``
+     - yes
+     - The C model's self-test (``test-model``), the RAM wrapper and FIFO
+       tests (``test-ram``), the cache unit testbench on three builds
+       (``test-cache``), the FFT unit testbench against the C model
+       (``test-fft``), the NumPy checks of the model's transform and peaks
+       against double precision (``test-numpy``), and the top-level tests
+       against the C model (``test-top``, ``dv/tests/tests.list``). The
+       top-level tests run on the default build instrumented for coverage,
+       the min and max builds, and the raster build, which runs the
+       1080p480 tests.
+   * - ``coverage``
+     - yes
+     - Line and branch coverage of ``rtl/`` and the cover points of
+       ``dv/coverage/cover_points.list``, merged from the ``test-top`` runs
+       of the instrumented default build, with the figures per unit. It
+       fails below 90% of the lines or of the branches of ``rtl/`` (macro
+       simulation models and the functions of
+       ``dv/coverage/exclusions.list`` left out), on a missed cover point
+       that the list does not mark as missed, and on a missing data file
+       or an unparsed line. ``coverage-report`` gives the figures of the
+       last run.
+   * - ``formal``
+     - yes
+     - One make target per SymbiYosys task (``formal-<name>``), so the
+       tasks run in parallel. They prove at small sizes the AXI arbiter's
+       read ID pool and routing at 8 IDs and its write ordering, the line
+       buffer's word ownership, the raster output order, the filter lane's
+       convex output, the statistics queue and the clearing of every cache
+       line at rotation, and, bounded, the cache's MSHR ownership and fill
+       placement, each with its cover run (see the Verification plan,
+       section Formal proofs).
+   * - ``mutants``
+     - yes
+     - The 38 test mutants of ``dv/mutants/mutants.tsv`` (30 drawn by unit
+       shares and the eight returned survivors of the first table), each
+       against its own test in one switched copy of the tree, or in a copy
+       of its own where the line is fixed at elaboration, with the proofs
+       of the proved survivors. It prints the counts of the whole table and
+       fails on a result that differs from the table's outcome, on more
+       than two waived rows, on more than two rows that are neither killed
+       nor proved (waived and survived together) and on a row that could
+       not run.
+   * - ``test-long``
+     - no
+     - Top-level tests too long for ``make ci`` (``dv/tests/long.list``).
+       These are the 1080-line frames of the 1080p480 raster tests, whose
+       CI lines run 256 active lines (``throughput``, ``traffic`` 50 to 53
+       and 55 to 58, ``write_stall``, ``fft_busy`` 61 and 63,
+       ``pan_reads``), the range-limit objects (``traffic`` 59), 30 frames
+       of ``back_to_back`` 401, which CI runs for 12, 1920 x 1080 back to
+       back for 12 and 48 frames (402 and 404) and the 2160p120 engine load
+       (``fft_busy`` 62).
+   * - ``model``
+     - no
+     - The Murphi models of the cache protocol (``model-<name>``) and the
+       cache trace model. It needs the rumur package.
+   * - ``synth``
+     - no
+     - OpenROAD-flow-scripts synthesis of every unit as its own top at the
+       default parameters and 320 MHz, with area, cells, flip-flops, macro
+       bits and the worst setup path at the slow corner per unit.
+       ``synth-unit-<unit>`` runs one unit, ``synth-top`` the whole design,
+       ``synth-top-min`` the whole design at the min build, and
+       ``synth-summary`` prints the table.
+   * - ``synth-cache``
+     - no
+     - Yosys generic synthesis of the cache alone, cells per instance
+       (``dv/unit/cache/cache.mk``).
+   * - ``pnr``
+     - no
+     - The stock OpenROAD flow on ASAP7 with ``syn/config.mk`` and
+       ``syn/constraint.sdc``, at 320 MHz with input and output delays on
+       every port and the WC and BC corners. It runs the units below
+       50,000 cells as their own tops at the default parameters
+       (``PNR_UNITS``, one ``pnr-run-<unit>`` each), to the end of routing
+       or to ``PNR_UNIT_STAGE``. ``pnr-min`` runs the larger units with
+       parameters at the min build (``PNR_MIN_UNITS``).
+       ``syn/pnr_report.tcl`` reads the last stage of each, and the summary
+       gives the stage, setup and hold WNS and TNS at both corners, core
+       area, utilization, macros and router violations. It fails on a
+       missing report, an unparsed line or a unit not closed.
+   * - ``pnr-top``
+     - no
+     - The same flow on the whole design, as far as ``PNR_TOP_STAGE``
+       (global route by default), because at about 1.3 million cells the
+       design cannot be routed in this machine's memory. Its 285 macros are
+       placed in shelves by unit by ``syn/macro_place.tcl``.
+   * - ``gate-x``
+     - no
+     - The netlist of ``synth-top-min`` in Icarus Verilog from X, with the
+       platform's ASAP7 cell models and the macro models of
+       ``rtl/common/macros``, held in reset for 16 clocks with idle peers
+       (``dv/gate``). It fails when a valid or ready of either bus,
+       ``pready`` or ``irq`` is unknown in the 256 clocks after reset, or
+       when an output that the interface specification gives as low after
+       reset is not low.
+   * - ``gate-test``
+     - no
+     - One top-level test (``GATE_TEST``, by default ``pan`` seed 39, four
+       frames of 640 x 128 panned by (7, -1) half pixels) on the same
+       netlist under Verilator, against the model. The testbench is the
+       top-level one with the port checkers of the AXI, stream and APB
+       ports and without the unit checkers, which bind into RTL modules.
+
+The gate-level targets simulate the standard cells from the ASAP7 models
+that OpenROAD-flow-scripts installs in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. These are the unmodified
+Verilog models of the asap7sc7p5t_28 library
+(github.com/The-OpenROAD-Project/asap7sc7p5t_28, folder ``Verilog``) with
+the flow's own ``empty.v`` and ``dff.v``. Icarus reads every ``*RVT*.v``
+file and ``empty.v``. Verilator reads the same files without
+``asap7sc7p5t_SEQ_RVT_TT_220101.v`` and takes the flip-flops from ``dff.v``
+instead, because it does not run the UDP tables of the sequential cells.
+The macros are simulated from ``rtl/common/macros``. No cell model is kept
+in the repository.
+
+Measured results
+----------------
+
+Every figure was measured on the default parameters (1920 pixels,
+``CACHE_KB`` 64, 24 reads) unless its row says otherwise, by the make target
+named in its row. The 1080p480 runs use the raster build. Their 1,080-line
+figures were measured when those lines were part of ``make test``. They now
+run unchanged in ``make test-long`` and were not run again, and
+``make test`` runs the same sequences on 256 active lines. A missed target
+is described under Known issues.
+
+Rate
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Input held off at the 1080p480 raster (2200 x 1125 samples, 480
+       beats per 592.6-clock line), 128-clock read latency, no output
+       backpressure
+     - never, four pixels per clock sustained
+     - On 256 active lines, never in the three frames of the (+4, +2)
+       pan of ``throughput`` and of ``traffic`` 50 to 53 and 55 to 58,
+       and at full size never on the multi-object sequence (``traffic``
+       54). On ``throughput`` the line buffer held at most 16 of 20
+       slots, with 7.53 reads in flight on average and 24 at most
+     - ``make test`` (tests ``throughput`` with ``+PERF`` and
+       ``traffic`` 50 to 58, 256 lines, and 54)
+   * - The same on 1,080 active lines
+     - never, four pixels per clock sustained
+     - never in the three frames of each of these sequences, the (+4,
+       +2) pan of ``throughput``, the (+8, +4), (+8, +5), (+8, +6) and
+       (+8, +7) pans (``traffic`` 50 to 53), the multi-object sequence
+       (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans
+       (55 to 58). Missed on the range-limit objects (``traffic`` 59),
+       held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4
+       (see the known issues). On ``throughput`` the line buffer held at
+       most 16 of 20 slots, with 8.43 reads in flight on average and 24
+       at most
+     - ``make test-long`` (tests ``throughput`` with ``+PERF`` and
+       ``traffic`` 50 to 59)
+   * - Input held off on ten searched frames of the narrowest sustained
+       width, 640 x 256 at the 1080p480 line period and blanking scaled
+       to the frame
+     - never
+     - never, ERROR 0
+     - ``make test`` (test ``narrow``, seed 70)
+   * - Input held off below that width, 128 x 256 and 128 x 128
+     - allowed, no pixel lost, no ERROR bit from the hold-off
+     - 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128
+       PEAK_LATE alone, whose one window row leaves the peaks to their
+       own timing. Every beat matched the model
+     - ``make test`` (test ``narrow``, seeds 71 and 79)
+   * - Cache unit testbench, full-load stream of a pan with four moving
+       objects at 128-clock fill latency
+     - 41 clocks per block or less
+     - 52.5 clocks per block, missed (see the known issues). 0.465 fill
+       beats per clock, 2.03 frame sizes, 16.4 luma and 11.2 chroma
+       lookup clocks per block
+     - ``make test-cache`` (test ``full_load``, seed 110)
+   * - FFT engine busy share at the 1080p480 raster (30 windows a frame
+       of 1920 x 256, 120 of 1920 x 1080)
+     - fits the frame time
+     - 85.1% of the 157,630-clock frame of 256 lines, 4,473 clocks per
+       window, and 80.5% of the 666,667-clock frame of 1,080 lines,
+       about 129,700 clocks to spare, 4,475 clocks per window at most on
+       average
+     - ``make test`` (test ``fft_busy``, seed 61, 256 lines) and
+       ``make test-long`` (1,080 lines)
+   * - FFT engine busy share at 2160p120 (480 windows a frame,
+       4096-pixel build)
+     - fits the frame time
+     - 79.9% of the 2,666,667-clock frame, about 536,610 clocks to
+       spare, 4,438 clocks per window. Not run again on the current RTL
+     - ``make test-long`` (test ``fft_busy``, seed 62)
+   * - Longest memory write stall absorbed at the 1080p480 raster
+       without holding off the input
+     - stated by the specification
+     - 4,480 and 4,520 clocks pass, from line 131 of 256 lines (at 4,480
+       at most 69 of 128 decimated luma beats queued and the line buffer
+       at most 18 of 20 slots) and from line 515 of 1,080. The longest
+       has not been measured again
+     - ``make test`` (tests ``write_stall``, seeds 60 and 61, 256 lines)
+       and ``make test-long`` (1,080 lines)
+
+Reference read traffic
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Reference read traffic on global pans at the four vertical phases
+       mod 4
+     - at most 1.35 frame sizes
+     - 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8,
+       +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920
+       x 1080
+     - ``make test`` (tests ``traffic``, seeds 50 to 53, 256 lines) and
+       ``make test-long`` (1,080 lines)
+   * - Reference read traffic on vertical and diagonal pans of 24 lines
+     - at most 1.35 frame sizes
+     - 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0,
+       -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232,
+       1.197, 1.208 and 1.283 on 1920 x 1080
+     - ``make test`` (tests ``traffic``, seeds 55 to 58, 256 lines) and
+       ``make test-long`` (1,080 lines)
+   * - Reference read traffic on a multi-object sequence
+     - at most 2.5 frame sizes
+     - 1.383 frame sizes
+     - ``make test`` (test ``traffic``, seed 54)
+   * - Reference read traffic on twelve objects moving by the vector
+       range limits, five frames
+     - at least 2 and at most 2.5 frame sizes
+     - 2.290 frame sizes, 16.51 reads in flight on average and 24 at
+       most
+     - ``make test-long`` (test ``traffic``, seed 59)
+   * - Reference reads of a whole tile plane or more (six beats or more)
+     - reported
+     - On 1920 x 1080, 37.0%, 24.4%, 21.7% and 15.3% of the reads
+       (54.6%, 39.5%, 35.8% and 26.7% of their beats) on ``traffic`` 50
+       to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6%
+       (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the
+       range-limit objects. On 1920 x 256, 36.9% (54.5%) on ``traffic``
+       50 and 15.6% (27.3%) on 53
+     - ``make test-long`` (tests ``traffic``, seeds 50 to 59) and
+       ``make test`` (256 lines)
+
+Filter, vectors and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - PSNR gain after eight frames at sigma 32, 256 x 128 textured pan
+       of (3, 1) pixels a frame
+     - at least 6 dB
+     - 7.07 dB (42.28 dB in, 49.35 dB out)
+     - ``make test`` (test ``filter_pan``, seed 4)
+   * - The same on a half-pel pan of (2.5, 1.5) pixels a frame of the
+       same texture, half-pixel frames made by 2 x 2 averaging
+     - at least 6 dB
+     - 1.92 dB with the half-pel correction (1.55 dB without it), missed
+       (see the known issues)
+     - ``make test`` (test ``filter_pan``, seed 43)
+   * - The same on a band-limited texture (luma up to 1/8 of the
+       sampling rate) panned by (3, 1), (2.5, 1.5), (0.5, 0.5) and
+       (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x
+       256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128
+     - at least 6 dB
+     - 7.12 dB on the integer pan. With the half-pel correction 4.90,
+       4.36, 5.59 and 4.62 dB on the half-pel pans, missed, and 5.20,
+       6.27 and 4.80 dB on the last three, of which only the (-1, 2.5)
+       pan meets the target. Without the correction 2.57, 2.47, 3.14,
+       2.41, 3.36, 4.55 and 2.54 dB (see the known issues)
+     - ``make test`` (test ``band_pan``, seeds 70 to 74 and 80 to 82)
+   * - The same and the vectors within half a pixel, counted apart for a
+       96 x 64 textured object standing still at the centre of 512 x 256
+       and for the band-limited background panned by (3.5, 1.5) or (4,
+       2) pixels a frame
+     - at least 6 dB and 95% in each region
+     - On the (3.5, 1.5) pan the object 6.99 dB and 100%, the background
+       5.62 dB and 100%. On the (4, 2) pan the object 5.23 dB and 94.3%,
+       the background 6.73 dB and 100%. Both missed (see the known
+       issues). Without the half-pel correction the (3.5, 1.5) background
+       gained 3.13 dB
+     - ``make test`` (test ``tracked_player``, seeds 83 and 84)
+   * - The same, pan with peaks taken after a restart and after a cut
+     - at least 6 dB
+     - 6.52 and 6.53 dB
+     - ``make test`` (test ``pan_restart``, seed 45)
+   * - Vectors within half a pixel of the true motion after eight frames
+     - at least 95%
+     - 100% on both ``filter_pan`` pans and on ``band_pan`` 70 to 73 and
+       80 to 82, 99.9% on ``band_pan`` 74, 99.2% and 98.8% on
+       ``pan_restart``
+     - ``make test`` (tests ``filter_pan``, ``band_pan``,
+       ``pan_restart``)
+   * - Noise sigma from the spread of the published histogram, static
+       flat and 25%-contrast textured scenes at sigma 16, 32 and 48
+     - the input sigma within the tolerance of the test (2.57, 3.37 and
+       4.17 codes)
+     - 15.81, 31.57 and 48.02 (flat), 15.70, 31.82 and 47.77 (textured),
+       every block counted, HIST equal to the model
+     - ``make test`` (test ``hist_sigma``, seeds 73 to 78)
+   * - A scene cut, a vector read error in the restarted frame and
+       SLVERR on a reference read in the frame after it
+     - the restarted frame reads no reference, vectors or peaks
+     - 0 bytes read from the errored vector slot, 0 peak requests, 14
+       blocks of the next frame degraded, ERROR shows REF_READ alone
+     - ``make test`` (test ``cut_errors``, seed 72)
+
+Transforms
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - FFT SQNR against double precision, lowest window of each stimulus
+       class
+     - at least 60 dB
+     - 69.4 dB (impulse), 74.2 dB (textured), 77.3 dB (low level), 78.8
+       dB (random), 80.9 dB (full scale), exact (constant). The inverse
+       path reaches at least 74.9 dB
+     - ``make test`` (``test-numpy``)
+   * - First phase-correlation peak against double precision on clean
+       integer and sub-pixel shifts
+     - within half a pel
+     - within 0.5 half pel on every clear peak
+     - ``make test`` (``test-numpy``)
+
+Implementation
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - SRAM macro capacity
+     - at most 1.75 Mbit, read as 1,835,008 bits (1.75 x 2\ :sup:`20`)
+     - 1,802,624 bits in 285 macros
+     - ``make synth-top``
+   * - Worst setup slack of the whole design at the slow corner, before
+       placement, 320 MHz, data pins only
+     - at least 0
+     - +1,054.5 ps over 43 logic levels, from the cache's frame width
+       register (``u_cache/width``) to the luma port's error flag
+       (``u_cache/u_luma_port/u_wait.errored``), no negative path. The
+       worst path between two units, from the cache's luma tags
+       (``u_cache/u_luma_tags/decide_base``) to the matcher's prefetch
+       queue, has +1,114.3 ps. Mapped with the ABC speed script, on main
+       at 87e3039
+     - ``make synth-top``
+   * - Layout of the whole design, 320 MHz, WC and BC corners
+     - no negative setup or hold slack at either corner
+     - floorplan only, not placed. Without wires and with only the
+       drivers of overloaded nets sized, setup +1,266.8 ps (WC) and
+       +1,845.7 ps (BC), hold +47.9 ps (WC) and -1.9 ps (BC, 384.5 ps in
+       all, see the known issues), core 596,835.0 um\ :sup:`2` at 40.5%
+       utilization, 285 macros
+     - ``make pnr-top``
+   * - Layout of every unit, whole below 50,000 cells, at the min build
+       or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners
+     - routed, no DRC, no negative setup or hold slack
+     - the statistics unit and the AXI arbiter routed to the end with 0
+       DRC and no negative slack on an earlier tree. The ingress reached
+       global routing on main at 87e3039 with no negative slack at
+       either corner, and the other units are not routed (see Layout and
+       Known issues)
+     - ``make pnr``
+
+Verification and CI
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Line and branch coverage of ``rtl/``
+     - at least 90% each
+     - 98.7% of 1,054 line points and 97.2% of 1,994 branch points,
+       every unit at 91.6% or more. 63 of 68 cover points hit (see the
+       known issues)
+     - ``make coverage``
+   * - Test mutants of ``dv/mutants/mutants.tsv`` killed or proved
+       equivalent
+     - every mutant, at most two waived
+     - 33 killed, 3 proved equivalent, 2 waived, 0 survived and 0 not
+       run of 38
+     - ``make mutants``
+   * - Processor time of ``make ci`` against ``pan`` seed 32 of the same
+       run
+     - at most 100 times
+     - 213.8 times, missed. 13,427.3 s against 62.8 s for ``pan`` 32, of
+       which the testbench builds 2,588.7 s, ``test-top`` 5,609.8 s,
+       ``mutants`` 2,397.2 s, ``formal`` 974.4 s and ``elab`` 891.9 s
+       (see the known issues)
+     - ``make ci``
+   * - ``.ci/run`` on a clean clone, empty HOME
+     - at most 35 minutes on 8 cores, and under 100 minutes on 2
+     - Passed in 41.0 minutes on 6 cores (``taskset -c 0-5``), with a
+       layout and two syntheses running on the other two cores. Not timed
+       on 2 cores, and at 13,427 s of processor time it cannot take less
+       than about 112 minutes, missed (see the known issues)
+     - ``.ci/run``
+
+Synthesis
+---------
+
+The table gives the standard-cell area per unit at the slow corner, before
+placement, from one run of ``make synth-top`` on main at 87e3039. That run
+synthesizes the whole design with the unit hierarchy kept and maps it with
+the ABC speed script (93 minutes on two cores). The flow flattens a unit
+whose own logic is below its keep size into the top, so the rows of the
+filter, the matcher, the ingress, control, the writer and the arbiter add up
+the rows of their sub-units in the report
+(``syn/summary.py --instances``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area (um\ :sup:`2`)
+     - Cells
+     - Flip-flops
+     - Macros
+     - Macro bits
+   * - tsh_cache
+     - 52,490.2
+     - 443,005
+     - 37,704
+     - 78
+     - 500,352
+   * - tsh_filter
+     - 22,915.3
+     - 164,941
+     - 27,755
+     - 4
+     - 32,768
+   * - tsh_corr
+     - 15,386.8
+     - 118,945
+     - 14,140
+     - 34
+     - 155,648
+   * - tsh_mcfetch
+     - 12,401.5
+     - 91,426
+     - 13,528
+     - 7
+     - 28,672
+   * - tsh_matcher
+     - 10,740.7
+     - 76,814
+     - 13,052
+     - 4
+     - 5,888
+   * - tsh_linebuf
+     - 8,514.7
+     - 85,711
+     - 2,961
+     - 120
+     - 983,040
+   * - tsh_search
+     - 7,180.1
+     - 55,529
+     - 5,561
+     - 0
+     - 0
+   * - tsh_fft
+     - 6,587.4
+     - 52,836
+     - 4,023
+     - 32
+     - 47,104
+   * - tsh_ingress
+     - 4,318.7
+     - 30,649
+     - 5,738
+     - 5
+     - 40,960
+   * - tsh_ctrl
+     - 3,642.1
+     - 26,952
+     - 4,279
+     - 0
+     - 0
+   * - tsh_writer
+     - 3,498.2
+     - 26,343
+     - 4,044
+     - 0
+     - 0
+   * - tsh_stats
+     - 1,689.0
+     - 12,840
+     - 1,733
+     - 1
+     - 8,192
+   * - tsh_axi_arb
+     - 1,215.5
+     - 9,441
+     - 1,375
+     - 0
+     - 0
+   * - top's own logic
+     - 284.7
+     - 1,789
+     - 441
+     - 0
+     - 0
+   * - Total
+     - 150,864.9
+     - 1,197,221
+     - 136,334
+     - 285
+     - 1,802,624
+
+Layout
+------
+
+Every unit is laid out as its own top with ``syn/config.mk`` and
+``syn/constraint.sdc``, at 320 MHz with the WC and BC corners, by
+``make pnr-run-<unit>`` of ``make pnr``. Units below 50,000 cells are run
+whole at the default parameters. The larger units are to be run at the min
+build, and those still past 50,000 cells there by their sub-modules as their
+own tops. The slacks are in ps and are taken at the last stage reached,
+after global routing with its parasitics or from the detailed route. DRC is
+the number of router violations left after detailed routing. The tree is the
+one whose RTL was laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Tree
+     - Stage reached
+     - Setup WNS / TNS WC
+     - Setup WNS / TNS BC
+     - Hold WNS WC / BC
+     - Core (um\ :sup:`2`)
+     - Utilization
+     - DRC
+   * - tsh_ingress
+     - whole, default
+     - main at 87e3039
+     - global route with the pins two tracks apart
+       (``PNR_UNIT_STAGE=grt``). The detailed route with the pins four
+       tracks apart had not finished
+     - +875.7 / 0.0
+     - +1,651.2 / 0.0
+     - +96.4 / 0.0
+     - 14,248.5
+     - 42.5%
+     - not routed yet
+   * - tsh_writer
+     - whole, default
+     - an earlier tree
+     - global route, detailed routing not run. Not yet run on 87e3039
+     - +1,287.2 / 0.0
+     - +1,989.4 / 0.0
+     - +74.0 / +33.0
+     - 23,477.9
+     - 16.5%
+     - not routed
+   * - tsh_ctrl
+     - whole, default
+     - an earlier tree
+     - global route, detailed routing not run. Not yet run on 87e3039
+     - +1,193.0 / 0.0
+     - +1,667.7 / 0.0
+     - +89.4 / +38.4
+     - 8,955.8
+     - 41.7%
+     - not routed
+   * - tsh_stats
+     - whole, default
+     - an earlier tree
+     - routed to the end. Not yet run on 87e3039
+     - +1,184.2 / 0.0
+     - +1,750.9 / 0.0
+     - +63.7 / +11.4
+     - 5,605.7
+     - 36.2%
+     - 0
+   * - tsh_axi_arb
+     - whole, default
+     - an earlier tree
+     - routed to the end. Not yet run on 87e3039
+     - +1,245.5 / 0.0
+     - +1,540.8 / 0.0
+     - +95.9 / +44.7
+     - 8,591.6
+     - 16.7%
+     - 0
+   * - tsh_search
+     - sub-modules (55,529 cells at every size)
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_fft
+     - sub-modules (52,836 cells at every size)
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_linebuf
+     - min build
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_matcher
+     - min build
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_mcfetch
+     - sub-modules (91,426 cells at every size)
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_corr
+     - min build
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_filter
+     - min build
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_cache
+     - min build
+     -
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+
+The core utilization of the writer, the statistics unit and the arbiter is
+lowered because their pins need a wider die perimeter than their cells do.
+The ingress, the writer and control place their pins four tracks apart (see
+Known issues). The search engine, the FFT engine and the MC fetch have no
+parameter of the build, so their size is the same at the min build. The
+search engine's earlier global route (75,478 cells then) ended unfinished in
+detailed routing and is not repeated whole.
+
+
+Known issues
+------------
+
+Each entry is a feature not yet complete, a target not yet met or measured,
+or a weakness found and left, with its reason. The top-level tests that fail
+for these reasons are listed in ``dv/tests/known_failures.list``, so they run
+in every ``make test`` and are reported as failures without failing it.
+
+Targets missed
+~~~~~~~~~~~~~~
+
+* Most half-pel pans miss the 6 dB PSNR gain although every vector is right,
+  because the bilinear half-pel prediction attenuates the texture and the
+  loss builds up in the recursion (``filter_pan`` 43, ``band_pan`` 71 to 74,
+  80 and 82). These are known failures. The band-limited pans (``band_pan``
+  seeds 71 to 74) gain 4.90, 4.36, 5.59 and 4.62 dB, two pans of further
+  textures (``band_pan`` seeds 80 and 82) 5.20 and 4.80 dB, and the pan
+  whose half-pixel frames are 2 x 2 averages of a texture with pixel-scale
+  detail (``filter_pan`` seed 43) 1.92 dB. The third new pan (``band_pan``
+  seed 81) gains 6.27 dB, and the integer pans 7.12 and 7.07 dB.
+
+  The bilinear half-pel prediction that the requirements fix attenuates the
+  texture by less than one sigma a frame (0.85 at 1/8 cycle in both axes),
+  and the attenuated output becomes the next reference. The filter corrects
+  the luma prediction of half-pel blocks by the smoothed signed error, cored
+  by half of sigma (see the interface specification, section Filter).
+  Without the correction the same pans gained 2.57, 2.47, 3.14, 2.41, 3.36,
+  4.55, 2.54 and 1.55 dB. The correction costs a flat, static, noisy picture
+  whose blocks take half-pel vectors about 1.8 dB (10.8 against 12.6 dB in a
+  prototype of the reference model, with no such test in the suite). Coring
+  by a quarter of sigma gave up to 0.4 dB more on the pans and 2.2 dB less
+  on the flat picture. Taking the gain from the error that the correction
+  leaves gave about 0.4 dB more on the pans but let an object moving against
+  the pan smear. With bilinear interpolation a band limit of about 1/16 of
+  the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB. The
+  figures come from the lines of the test list run on the raster build,
+  which has the same parameters. ``pan_restart`` and the half-pel lines of
+  ``pan`` were not run again with the correction.
+
+* The tracked-player sequences miss the gain of the half-pel background
+  (5.62 dB) and the gain and vectors of the static object (5.23 dB, 94.3%),
+  which loses the zero vector (``tracked_player`` 83 and 84). Both are known
+  failures, and each misses a target in one region. On the (3.5, 1.5) pixel
+  pan the background, whose blocks take half-pel vectors, gains 5.62 dB with
+  the half-pel correction (3.13 dB without it) and 100% of its vectors
+  right, while the object gains 6.99 dB with 100%. On the (4, 2) pan the
+  background gains 6.73 dB. Why the object loses the zero vector is given in
+  Weaknesses found and left. The 28 blocks on the object's edge are reported
+  and not judged.
+
+* Frames of 1920 x 256 back to back (``back_to_back`` 401) are held off for
+  about 9,375 clocks a frame from frame 10 and their peaks are late from
+  frame 9, because the correlation runs about one frame behind the input.
+  The frames arrive at one beat a clock, and late peaks are not used. The
+  sequence is a (+8, +4) pan of 30 frames in ``make test-long`` and 12 in
+  ``make test``, and a frame takes about 132,300 clocks. Late windows grow
+  from 3 in frame 2 to all 30 from frame 9 (746 in all, ERROR shows
+  PEAK_LATE alone). The specification allows this for frames of few window
+  rows (see the interface specification, section Sustained rate), but such a
+  sequence is not motion compensated from the peaks. At 1920 x 1080 (seed
+  402 of ``make test-long``) the input is held off for about 10,190 clocks a
+  frame from frame 7 and no window is late, and 48 such frames (seed 404 of
+  ``make test-long``) pass with 442,030 clocks held off in all and no window
+  late.
+
+* The range-limit objects (``traffic`` 59, ``make test-long``) hold the
+  input off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
+  because the read IDs of the default build allow the cache about 2.2 frame
+  sizes and they need 2.29. This is a known failure. The run has 16.51 reads
+  in flight on average at 2.290 frame sizes. The bound that the read IDs set
+  is given in Weaknesses found and left. Every other traffic sequence and
+  the throughput pan keep the input never held off.
+
+* The cache unit testbench's full-load stream takes 52.5 clocks per block
+  against 41 (``make test-cache``, ``full_load``), because its reads carry
+  only 1.53 lines on average. This is after two attempts at the read issue.
+  Luma reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks
+  with three fill lines per MSHR gave 53.5, and the stepped lookup 52.5.
+  Half of the reads carry a whole tile, but few more than one, because
+  adjacent tile columns of a region are allocated in different lookup steps,
+  and a run of lower and upper halves of two tile rows is not contiguous in
+  the page layout. A third attempt reached 58.7 clocks per block. It used a
+  page order with the upper halves of a page's tiles before their lower
+  halves, a run builder with four open reads per group and read-ahead to the
+  right of a missed line. Under full load a set rarely has the invalid or
+  dead way that read-ahead may take, and its reads carried 1.21 lines. It
+  was not run at the top level and is not in the design.
+
+* The stepped lookup made the cache larger after mapping, because its tags
+  stay in flip-flops and the multiplexers of the set reads map to more cells
+  than the all-set compare did. The lookup removes that compare, but every
+  set read is a multiplexer over a class bank. With the ABC area script
+  (``make synth-unit-tsh_cache``) the cache has 50,366.7 um\ :sup:`2`,
+  419,317 cells and 35,812 flip-flops, against 46,619.4 um\ :sup:`2`,
+  381,570 cells and 35,832 flip-flops before. The generic gates fell from
+  317,208 to 302,307 (``make synth-cache``). The worst path improved from
+  +494.6 ps over 50 levels to +993.7 ps over 38 (``pin_luma.x`` through the
+  first lookup step), and the ABC speed script now finishes (about 95
+  minutes, 50,516.9 um\ :sup:`2`, +912.0 ps). In the whole design the cache
+  grew from 46,489.4 to 52,105.9 um\ :sup:`2` and from 35,832 to 37,704
+  flip-flops (``make synth-top``, before and after the stepped lookup and
+  the run reads). The least-area goal of the change is not met.
+
+* On the 640-pixel build a testbench built by hand held the input off for
+  252 clocks in the tenth frame of ``narrow`` 70, because the first block
+  row of a frame leaves only 29 to 282 clocks of line buffer slack. The
+  build has ``MAX_LINE_WIDTH`` 640, ``CACHE_KB`` 64 and 24 reads, and the
+  first block row has a cold cache and the vector fetch in the 20-line
+  layout. The specification gives the 640-pixel rate for the default build
+  only. On the min build (``CACHE_KB`` 16, 8 reads) a 640 x 1080 frame needs
+  117.7 clocks per block and holds the input off for about 487,000 clocks,
+  because the cache stalls the lookups.
+
+* At ``CACHE_KB`` 64 the cache holds 60 KiB against the 64 KiB of the
+  requirements, because a 96-byte half-tile line does not divide 64 KiB and
+  the SRAM budget has no room for the other 4 KiB. It holds 61,440 bytes in
+  512 luma and 128 chroma lines of 96 bytes, and every size holds 960 x
+  ``CACHE_KB`` bytes. The set counts are powers of two for the class banks,
+  and the 32,384 bits left in the SRAM budget are less than the 32,768 of
+  the missing 4 KiB.
+
+Not yet built or not yet measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The whole design has not been placed (``make pnr-top``), because at about
+  1.3 million cells global placement could not end in the time left beside
+  the other layout runs. There is therefore no timing after placement and no
+  clock tree. The floorplan is complete. It has a 774.7 um square die at 40%
+  core utilization, the 285 macros placed by ``syn/macro_place.tcl`` in
+  shelves by unit in the lower 331.5 um of the core, the tap cells and the
+  power grid. The floorplan step alone took 38 minutes and about 6 GB. Three
+  runs were made. In the first the macro placer found no placement for the
+  line buffer's 120 macros (MPL-0040). The second, with the macros placed by
+  the script, stopped in the power grid (PDN-0179) at channels of about 4 um
+  between macros that no M5 strap crossed. The third, with 14.8 um channels,
+  completed the floorplan.
+
+* At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
+  that drive macro pins directly, and the hold repair of the flow has not
+  run on the whole design. The slack is taken with ideal clocks (384.5 ps in
+  all), and the repair runs after clock tree synthesis. The worst path is
+  ``u_stats/u_hist/update_index`` to the write address of its count macro,
+  48 ps against the macro's 50 ps hold time. The flow's own floorplan
+  report, taken before the repair of slew and capacitance limits, gives
+  -153.3 ps of setup slack at the slow corner, where one inverter of the
+  matcher's ``u_above/final_col`` drives the 72 write-mask pins of one
+  macro. The placement steps buffer such nets.
+
+* No unit has been routed to the end on main at 87e3039 (``make pnr``), and
+  only the statistics unit and the AXI arbiter were routed, with 0 DRC and
+  no negative slack, on an earlier tree. The writer and control reached
+  global routing on an earlier tree only. The units past 50,000 cells at the
+  default parameters have not been laid out at the min build or by
+  sub-modules, and the search engine's earlier run (75,478 cells) ended
+  unfinished in detailed routing.
+
+* The ingress's detailed route has not yet finished, so the cause of the
+  violations of its earlier route is not confirmed. The earlier route had
+  7,691 violations after the first iteration and 5,802 at 40% of the second,
+  at 10.9 GB when a memory guard stopped it. Its global route on 87e3039
+  (``make pnr-run-tsh_ingress``) has no overflow on any layer, with 14.5% of
+  the routing resource used and 42.5% core utilization, so neither
+  congestion nor utilization explains it. The pin placer had put 995 of its
+  1,322 pins on the bottom edge of the 121.4 um die at its minimum of two
+  tracks (105 pins in 10 um), the edge on which the macro placer also put
+  three of its five macros. The layout now places the pins four tracks apart
+  (``PLACE_PINS_ARGS`` in ``syn/pnr.mk``), which puts 625, 355, 284 and 58
+  pins on the four edges with at most 53 in 10 um, and the global route
+  again has no overflow (15.6%). Its detailed route with these pins had
+  reached 10% of its first iteration with no violation, at 3.1 GB, when
+  these figures were written. The writer and control take the same pin
+  spacing.
+
+* The synthesized netlist has not yet run in ``make gate-x`` or
+  ``make gate-test``, because the min build's synthesis
+  (``make synth-top-min``) that both take was still running when these
+  figures were written. The testbench variant of ``make gate-test`` was
+  built by Verilator against a port-compatible stub of ``tsh_top`` only. The
+  default netlist is not simulated at the gate level at all (see the
+  Verification plan, section Gate-level simulation).
+
+* The cache's rotation is proved at ``CACHE_KB`` 16 only, and the MSHR, line
+  buffer and raster proofs are bounded (8, 24 and 20 clocks), because
+  induction did not finish in 10 minutes and the raster order grows
+  exponentially harder with depth. The bounds are counted from reset, and
+  induction over their invariants did not finish for the MSHR and line
+  buffer proofs. The rule that a fill completes only a line with a fill in
+  flight, which the tag store proof assumes, is checked in simulation and
+  not proved. Within the bound of the MSHR proof (``tsh_cache_mshr.sby``, 8
+  reads) no line completes and no fill line or MSHR is reused, so
+  completions and reuse are checked only by ``tsh_cache_mshr_chk`` in
+  simulation. The line buffer bound does not reach the reuse of a slot after
+  the 80-line ring wraps, and the only raster frame that leaves whole within
+  its bound is 16 x 2 pixels. The statistics proof was not checked against a
+  fault.
+
+* The cache's pipeline model (``make model-tsh_cache_pipe``) leaves out the
+  sweep, the error table and a second read ID, because it already takes 264
+  s of its 300-s limit. That time was taken on a heavily loaded machine. The
+  reads of the message model hold at most 3 lines of one run, so the 8-line
+  limit, the page end and the two groups' open reads are not covered by it.
+  The fallback path of an oversized footprint is not exercised by any cache
+  unit test.
+
+* Five of the 68 listed cover points are not hit, and each is marked as
+  missed with its reason in ``dv/coverage/cover_points.list``. The last two
+  of the table were hit before the run reads and the new search rules, and
+  the multi-object sequence run on the instrumented build by hand reaches
+  neither.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cover point
+       - Reason it is missed
+     * - ``c_retire_waits_for_response``
+       - No test holds the write channels across the end of a frame.
+     * - ``cover_luma_set_pinned``
+       - No top-level frame pins a whole luma set of the 64 KiB cache,
+         which the cache unit tests reach.
+     * - ``eight_candidates``
+       - No scene gives a block eight candidates more than two half pixels
+         apart.
+     * - ``cover_all_mshrs_busy``
+       - The property names every fill line, 64 at 24 reads, which reads
+         of about 1.5 lines never fill.
+     * - ``cover_rotation_with_fills``
+       - The first block of a searched frame now waits for the reference
+         of the frame before, so no top-level run requests a rotation with
+         a fill outstanding.
+
+* Coverage leaves out eight functions whose arms end in ``return``, which
+  Verilator 5.052 does not count, and four constant functions of the RAM
+  wrappers (``dv/coverage/exclusions.list``). Seven of the eight are in the
+  reference tile cache, and the eighth is ``divide_step`` of the recursive
+  filter. Coverage instrumentation makes a run about three times slower,
+  which is why the 1080p480 runs and the known failures use the raster
+  build.
+
+* The processor time of ``make ci`` is 213.8 times that of ``pan`` seed 32
+  against at most 100, because ``test-top``, the testbench builds and
+  ``mutants`` take most of it. It was 13,427.3 s against 62.8 s in the same
+  run, which was ``.ci/run`` on six cores of a machine that ran a layout and
+  two syntheses on its other two. ``make ci`` prints the figures and reports
+  the ratio as missed without failing. The testbench builds took 2,588.7 s,
+  ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s (about 530 s of it
+  ``wide_objects`` 302 on the max build), ``formal`` 974.4 s and ``elab``
+  891.9 s on its seven builds. The instrumented runs of the default build
+  are the next candidates, because many of them may add nothing to the
+  coverage merge and could run on the raster build, but that was not
+  measured.
+
+* At that processor time ``.ci/run`` on two cores cannot take less than
+  about 112 minutes, against under 100, and close to the 120 minutes that CI
+  allows. A 2-core run of the final tree was not timed.
+
+* The range-limit objects (``traffic`` 59) run in ``make test-long`` only,
+  because a 256-line frame holds too few of them to reach 2 frame sizes.
+  ``make test`` therefore checks the traffic target of 2 to 2.5 frame sizes
+  on the multi-object sequence of ``traffic`` 54 (1.38 frame sizes) only.
+
+Weaknesses found and left
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The SRAM budget of 1.75 Mbit is read as 1.75 x 2\ :sup:`20` bits
+  (1,835,008), the binary megabit of memory sizes. Against 1,750,000 bits
+  the default build's 1,802,624 bits would be 52,624 over.
+
+* A window whose first peak is at or above 8,192 gives its blocks no
+  zero-vector candidate, although the requirements list the zero vector
+  among every block's candidates. A static object inside a strongly panning
+  window then gets only the pan, temporal and neighbour vectors, each
+  refined by at most three half pixels. On the (4, 2) pixel pan of
+  ``tracked_player`` seed 84 the 35 blocks of the object lose the zero
+  vector in the second searched frame, where every window of the object has
+  a first peak of 14,700 to 19,100 and fails the zero test and the frame has
+  no temporal candidates. Three of the four windows never pass the zero
+  test, so their blocks only walk their own vector towards zero by about two
+  half pixels a frame, and two blocks never reach it (94.3% of the object's
+  vectors and 5.23 dB after eight frames, a known failure). On the (3.5,
+  1.5) pan of seed 83 every window passes the zero test and the object keeps
+  its vectors.
+
+* A window whose first peak is below 8,192 admits the zero vector. On a pan
+  across flat content those windows pin the zero-vector band as well, and no
+  traffic test has flat regions, so their cost is not measured.
+
+* The requirements estimate the FFT engine at about 37% for 120 windows a
+  frame at one point per clock. A forward and an inverse 32 x 32 transform
+  take 4,096 points a window at that rate, 73.7% of the 1080p480 frame
+  before any overhead, and the engine measures 80.5% (``fft_busy`` seed 61).
+
+* The first block of a searched frame waits in the matcher's gather stage
+  for the reference of the frame before, because a scene cut in that frame
+  must be known first. With back-to-back frames of a few block rows the wait
+  can hold the input off for longer than before.
+
+* A block counts as still when its zero-vector SAD is within 5 sigma of its
+  best SAD, with sigma from NOISE_LUT, so the histogram depends on a noise
+  table close to the true noise. ``hist_sigma`` takes the noise sigma from
+  the histogram only on still scenes without filtering, and at sigma 48 a
+  few percent of the blocks saturate into the last difference bin. The
+  snapshot check sees a publication only when the confidence or PEAK_LATE
+  outputs change, so whether a read falls in a publication clock depends on
+  the seed.
+
+* On 128 x 128 frames (``narrow`` seed 79) ERROR reads PEAK_LATE, because
+  with one window row the correlation of the window cannot finish before its
+  first block. The specification leaves the peaks of such frames to their
+  own timing, so the test accepts PEAK_LATE there and no other bit.
+
+* The cache's victim ranks estimate the reach of the next block row from the
+  lookups it has seen, because no port carries the matcher's candidate
+  vectors, so they only approximate the traced policy. The read ports probe
+  the sets of their own lines rather than taking the set and way from a
+  table kept per block, because such a table would bound the blocks in
+  flight and the shape of a footprint, which the pin interface does not
+  bound.
+
+* The read IDs bound the cache's fill rate more tightly than its fill lines.
+  A read holds its ID for about 128 + 3\ *L* + 3 clocks for a run of *L*
+  lines, and at the measured 1.4 to 1.5 lines a read the 22 reads of the
+  default build allow about 2.2 frame sizes of 1920 x 1080 at 39.5 clocks
+  per block, and the 8 reads of the min build (6 for the cache) about 0.6.
+  The range-limit objects need 2.29 (``traffic`` 59, a known failure). With
+  8 outstanding reads a (+8, +4) pan of 640 x 1080 at the 1080p480 line
+  period and blanking scaled to the width holds the input off for 454,713
+  and 276,103 clocks in its two searched frames of 213,233 clocks, at 1.294
+  frame sizes and 3.48 beats per reference read (``pan_reads`` seed 403 on
+  the min build). The specification gives the 1080p480 rate for 24 reads
+  only. Longer runs would raise both limits.
+
+* The line buffer's 40- and 80-line layouts cost 808 um\ :sup:`2` in the
+  line buffer and 262 um\ :sup:`2` in the writer
+  (``make synth-unit-tsh_linebuf`` and ``synth-unit-tsh_writer``). The drain
+  at a layout change is exercised only by ``random`` on the min build, its
+  length is not measured, and the clocks the raster loses to the ingress on
+  a shared bank are not counted.
+
+* The SRAM estimate is 1,802,624 bits of the 1,835,008-bit budget (98.2%),
+  which leaves 32,384 bits. The peak table holds 32 window rows of every
+  window column (122,880 bits at 1920 pixels), more than the plan's 46,080,
+  and the MC fetch's prediction store (28,672 bits) and the 12-bit error row
+  (32,768 bits) are not in the plan's table.
+
+* The absorbed memory write stall was measured at one phase (line 515 of a
+  restarted frame) only, and its edge has not been measured since the tile
+  writer change. The decimated-luma burst queue keeps 68 entries of 56 bits
+  in flip-flops, and no test fills the sample queue to its limit.
+
+* The RAM wrapper testbench runs random traffic on the shapes 1024x36,
+  1024x32, 256x48, 1920x10 and 4096x10, not on every shape of the Memories
+  document (section Shapes). The ``tiling`` run checks the macros of every
+  shape of the table but sends no traffic.
+
+* The top's checker of the OR-merged event buses holds its own table of
+  which unit owns which field, and nothing checks it against the unit
+  checkers.
+
+* A frame without a window (a frame end alone) empties the table bank whose
+  peaks the matcher of the frame before may still be asking for, so those
+  later requests find their windows not ready (see the Correlation and peak
+  unit document, section Requests that meet). Late windows are reached at
+  the top level on frames of one window row (``peak_late``, ``stats_pan``
+  seed 62) and on frames of two window rows back to back (``back_to_back``
+  seed 401).
+
+* ZERO_SAD holds 65,535 when the zero vector was neither a candidate nor the
+  final vector, as the interface specification gives it, although a block's
+  SAD reaches 524,160. A block whose zero-vector SAD is exactly 65,535 is
+  therefore never counted as still in the histogram. A valid bit in place of
+  the value would change the search, the matcher's decision stage, the block
+  record, the statistics, the C model and the specification together, and
+  has not been made.
+
+* The end of a short frame is only known when the next frame starts, so a
+  short frame that is the last input is never counted in FRAME_OUT and its
+  context is not retired until a new frame arrives.
+
+* Two of the test mutants are waived. The reset value of the cache's
+  ``forced_valid`` is waived because lookups before the first rotation after
+  reset are not defined, and the register-file padding written as ones (row
+  34) because the write mask of every padding bit is low and eqy did not
+  finish on the wrapper's 1,464 partitions. The proof of the framer's
+  reset-value mutant assumes that every register without a reset starts at
+  zero in both copies. A miter of the register-file wrapper built in the
+  same way but without the reset step, which the wrapper lacks, passed a
+  fault that inverts ``rdata``, so that form was not used, and the cause is
+  not known. In the recorded run eqy ran past its limit on mutant 11, which
+  the miter from reset then proved. That miter fails, as it must, when the
+  row tag of the same module is inverted as well. Each mutant runs against
+  one test only. Mutant 28 (the statistics queue hold) is caught only by the
+  unit's proof, because no top-level input brings the queue within four
+  entries of its limit. The equivalence proofs compare the module's outputs,
+  not the bound checkers' view of its internal state. The arbiter proof runs
+  at 8 IDs, so the branch that only a 32-ID pool builds is checked in
+  simulation only (mutant 37 is killed there by ``wide_objects`` 302 of the
+  max build). Mutant 36, an owner entry overwritten while the pool is full,
+  is caught only by the bounded run of the arbiter harness from reset
+  (``tsh_axi_arb.sby`` task ``bmc``, 32 clocks, run by ``make formal`` as
+  ``formal-bmc``), and cannot show at 24 IDs.
