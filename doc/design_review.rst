@@ -169,8 +169,8 @@ lets the line buffer hold 40 or 80 lines of a narrow frame.
        one valid peak. The low-confidence blocks of such a frame pass
        through one by one, and its spectrum and peaks are kept.
      - Top-level scene-cut and fast-pan tests against the model. They
-       depend on the statistics unit, whose state is given in the known
-       issues of the overview.
+       depend on the statistics unit, whose state is given in the Release
+       notes, section Known issues.
    * - A nine-way chroma set. The oldest block is still searched while the
        five younger ones have pinned their seam chroma in that set, and the
        oldest block's final chroma then finds no way it can evict. No older

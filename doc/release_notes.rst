@@ -994,16 +994,16 @@ Not yet built or not yet measured
 
 * The whole design has not been placed (``make pnr-top``), because at about
   1.3 million cells global placement could not end in the time left beside
-  the other layout runs. There is therefore no timing after placement and no
-  clock tree. The floorplan is complete. It has a 774.7 um square die at 40%
-  core utilization, the 285 macros placed by ``syn/macro_place.tcl`` in
-  shelves by unit in the lower 331.5 um of the core, the tap cells and the
-  power grid. The floorplan step alone took 38 minutes and about 6 GB. Three
-  runs were made. In the first the macro placer found no placement for the
-  line buffer's 120 macros (MPL-0040). The second, with the macros placed by
-  the script, stopped in the power grid (PDN-0179) at channels of about 4 um
-  between macros that no M5 strap crossed. The third, with 14.8 um channels,
-  completed the floorplan.
+  the other layout runs. Global placement was not started, so there is no
+  timing after placement and no clock tree. The floorplan is complete. It
+  has a 774.7 um square die at 40% core utilization, the 285 macros placed
+  by ``syn/macro_place.tcl`` in shelves by unit in the lower 331.5 um of the
+  core, the tap cells and the power grid. The floorplan step alone took 38
+  minutes and about 6 GB. Three runs were made. In the first the macro
+  placer found no placement for the line buffer's 120 macros (MPL-0040). The
+  second, with the macros placed by the script, stopped in the power grid
+  (PDN-0179) at channels of about 4 um between macros that no M5 strap
+  crossed. The third, with 14.8 um channels, completed the floorplan.
 
 * At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
   that drive macro pins directly, and the hold repair of the flow has not

@@ -493,7 +493,7 @@ it runs in a make of its own: the four testbench builds, ``test-top``,
 each part and of the whole run (user and system time of every child), the
 processor and wall time of ``pan`` default 32 in the same run and the ratio
 of the two processor times against its target of 100 (``CI_CPU_RATIO``).
-The ratio is above the target, which the overview lists as a known issue,
+The ratio is above the target, which the Release notes list as a known issue,
 so a ratio above it is reported as missed and does not fail the run. A
 missing run time of ``pan`` 32 fails it. ``pan`` 32, five frames of 512 x 256 on the instrumented
 default build, runs first and alone in ``test-top``, so the ratio does not
@@ -2461,8 +2461,8 @@ Not verified yet
 ----------------
 
 * Ten lines of the test list are known failures, each with its reason in
-  the known issues of the overview. ``filter_pan`` default 43 gains 1.92 dB
-  on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74, 80 and 82
+  the Release notes, section Known issues. ``filter_pan`` default 43 gains
+  1.92 dB on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74, 80 and 82
   gain 4.36 to 5.59 dB on half-pel pans of the band-limited texture,
   ``tracked_player`` default 83 and 84 miss the gain of the half-pel
   background and the gain and vectors of the static object, and
@@ -2502,7 +2502,7 @@ Not verified yet
 * ``make gate-x`` and ``make gate-test`` had not yet run on a netlist when
   these figures were written, because the min build's synthesis was still
   running, and ``make pnr`` has not routed any unit of main at 87e3039 to
-  the end (see the known issues of the overview).
+  the end (see the Release notes, section Known issues).
 
 Correlation path checks
 -----------------------

@@ -335,8 +335,8 @@ inverted ``row_tag`` in the row scan under eqy, a wrong line length in the
 framer under the miter).
 
 Every result must match the outcome that the table gives for its row. A row
-that the table lists as ``survived`` is a known issue of the overview, in
-the same way as a known test failure, and it is run and counted. Any other
+that the table lists as ``survived`` is a known issue of the Release
+notes, in the same way as a known test failure, and it is run and counted. Any other
 survivor, a listed survivor that is killed or proved, more than two waived
 rows, more than two rows that are neither killed nor proved (waived and
 survived rows together), a row that could not run and a proof that does not
