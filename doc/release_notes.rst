@@ -1,7 +1,7 @@
 Release notes
 =============
 
-This release of Topshell-TNR contains every unit of the microarchitecture,
+This version of Topshell-TNR contains every unit of the microarchitecture,
 built and wired into ``tsh_top``. The block filters 12-bit 4:2:2 YCbCr video
 at four pixels per clock on one 320 MHz clock. It takes its motion vectors
 from phase-plane correlation of decimated luma and keeps its reference frame
@@ -17,7 +17,7 @@ Units
 
    * - Unit
      - Module
-     - Function in this release
+     - Function
    * - Ingress
      - ``tsh_ingress``
      - Checks the video input against the programmed format. Short lines
@@ -194,8 +194,9 @@ Verification plan, section Watchdog).
        buffer's word ownership, the raster output order, the filter lane's
        convex output, the statistics queue and the clearing of every cache
        line at rotation, and, bounded, the cache's MSHR ownership and fill
-       placement, each with its cover run (see the Verification plan,
-       section Formal proofs).
+       placement, with their cover runs. The arbiter's read properties
+       also run from reset for 32 clocks (``formal-bmc``). See the
+       Verification plan, section Formal proofs.
    * - ``mutants``
      - yes
      - The 38 test mutants of ``dv/mutants/mutants.tsv`` (30 drawn by unit
@@ -938,8 +939,8 @@ Targets missed
   because the read IDs of the default build allow the cache about 2.2 frame
   sizes and they need 2.29. This is a known failure. The run has 16.51 reads
   in flight on average at 2.290 frame sizes. The bound that the read IDs set
-  is given in Weaknesses found and left. Every other traffic sequence and
-  the throughput pan keep the input never held off.
+  is given in Weaknesses found and left. No other traffic sequence holds the
+  input off, and neither does the throughput pan.
 
 * The cache unit testbench's full-load stream takes 52.5 clocks per block
   against 41 (``make test-cache``, ``full_load``), because its reads carry

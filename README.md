@@ -50,8 +50,8 @@ and every test that still fails.
 - Shadowed APB4 registers, sticky error flags and one interrupt line.
 - One AXI4 master with an ID pool for reads and priority for the pixel path.
 
-The Release notes chapter of the reference manual describes every unit of
-this release in full.
+The Release notes chapter of the reference manual describes every unit in
+full.
 
 ## Using it
 
