@@ -74,7 +74,7 @@ rtl/cache/tsh_cache.sv
 rtl/cache/tsh_cache_assemble.sv
 rtl/cache/tsh_cache_banks.sv
 rtl/cache/tsh_cache_chroma_port.sv
-rtl/cache/tsh_cache_errtab.sv
+rtl/cache/tsh_cache_error_table.sv
 rtl/cache/tsh_cache_fill_buffer.sv
 rtl/cache/tsh_cache_luma_port.sv
 rtl/cache/tsh_cache_mshr.sv

@@ -2,11 +2,11 @@ module tsh_cache_mshr_chk
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  int unsigned MSHRS    = 24,
-    localparam int unsigned LINES    = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
-    localparam int unsigned LB       = $clog2(LINES),
-    localparam int unsigned RB       = $clog2(MSHRS),
-    localparam int unsigned RUN_BITS = $clog2(REF_READ_LINES + 1)
+    parameter  int unsigned MSHRS           = 24,
+    localparam int unsigned LINES           = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
+    localparam int unsigned LINE_INDEX_BITS = $clog2(LINES),
+    localparam int unsigned READ_INDEX_BITS = $clog2(MSHRS),
+    localparam int unsigned RUN_BITS        = $clog2(REF_READ_LINES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,28 +49,28 @@ module tsh_cache_mshr_chk
     input completion_t chroma_complete,
 
     // registers of the unit
-    input logic                           issue_valid,
-    input logic                           issue_chroma,
-    input logic                           issue_pair,
-    input logic       [   LB-1:0]         issue_first,
-    input logic       [   LB-1:0]         issue_last,
-    input logic       [      1:0][RB-1:0] open_read,
-    input logic       [MSHRS-1:0]         read_busy,
-    input logic       [MSHRS-1:0]         read_issued,
-    input logic       [MSHRS-1:0][LB-1:0] read_current,
-    input logic       [MSHRS-1:0][   1:0] read_phase,
-    input logic       [LINES-1:0]         line_busy,
-    input logic       [LINES-1:0][LB-1:0] line_next,
-    input logic       [LINES-1:0]         line_chroma,
-    input set_index_t [LINES-1:0]         line_set,
-    input way_index_t [LINES-1:0]         line_way
+    input logic                                                  issue_valid,
+    input logic                                                  issue_chroma,
+    input logic                                                  issue_pair,
+    input logic       [LINE_INDEX_BITS-1:0]                      issue_first,
+    input logic       [LINE_INDEX_BITS-1:0]                      issue_last,
+    input logic       [                1:0][READ_INDEX_BITS-1:0] open_read,
+    input logic       [          MSHRS-1:0]                      read_busy,
+    input logic       [          MSHRS-1:0]                      read_issued,
+    input logic       [          MSHRS-1:0][LINE_INDEX_BITS-1:0] read_current,
+    input logic       [          MSHRS-1:0][                1:0] read_phase,
+    input logic       [          LINES-1:0]                      line_busy,
+    input logic       [          LINES-1:0][LINE_INDEX_BITS-1:0] line_next,
+    input logic       [          LINES-1:0]                      line_chroma,
+    input set_index_t [          LINES-1:0]                      line_set,
+    input way_index_t [          LINES-1:0]                      line_way
 );
 
   localparam int unsigned BEAT_BITS = $clog2(AXI_MAX_READ_BURST + 1);
   localparam int unsigned SLOT_BITS = $clog2(REF_READ_LINES);
 
-  typedef logic [LB-1:0] line_index_t;
-  typedef logic [RB-1:0] read_index_t;
+  typedef logic [LINE_INDEX_BITS-1:0] line_index_t;
+  typedef logic [READ_INDEX_BITS-1:0] read_index_t;
   typedef logic [RUN_BITS-1:0] run_t;
 
   default clocking @(posedge clk);

@@ -2,13 +2,13 @@ module tsh_cache_mshr_ghost
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  int unsigned MSHRS     = 24,
-    localparam int unsigned LINES     = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
-    localparam int unsigned LB        = $clog2(LINES),
-    localparam int unsigned RB        = $clog2(MSHRS),
-    localparam int unsigned RUN_BITS  = $clog2(REF_READ_LINES + 1),
-    localparam int unsigned BEAT_BITS = $clog2(AXI_MAX_READ_BURST + 1),
-    localparam int unsigned SLOT_BITS = $clog2(REF_READ_LINES)
+    parameter  int unsigned MSHRS           = 24,
+    localparam int unsigned LINES           = (3 * MSHRS < 64) ? 3 * MSHRS : 64,
+    localparam int unsigned LINE_INDEX_BITS = $clog2(LINES),
+    localparam int unsigned READ_INDEX_BITS = $clog2(MSHRS),
+    localparam int unsigned RUN_BITS        = $clog2(REF_READ_LINES + 1),
+    localparam int unsigned BEAT_BITS       = $clog2(AXI_MAX_READ_BURST + 1),
+    localparam int unsigned SLOT_BITS       = $clog2(REF_READ_LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,12 +30,12 @@ module tsh_cache_mshr_ghost
     input way_index_t chroma_partner_way,
 
     // read issue stage registers
-    input logic                  issue_valid,
-    input logic                  issue_chroma,
-    input logic                  issue_pair,
-    input logic [LB-1:0]         issue_first,
-    input logic [LB-1:0]         issue_last,
-    input logic [   1:0][RB-1:0] open_read,
+    input logic                                            issue_valid,
+    input logic                                            issue_chroma,
+    input logic                                            issue_pair,
+    input logic [LINE_INDEX_BITS-1:0]                      issue_first,
+    input logic [LINE_INDEX_BITS-1:0]                      issue_last,
+    input logic [                1:0][READ_INDEX_BITS-1:0] open_read,
 
     // read channel
     input logic           ar_fire,
@@ -58,58 +58,58 @@ module tsh_cache_mshr_ghost
     input logic        chroma_drain_pair,
 
     // fill lines as allocated
-    output logic       [LINES-1:0]                held,
-    output logic       [LINES-1:0]                issuing,
-    output logic       [LINES-1:0]                owned,
-    output logic       [LINES-1:0][       RB-1:0] owner,
-    output logic       [LINES-1:0]                received,
-    output logic       [LINES-1:0]                line_chroma,
-    output set_index_t [LINES-1:0]                line_set,
-    output way_index_t [LINES-1:0]                line_way,
-    output line_t      [LINES-1:0]                line_address,
-    output logic       [LINES-1:0]                line_errored,
-    output logic       [LINES-1:0][          1:0] pushed,
-    output logic       [LINES-1:0][          1:0] drained,
-    output logic       [LINES-1:0][SLOT_BITS-1:0] position,
-    output logic       [LINES-1:0]                next_found,
-    output logic       [LINES-1:0][       LB-1:0] next_line,
+    output logic       [LINES-1:0]                      held,
+    output logic       [LINES-1:0]                      issuing,
+    output logic       [LINES-1:0]                      owned,
+    output logic       [LINES-1:0][READ_INDEX_BITS-1:0] owner,
+    output logic       [LINES-1:0]                      received,
+    output logic       [LINES-1:0]                      line_chroma,
+    output set_index_t [LINES-1:0]                      line_set,
+    output way_index_t [LINES-1:0]                      line_way,
+    output line_t      [LINES-1:0]                      line_address,
+    output logic       [LINES-1:0]                      line_errored,
+    output logic       [LINES-1:0][                1:0] pushed,
+    output logic       [LINES-1:0][                1:0] drained,
+    output logic       [LINES-1:0][      SLOT_BITS-1:0] position,
+    output logic       [LINES-1:0]                      next_found,
+    output logic       [LINES-1:0][LINE_INDEX_BITS-1:0] next_line,
 
     // reads
-    output logic [MSHRS-1:0]                read_open,
-    output logic [MSHRS-1:0]                read_sent,
-    output logic [MSHRS-1:0]                read_chroma,
-    output logic [MSHRS-1:0][ RUN_BITS-1:0] read_lines,
-    output logic [MSHRS-1:0][ RUN_BITS-1:0] read_done,
-    output logic [MSHRS-1:0][          1:0] read_phase,
-    output logic [MSHRS-1:0][BEAT_BITS-1:0] beats_left,
-    output logic [MSHRS-1:0]                head_found,
-    output logic [MSHRS-1:0][       LB-1:0] head_line,
-    output logic [MSHRS-1:0]                tail_found,
-    output logic [MSHRS-1:0][       LB-1:0] tail_line,
+    output logic [MSHRS-1:0]                      read_open,
+    output logic [MSHRS-1:0]                      read_sent,
+    output logic [MSHRS-1:0]                      read_chroma,
+    output logic [MSHRS-1:0][       RUN_BITS-1:0] read_lines,
+    output logic [MSHRS-1:0][       RUN_BITS-1:0] read_done,
+    output logic [MSHRS-1:0][                1:0] read_phase,
+    output logic [MSHRS-1:0][      BEAT_BITS-1:0] beats_left,
+    output logic [MSHRS-1:0]                      head_found,
+    output logic [MSHRS-1:0][LINE_INDEX_BITS-1:0] head_line,
+    output logic [MSHRS-1:0]                      tail_found,
+    output logic [MSHRS-1:0][LINE_INDEX_BITS-1:0] tail_line,
 
     // an allocation joining its read, a clock after the issue stage
-    output logic                join_valid,
-    output logic                join_group,
-    output logic [      RB-1:0] join_read,
-    output logic                join_new,
-    output logic [RUN_BITS-1:0] join_lines,
+    output logic                       join_valid,
+    output logic                       join_group,
+    output logic [READ_INDEX_BITS-1:0] join_read,
+    output logic                       join_new,
+    output logic [       RUN_BITS-1:0] join_lines,
 
     // the beat of this clock and the row it completes next clock
-    output logic          beat_tag_known,
-    output logic [RB-1:0] beat_read,
-    output logic          row_valid,
-    output logic [LB-1:0] row_line,
-    output logic          row_pair,
+    output logic                       beat_tag_known,
+    output logic [READ_INDEX_BITS-1:0] beat_read,
+    output logic                       row_valid,
+    output logic [LINE_INDEX_BITS-1:0] row_line,
+    output logic                       row_pair,
 
     // completions due this clock
-    output logic          luma_due,
-    output logic [LB-1:0] luma_due_line,
-    output logic          chroma_due,
-    output logic [LB-1:0] chroma_due_line
+    output logic                       luma_due,
+    output logic [LINE_INDEX_BITS-1:0] luma_due_line,
+    output logic                       chroma_due,
+    output logic [LINE_INDEX_BITS-1:0] chroma_due_line
 );
 
-  typedef logic [LB-1:0] line_index_t;
-  typedef logic [RB-1:0] read_index_t;
+  typedef logic [LINE_INDEX_BITS-1:0] line_index_t;
+  typedef logic [READ_INDEX_BITS-1:0] read_index_t;
   typedef logic [RUN_BITS-1:0] run_t;
   typedef logic [SLOT_BITS-1:0] slot_t;
 

@@ -49,13 +49,13 @@ module tsh_cache_mshr_formal
   localparam int unsigned MSHRS = MAX_OUTSTANDING_READS;
   localparam int unsigned READ_LIMIT = MAX_OUTSTANDING_READS - NONPIXEL_READ_IDS;
   localparam int unsigned LINES = (3 * MSHRS < 64) ? 3 * MSHRS : 64;
-  localparam int unsigned LB = $clog2(LINES);
-  localparam int unsigned RB = $clog2(MSHRS);
+  localparam int unsigned LINE_INDEX_BITS = $clog2(LINES);
+  localparam int unsigned READ_INDEX_BITS = $clog2(MSHRS);
   localparam int unsigned RUN_BITS = $clog2(REF_READ_LINES + 1);
   localparam int unsigned BEAT_BITS = $clog2(AXI_MAX_READ_BURST + 1);
 
-  typedef logic [LB-1:0] line_index_t;
-  typedef logic [RB-1:0] read_index_t;
+  typedef logic [LINE_INDEX_BITS-1:0] line_index_t;
+  typedef logic [READ_INDEX_BITS-1:0] read_index_t;
   typedef logic [RUN_BITS-1:0] run_t;
   typedef logic [$clog2(REF_READ_LINES)-1:0] slot_t;
 
@@ -582,7 +582,7 @@ module tsh_cache_mshr_formal
   for (genvar slot = 0; slot < MSHRS; slot++) begin : g_queue
     always_comb begin
       if (rst_n && in_queue(slot)) begin
-        queue_6 : assert (queue_entry[slot][RD_TAG_BITS-1:RB] == '0);
+        queue_6 : assert (queue_entry[slot][RD_TAG_BITS-1:READ_INDEX_BITS] == '0);
         queue_7 :
         assert (read_open[queue_tag(
             slot

@@ -23,7 +23,7 @@ smtbmc yices
 [script]
 chroma: read_slang --top tsh_cache_tags_formal tsh_pkg.sv tsh_cache_pkg.sv tsh_cache_probe.sv tsh_cache_tags.sv tsh_cache_tags_formal.sv
 prove_luma: read_slang --top tsh_cache_tags_formal -G CHROMA=0 -G SETS=8 -G HISTORY=8 -G PROBES=8 tsh_pkg.sv tsh_cache_pkg.sv tsh_cache_probe.sv tsh_cache_tags.sv tsh_cache_tags_formal.sv
-cache: read_slang --top tsh_cache_tags_cache_formal tsh_pkg.sv tsh_cache_pkg.sv tsh_cache_probe.sv tsh_cache_tags.sv tsh_ctx_if.sv tsh_rotate_if.sv tsh_cache_pin_if.sv tsh_cache_read_if.sv tsh_axi_rd_if.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeram_64x20.sv fakeram_64x22.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsh_ram_sp.sv tsh_ram_sp_macro.sv tsh_ram_1r1w.sv tsh_ram_1r1w_macro.sv tsh_fifo.sv tsh_skid.sv tsh_cache.sv tsh_cache_assemble.sv tsh_cache_banks.sv tsh_cache_chroma_port.sv tsh_cache_errtab.sv tsh_cache_fill_buffer.sv tsh_cache_luma_port.sv tsh_cache_mshr.sv tsh_cache_reach.sv tsh_cache_walk.sv tsh_cache_wait.sv tsh_cache_tags_cache_formal.sv
+cache: read_slang --top tsh_cache_tags_cache_formal tsh_pkg.sv tsh_cache_pkg.sv tsh_cache_probe.sv tsh_cache_tags.sv tsh_ctx_if.sv tsh_rotate_if.sv tsh_cache_pin_if.sv tsh_cache_read_if.sv tsh_axi_rd_if.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeram_64x20.sv fakeram_64x22.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsh_ram_sp.sv tsh_ram_sp_macro.sv tsh_ram_1r1w.sv tsh_ram_1r1w_macro.sv tsh_fifo.sv tsh_skid.sv tsh_cache.sv tsh_cache_assemble.sv tsh_cache_banks.sv tsh_cache_chroma_port.sv tsh_cache_error_table.sv tsh_cache_fill_buffer.sv tsh_cache_luma_port.sv tsh_cache_mshr.sv tsh_cache_reach.sv tsh_cache_walk.sv tsh_cache_wait.sv tsh_cache_tags_cache_formal.sv
 tags: prep -top tsh_cache_tags_formal
 cache: prep -top tsh_cache_tags_cache_formal
 
@@ -66,7 +66,7 @@ cache: ../../rtl/cache/tsh_cache.sv
 cache: ../../rtl/cache/tsh_cache_assemble.sv
 cache: ../../rtl/cache/tsh_cache_banks.sv
 cache: ../../rtl/cache/tsh_cache_chroma_port.sv
-cache: ../../rtl/cache/tsh_cache_errtab.sv
+cache: ../../rtl/cache/tsh_cache_error_table.sv
 cache: ../../rtl/cache/tsh_cache_fill_buffer.sv
 cache: ../../rtl/cache/tsh_cache_luma_port.sv
 cache: ../../rtl/cache/tsh_cache_mshr.sv

@@ -22,8 +22,8 @@ module tsh_cache
   localparam int unsigned LUMA_WAYS = 16;
   localparam int unsigned CHROMA_WAYS = (CACHE_KB <= 32) ? 16 : 8;
   localparam int unsigned CHROMA_SETS = 2 * CACHE_KB / CHROMA_WAYS;
-  localparam int unsigned LUMA_QB = $clog2(LUMA_SETS) - 2;
-  localparam int unsigned CHROMA_QB = $clog2(CHROMA_SETS) - 1;
+  localparam int unsigned LUMA_CLASS_SET_BITS = $clog2(LUMA_SETS) - 2;
+  localparam int unsigned CHROMA_CLASS_SET_BITS = $clog2(CHROMA_SETS) - 1;
   localparam int unsigned LUMA_DEPTH = (LUMA_SETS / 4) * LUMA_WAYS;
   localparam int unsigned CHROMA_DEPTH = (CHROMA_SETS / 2) * CHROMA_WAYS;
   localparam int unsigned LUMA_ROW_PAIRS = 4;
@@ -153,10 +153,10 @@ module tsh_cache
   completion_t                      luma_complete;
   completion_t                      chroma_complete;
 
-  tsh_cache_errtab #(
-      .LUMA_QB  (LUMA_QB),
-      .CHROMA_QB(CHROMA_QB)
-  ) u_errtab (
+  tsh_cache_error_table #(
+      .LUMA_CLASS_SET_BITS  (LUMA_CLASS_SET_BITS),
+      .CHROMA_CLASS_SET_BITS(CHROMA_CLASS_SET_BITS)
+  ) u_error_table (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (invalidate),
@@ -511,11 +511,11 @@ module tsh_cache
   logic                                          luma_fill_full;
 
   tsh_cache_fill_buffer #(
-      .CHROMA   (1'b0),
-      .DEPTH    (LUMA_FILL_DEPTH),
-      .QB       (LUMA_QB),
-      .WAYS     (LUMA_WAYS),
-      .ROW_PAIRS(LUMA_ROW_PAIRS)
+      .CHROMA        (1'b0),
+      .DEPTH         (LUMA_FILL_DEPTH),
+      .CLASS_SET_BITS(LUMA_CLASS_SET_BITS),
+      .WAYS          (LUMA_WAYS),
+      .ROW_PAIRS     (LUMA_ROW_PAIRS)
   ) u_luma_fill (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -585,11 +585,11 @@ module tsh_cache
   logic                                              chroma_fill_full;
 
   tsh_cache_fill_buffer #(
-      .CHROMA   (1'b1),
-      .DEPTH    (CHROMA_FILL_DEPTH),
-      .QB       (CHROMA_QB),
-      .WAYS     (CHROMA_WAYS),
-      .ROW_PAIRS(CHROMA_ROW_PAIRS)
+      .CHROMA        (1'b1),
+      .DEPTH         (CHROMA_FILL_DEPTH),
+      .CLASS_SET_BITS(CHROMA_CLASS_SET_BITS),
+      .WAYS          (CHROMA_WAYS),
+      .ROW_PAIRS     (CHROMA_ROW_PAIRS)
   ) u_chroma_fill (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -2,13 +2,13 @@ module tsh_cache_chroma_port
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  int unsigned SETS      = 16,
-    parameter  int unsigned WAYS      = 8,
-    localparam int unsigned PROBES    = 4,
-    localparam int unsigned ROW_PAIRS = 2,
-    localparam int unsigned BANKS     = ROW_PAIRS * COLUMN_BANKS,
-    localparam int unsigned QB        = $clog2(SETS) - 1,
-    localparam int unsigned ADDR_BITS = QB + $clog2(WAYS)
+    parameter  int unsigned SETS           = 16,
+    parameter  int unsigned WAYS           = 8,
+    localparam int unsigned PROBES         = 4,
+    localparam int unsigned ROW_PAIRS      = 2,
+    localparam int unsigned BANKS          = ROW_PAIRS * COLUMN_BANKS,
+    localparam int unsigned CLASS_SET_BITS = $clog2(SETS) - 1,
+    localparam int unsigned ADDR_BITS      = CLASS_SET_BITS + $clog2(WAYS)
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -27,10 +27,7 @@ module tsh_cache_chroma_port
     input  way_index_t             [       PROBES-1:0]                probe_way,
     input  logic                   [       PROBES-1:0]                probe_pending,
     input  logic                   [       PROBES-1:0]                probe_errored,
-    // verilator lint_off UNUSEDSIGNAL
-    // the line address of a completion is not needed, its set and way are
     input  completion_t                                               complete,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                                      fill_full,
     // data banks
     output logic                   [        BANKS-1:0]                bank_read,
@@ -43,23 +40,12 @@ module tsh_cache_chroma_port
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned WAY_BITS = $clog2(WAYS);
 
-  // with one set per class, two columns of a half-tile row share a set, so
-  // such a row is looked up as two accesses.
-  localparam bit SPLIT = QB == 0;
+  // split a half-tile row into two accesses when there is one set per class, because two
+  // of its columns then share a set
+  localparam bit SPLIT = CLASS_SET_BITS == 0;
 
-  typedef logic signed [COORD_BITS+1:0] wide_t;
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
-
-  function automatic dim_t clamp(wide_t value, dim_t size);
-    if (value < 0) begin
-      return '0;
-    end
-    if (value >= wide_t'({1'b0, size})) begin
-      return size - 1'b1;
-    end
-    return dim_t'(value);
-  endfunction
 
   // one access per half-tile row
   logic       tag_valid;
@@ -83,10 +69,10 @@ module tsh_cache_chroma_port
   hr_t        first_hr;
 
   assign tag_block         = pin_t'(oldest_count + count_t'(block_seq_t'(tag_seq - oldest_seq)));
-  assign column_first      = clamp(wide_t'(tag_x), width);
-  assign column_last       = clamp(wide_t'(tag_x) + wide_t'(REGION_WIDTH - 1), width);
-  assign row_first         = clamp(wide_t'(tag_y), height);
-  assign row_last          = clamp(wide_t'(tag_y) + wide_t'(REGION_HEIGHT - 1), height);
+  assign column_first      = clamp(edge_t'(tag_x), width);
+  assign column_last       = clamp(edge_t'(tag_x) + edge_t'(REGION_WIDTH - 1), width);
+  assign row_first         = clamp(edge_t'(tag_y), height);
+  assign row_last          = clamp(edge_t'(tag_y) + edge_t'(REGION_HEIGHT - 1), height);
 
   assign request_box.tc_lo = tc_t'(column_first >> 4);
   assign request_box.tc_hi = tc_t'(column_last >> 4);
@@ -114,9 +100,9 @@ module tsh_cache_chroma_port
   assign accept = read_chroma.req_valid && read_chroma.req_ready;
   assign tag_load = bank_load && tag_valid;
 
-  // the first half-tile row of a new request
+  // first half-tile row
   always_comb begin
-    first_hr = hr_t'(clamp(wide_t'(read_chroma.req_y), height) >> 2);
+    first_hr = hr_t'(clamp(edge_t'(read_chroma.req_y), height) >> 2);
   end
 
   always_ff @(posedge clk) begin
@@ -146,7 +132,7 @@ module tsh_cache_chroma_port
     end
   end
 
-  // lines and ways of the access
+  // access lines
   logic listed;
   logic skipped;
 
@@ -168,33 +154,30 @@ module tsh_cache_chroma_port
   way_t  [LINES-1:0] line_way;
   logic  [LINES-1:0] line_found;
   logic  [LINES-1:0] line_pending;
-  logic  [LINES-1:0] line_bad;
+  logic  [LINES-1:0] line_errored;
   line_t [LINES-1:0] line_at;
 
-  // the column is formed one bit wider, so it cannot wrap past the last one
+  // columns are formed one bit wider to avoid wrapping past the last one
   for (genvar k = 0; k < LINES; k++) begin : g_line
     wide_line_t  wide;
     int unsigned probe;
-    logic        completing;
 
     assign wide.hr = {1'b0, box.hr_lo};
     assign wide.tc = {1'b0, box.tc_lo} + (TC_BITS + 1)'(k);
     assign line_at[k] = narrow(wide);
     assign line_present[k] = wide.tc <= {1'b0, box.tc_hi};
-    assign line_set[k] = set_t'(set_of(line_at[k], 1'b1, QB));
+    assign line_set[k] = set_t'(set_of(line_at[k], 1'b1, CLASS_SET_BITS));
 
     // the first and third column share a class bank and take its two probes
     assign probe = 2 * 32'(wide.tc[0]) + 32'(k == 2);
-    assign completing = complete.valid && complete.set[SET_BITS-1:0] == line_set[k] &&
-        complete.way[WAY_BITS-1:0] == line_way[k];
 
     assign line_found[k] = probe_hit[probe];
     assign line_way[k] = way_t'(probe_way[probe]);
-    assign line_pending[k] = probe_pending[probe] && !completing;
-    assign line_bad[k] = probe_errored[probe] || (completing && complete.errored);
+    assign line_pending[k] = probe_pending[probe];
+    assign line_errored[k] = probe_errored[probe];
   end
 
-  // probe (c, j) takes the line of class c in the first (j = 0) or third column
+  // probe line select
   for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
     logic [1:0] column;
 
@@ -202,7 +185,7 @@ module tsh_cache_chroma_port
     assign probe_line[probe] = (column <= 2'd2) ? line_at[column] : line_at[0];
   end
 
-  // bank (p, c) holds row pair p of the line and column group c mod 4
+  // bank words
   logic [BANKS-1:0]                tag_bank;
   logic [BANKS-1:0][ADDR_BITS-1:0] tag_addr;
   logic [      8:0]                group_first;
@@ -234,7 +217,10 @@ module tsh_cache_chroma_port
 
       assign tag_bank[BANK] = pair_used && group_used;
       assign tag_addr[BANK] = (group_tile < 2'(LINES)) ? ADDR_BITS'(word_of_line(
-          set_index_t'(line_set[group_tile]), way_index_t'(line_way[group_tile]), QB, WAY_BITS
+          set_index_t'(line_set[group_tile]),
+          way_index_t'(line_way[group_tile]),
+          CLASS_SET_BITS,
+          WAY_BITS
       )) : '0;
     end
   end
@@ -245,7 +231,7 @@ module tsh_cache_chroma_port
   logic                              bank_final;
   logic                              bank_short;
   // verilator lint_off UNUSEDSIGNAL
-  // block of the read in the bank stage, for the bound checker
+  // read by the bound checker only
   pin_t                              bank_block;
   // verilator lint_on UNUSEDSIGNAL
   coord_t                            bank_x;
@@ -254,11 +240,11 @@ module tsh_cache_chroma_port
   tc_t                               bank_left;
   tc_t                               bank_right;
   // verilator lint_off UNUSEDSIGNAL
-  // lines of the read in the bank stage, for the bound checker
+  // read by the bound checker only
   logic   [LINES-1:0]                bank_present;
-  // verilator lint_on UNUSEDSIGNAL
   set_t   [LINES-1:0]                bank_set;
   way_t   [LINES-1:0]                bank_way;
+  // verilator lint_on UNUSEDSIGNAL
   logic   [LINES-1:0]                bank_wait;
   logic   [BANKS-1:0]                bank_used;
   logic   [BANKS-1:0][ADDR_BITS-1:0] bank_word;
@@ -294,8 +280,6 @@ module tsh_cache_chroma_port
       bank_right   <= box.tc_hi;
       bank_short   <= listed || skipped || |(line_present & ~line_found);
       bank_present <= line_present & line_found;
-      bank_set     <= line_set;
-      bank_way     <= line_way;
       bank_used    <= tag_bank;
       bank_word    <= tag_addr;
     end
@@ -309,11 +293,14 @@ module tsh_cache_chroma_port
       .clk         (clk),
       .rst_n       (rst_n),
       .load        (bank_load),
-      .load_wait   (line_present & line_found & line_pending),
-      .load_errored(|(line_present & line_found & line_bad)),
-      .set         (bank_set),
-      .way         (bank_way),
+      .line_used   (line_present & line_found),
+      .line_set    (line_set),
+      .line_way    (line_way),
+      .line_pending(line_pending),
+      .line_errored(line_errored),
       .complete    (complete),
+      .bank_set    (bank_set),
+      .bank_way    (bank_way),
       .waiting     (bank_wait),
       .errored     (errored)
   );
@@ -377,13 +364,13 @@ module tsh_cache_chroma_port
   logic [ REGION_WIDTH-1:0] column_mine;
 
   for (genvar row = 0; row < REGION_HEIGHT; row++) begin : g_row_mine
-    assign row_mine[row] = hr_t'(clamp(wide_t'(data_y) + wide_t'(row), height) >> 2) == data_hr;
+    assign row_mine[row] = hr_t'(clamp(edge_t'(data_y) + edge_t'(row), height) >> 2) == data_hr;
   end
 
   for (genvar column = 0; column < REGION_WIDTH; column++) begin : g_column_mine
     if (SPLIT) begin : g_split
       tc_t tile;
-      assign tile = tc_t'(clamp(wide_t'(data_x) + wide_t'(column), width) >> 4);
+      assign tile = tc_t'(clamp(edge_t'(data_x) + edge_t'(column), width) >> 4);
       assign column_mine[column] = tile >= data_left && tile <= data_right;
     end else begin : g_whole
       assign column_mine[column] = 1'b1;

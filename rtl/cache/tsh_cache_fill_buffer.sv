@@ -2,13 +2,13 @@ module tsh_cache_fill_buffer
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  bit          CHROMA    = 1'b0,
-    parameter  int unsigned DEPTH     = 4,
-    parameter  int unsigned QB        = 3,
-    parameter  int unsigned WAYS      = 16,
-    parameter  int unsigned ROW_PAIRS = 4,
-    localparam int unsigned BANKS     = ROW_PAIRS * COLUMN_BANKS,
-    localparam int unsigned ADDR_BITS = QB + $clog2(WAYS)
+    parameter  bit          CHROMA         = 1'b0,
+    parameter  int unsigned DEPTH          = 4,
+    parameter  int unsigned CLASS_SET_BITS = 3,
+    parameter  int unsigned WAYS           = 16,
+    parameter  int unsigned ROW_PAIRS      = 4,
+    localparam int unsigned BANKS          = ROW_PAIRS * COLUMN_BANKS,
+    localparam int unsigned ADDR_BITS      = CLASS_SET_BITS + $clog2(WAYS)
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -26,28 +26,22 @@ module tsh_cache_fill_buffer
 
   localparam int unsigned SLOT_BITS = $clog2(DEPTH);
   localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1);
-  localparam int unsigned RP_BITS = $clog2(ROW_PAIRS);
+  localparam int unsigned ROW_PAIR_INDEX_BITS = $clog2(ROW_PAIRS);
   localparam int unsigned WAY_BITS = $clog2(WAYS);
 
   typedef logic [SLOT_BITS-1:0] slot_t;
-  typedef logic [RP_BITS-1:0] row_pair_t;
+  typedef logic [ROW_PAIR_INDEX_BITS-1:0] row_pair_t;
 
   logic [COUNT_WIDTH-1:0] count;
 
-  function automatic slot_t first_slot(logic [DEPTH-1:0] mask);
-    slot_t slot;
-    slot = '0;
-    for (int index = DEPTH - 1; index >= 0; index--) begin
-      if (mask[index]) slot = slot_t'(index);
-    end
-    return slot;
-  endfunction
-
   function automatic row_pair_t row_pair_of(logic hr_odd, logic pair);
+    row_pair_t row_pair;
     if (CHROMA) begin
-      return row_pair_t'(pair);
+      row_pair = row_pair_t'(pair);
+    end else begin
+      row_pair = row_pair_t'({hr_odd, pair});
     end
-    return row_pair_t'({hr_odd, pair});
+    return row_pair;
   endfunction
 
   logic      [DEPTH-1:0] valid;
@@ -69,7 +63,7 @@ module tsh_cache_fill_buffer
   end
 
   assign drain      = |ready;
-  assign drain_slot = first_slot(ready);
+  assign drain_slot = slot_t'(lowest_set(PICK_WIDTH'(ready)));
   assign drain_row  = entry[drain_slot];
   assign drain_mshr = drain_row.mshr;
   assign drain_pair = drain_row.pair;
@@ -82,7 +76,10 @@ module tsh_cache_fill_buffer
   end
 
   // push may reuse draining slot
-  assign push_slot = first_slot(~valid | drained);
+  logic [DEPTH-1:0] open_slots;
+
+  assign open_slots = ~valid | drained;
+  assign push_slot  = slot_t'(lowest_set(PICK_WIDTH'(open_slots)));
 
   // even row in low half
   row_pair_t                 drain_row_pair;
@@ -90,7 +87,9 @@ module tsh_cache_fill_buffer
   logic      [BANK_BITS-1:0] word_high;
 
   assign drain_row_pair = row_pair_of(drain_row.hr_odd, drain_row.pair);
-  assign write_addr = ADDR_BITS'(word_of_line(drain_row.set, drain_row.way, QB, WAY_BITS));
+  assign write_addr = ADDR_BITS'(word_of_line(
+      drain_row.set, drain_row.way, CLASS_SET_BITS, WAY_BITS
+  ));
   assign word_low = {drain_row.data[ROW_BITS+:SEGMENT_BITS], drain_row.data[0+:SEGMENT_BITS]};
   assign word_high = {
     drain_row.data[ROW_BITS+SEGMENT_BITS+:SEGMENT_BITS], drain_row.data[SEGMENT_BITS+:SEGMENT_BITS]

@@ -2,13 +2,13 @@ module tsh_cache_luma_port
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  int unsigned SETS      = 32,
-    parameter  int unsigned WAYS      = 16,
-    localparam int unsigned PROBES    = 8,
-    localparam int unsigned ROW_PAIRS = 4,
-    localparam int unsigned BANKS     = ROW_PAIRS * COLUMN_BANKS,
-    localparam int unsigned QB        = $clog2(SETS) - 2,
-    localparam int unsigned ADDR_BITS = QB + $clog2(WAYS)
+    parameter  int unsigned SETS           = 32,
+    parameter  int unsigned WAYS           = 16,
+    localparam int unsigned PROBES         = 8,
+    localparam int unsigned ROW_PAIRS      = 4,
+    localparam int unsigned BANKS          = ROW_PAIRS * COLUMN_BANKS,
+    localparam int unsigned CLASS_SET_BITS = $clog2(SETS) - 2,
+    localparam int unsigned ADDR_BITS      = CLASS_SET_BITS + $clog2(WAYS)
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -28,10 +28,7 @@ module tsh_cache_luma_port
     input  way_index_t             [       PROBES-1:0]                probe_way,
     input  logic                   [       PROBES-1:0]                probe_pending,
     input  logic                   [       PROBES-1:0]                probe_errored,
-    // verilator lint_off UNUSEDSIGNAL
-    // the line address of a completion is not needed, its set and way are
     input  completion_t                                               complete,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                                      fill_full,
     // data banks
     output logic                   [        BANKS-1:0]                bank_read,
@@ -44,21 +41,10 @@ module tsh_cache_luma_port
   localparam int unsigned SET_BITS = $clog2(SETS);
   localparam int unsigned WAY_BITS = $clog2(WAYS);
 
-  typedef logic signed [COORD_BITS+1:0] wide_t;
   typedef logic [SET_BITS-1:0] set_t;
   typedef logic [WAY_BITS-1:0] way_t;
 
-  function automatic dim_t clamp(wide_t value, dim_t size);
-    if (value < 0) begin
-      return '0;
-    end
-    if (value >= wide_t'({1'b0, size})) begin
-      return size - 1'b1;
-    end
-    return dim_t'(value);
-  endfunction
-
-  // request stage, MC fetch first
+  // request stage
   logic       tag_valid;
   logic       tag_mc;
   block_seq_t tag_seq;
@@ -101,10 +87,10 @@ module tsh_cache_luma_port
   logic skipped;
 
   assign tag_block    = pin_t'(oldest_count + count_t'(block_seq_t'(tag_seq - oldest_seq)));
-  assign column_first = clamp(wide_t'(tag_x), width);
-  assign column_last  = clamp(wide_t'(tag_x) + wide_t'(REGION_WIDTH - 1), width);
-  assign row_first    = clamp(wide_t'(tag_y), height);
-  assign row_last     = clamp(wide_t'(tag_y) + wide_t'(REGION_HEIGHT - 1), height);
+  assign column_first = clamp(edge_t'(tag_x), width);
+  assign column_last  = clamp(edge_t'(tag_x) + edge_t'(REGION_WIDTH - 1), width);
+  assign row_first    = clamp(edge_t'(tag_y), height);
+  assign row_last     = clamp(edge_t'(tag_y) + edge_t'(REGION_HEIGHT - 1), height);
 
   assign box.tc_lo    = tc_t'(column_first >> 4);
   assign box.tc_hi    = tc_t'(column_last >> 4);
@@ -124,43 +110,39 @@ module tsh_cache_luma_port
 
   assign skipped = skip_all || (forced_valid && forced_block == tag_block);
 
-  // line k is half-tile row hr_lo + k / 3 and tile column tc_lo + k % 3
+  // region lines
   logic  [LINES-1:0] line_present;
   set_t  [LINES-1:0] line_set;
   way_t  [LINES-1:0] line_way;
   logic  [LINES-1:0] line_found;
   logic  [LINES-1:0] line_pending;
-  logic  [LINES-1:0] line_bad;
+  logic  [LINES-1:0] line_errored;
   line_t [LINES-1:0] line_at;
 
-  // A line past the last tile column or half-tile row of the largest frame
-  // is formed one bit wider, so it cannot wrap to column or row 0 and read
-  // as present.
+  // lines are formed one bit wider to avoid a line past the largest frame wrapping to
+  // column or row 0 and reading as present
   for (genvar k = 0; k < LINES; k++) begin : g_line
     wide_line_t wide;
     logic [1:0] class_bits;
     int unsigned probe;
-    logic completing;
 
     assign wide.hr = {1'b0, box.hr_lo} + (HR_BITS + 1)'(k / 3);
     assign wide.tc = {1'b0, box.tc_lo} + (TC_BITS + 1)'(k % 3);
     assign line_at[k] = narrow(wide);
     assign line_present[k] = in_box(wide, box);
-    assign line_set[k] = set_t'(set_of(line_at[k], 1'b0, QB));
+    assign line_set[k] = set_t'(set_of(line_at[k], 1'b0, CLASS_SET_BITS));
 
     // the first and third column share a class bank and take its two probes
     assign class_bits = {wide.hr[0], wide.tc[0]};
     assign probe = 2 * 32'(class_bits) + 32'(k % 3 == 2);
-    assign completing = complete.valid && complete.set[SET_BITS-1:0] == line_set[k] &&
-        complete.way[WAY_BITS-1:0] == line_way[k];
 
     assign line_found[k] = probe_hit[probe];
     assign line_way[k] = way_t'(probe_way[probe]);
-    assign line_pending[k] = probe_pending[probe] && !completing;
-    assign line_bad[k] = probe_errored[probe] || (completing && complete.errored);
+    assign line_pending[k] = probe_pending[probe];
+    assign line_errored[k] = probe_errored[probe];
   end
 
-  // probe (c, j) takes the line of class c in the first (j = 0) or third column
+  // probe line select
   for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
     localparam int unsigned CLASS = probe / 2;
     logic       row;
@@ -171,7 +153,7 @@ module tsh_cache_luma_port
     assign probe_line[probe] = (column <= 2'd2) ? line_at[3*row+column] : line_at[0];
   end
 
-  // bank (p, c) holds row pair p mod 4 and column group c mod 4
+  // bank words
   logic [BANKS-1:0]                tag_bank;
   logic [BANKS-1:0][ADDR_BITS-1:0] tag_addr;
   logic [HR_BITS:0]                pair_first;
@@ -215,7 +197,7 @@ module tsh_cache_luma_port
 
       assign tag_bank[BANK] = pair_used && group_used;
       assign tag_addr[BANK] = ADDR_BITS'(word_of_line(
-          set_index_t'(line_set[k]), way_index_t'(line_way[k]), QB, WAY_BITS
+          set_index_t'(line_set[k]), way_index_t'(line_way[k]), CLASS_SET_BITS, WAY_BITS
       ));
     end
   end
@@ -225,17 +207,17 @@ module tsh_cache_luma_port
   logic                              bank_mc;
   logic                              bank_short;
   // verilator lint_off UNUSEDSIGNAL
-  // block of the read in the bank stage, for the bound checker
+  // read by the bound checker only
   pin_t                              bank_block;
   // verilator lint_on UNUSEDSIGNAL
   coord_t                            bank_x;
   coord_t                            bank_y;
   // verilator lint_off UNUSEDSIGNAL
-  // lines of the read in the bank stage, for the bound checker
+  // read by the bound checker only
   logic   [LINES-1:0]                bank_present;
-  // verilator lint_on UNUSEDSIGNAL
   set_t   [LINES-1:0]                bank_set;
   way_t   [LINES-1:0]                bank_way;
+  // verilator lint_on UNUSEDSIGNAL
   logic   [LINES-1:0]                bank_wait;
   logic   [BANKS-1:0]                bank_used;
   logic   [BANKS-1:0][ADDR_BITS-1:0] bank_word;
@@ -265,8 +247,6 @@ module tsh_cache_luma_port
       bank_y       <= tag_y;
       bank_short   <= listed || skipped || |(line_present & ~line_found);
       bank_present <= line_present & line_found;
-      bank_set     <= line_set;
-      bank_way     <= line_way;
       bank_used    <= tag_bank;
       bank_word    <= tag_addr;
     end
@@ -280,11 +260,14 @@ module tsh_cache_luma_port
       .clk         (clk),
       .rst_n       (rst_n),
       .load        (bank_load),
-      .load_wait   (line_present & line_found & line_pending),
-      .load_errored(|(line_present & line_found & line_bad)),
-      .set         (bank_set),
-      .way         (bank_way),
+      .line_used   (line_present & line_found),
+      .line_set    (line_set),
+      .line_way    (line_way),
+      .line_pending(line_pending),
+      .line_errored(line_errored),
       .complete    (complete),
+      .bank_set    (bank_set),
+      .bank_way    (bank_way),
       .waiting     (bank_wait),
       .errored     (errored)
   );

@@ -9,7 +9,7 @@ module tsh_cache_mshr
     input  logic                                      rst_n,
     input  addr_t                                     base,
     input  logic                [TILE_PITCH_BITS-1:0] pitch_log2,
-    // allocation requests of the luma and chroma lookups
+    // lookup allocations
     input  logic                                      luma_want,
     input  logic                                      chroma_want,
     output logic                                      luma_grant,
@@ -31,7 +31,7 @@ module tsh_cache_mshr
     input  set_index_t                                chroma_partner_set,
     input  way_index_t                                chroma_partner_way,
            tsh_axi_rd_if.client                       fill,
-    // row pairs to the fill buffers and back once written
+    // fill buffer rows
     output logic                                      luma_push,
     output logic                                      chroma_push,
     output fill_row_t                                 push_row,
@@ -50,8 +50,8 @@ module tsh_cache_mshr
 );
 
   localparam int unsigned LINES = (3 * MSHRS < 64) ? 3 * MSHRS : 64;
-  localparam int unsigned LB = $clog2(LINES);
-  localparam int unsigned RB = $clog2(MSHRS);
+  localparam int unsigned LINE_INDEX_BITS = $clog2(LINES);
+  localparam int unsigned READ_INDEX_BITS = $clog2(MSHRS);
   localparam int unsigned COUNT_WIDTH = $clog2(MSHRS + 1);
   localparam int unsigned PARTIAL_BITS = AXI_DATA_BITS;
   localparam int unsigned HALF_BEAT = AXI_DATA_BITS / 2;
@@ -72,8 +72,8 @@ module tsh_cache_mshr
   localparam logic [WAIT_BITS-1:0] CHROMA_OPEN_LIMIT = WAIT_BITS'(8);
   localparam logic [WAIT_BITS-1:0] CHROMA_IDLE_LIMIT = WAIT_BITS'(4);
 
-  typedef logic [LB-1:0] line_index_t;
-  typedef logic [RB-1:0] read_index_t;
+  typedef logic [LINE_INDEX_BITS-1:0] line_index_t;
+  typedef logic [READ_INDEX_BITS-1:0] read_index_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
   typedef logic [RUN_BITS-1:0] run_t;
   typedef logic [POSITION_BITS-1:0] position_t;
@@ -81,28 +81,10 @@ module tsh_cache_mshr
   typedef logic [HR_BITS-2:0] tile_row_t;
   typedef logic [TC_BITS-PAGE_COLUMN_BITS-1:0] page_t;
 
-  // free reads are searched at the width of the fill lines
-  if (MSHRS > LINES) begin : g_bad_pools
-    $error("MSHRS must not exceed the fill lines");
+  // both pools share the priority encoders
+  if (MSHRS > LINES || LINES > PICK_WIDTH) begin : g_bad_pools
+    $error("MSHRS must not exceed the fill lines, nor the fill lines PICK_WIDTH");
   end
-
-  function automatic line_index_t lowest(logic [LINES-1:0] mask);
-    line_index_t index;
-    index = '0;
-    for (int entry = LINES - 1; entry >= 0; entry--) begin
-      if (mask[entry]) index = line_index_t'(entry);
-    end
-    return index;
-  endfunction
-
-  function automatic line_index_t highest(logic [LINES-1:0] mask);
-    line_index_t index;
-    index = '0;
-    for (int entry = 0; entry < LINES; entry++) begin
-      if (mask[entry]) index = line_index_t'(entry);
-    end
-    return index;
-  endfunction
 
   // fill lines
   logic        [LINES-1:0]      line_busy;
@@ -114,7 +96,7 @@ module tsh_cache_mshr
   logic        [LINES-1:0][1:0] line_written;
   line_index_t [LINES-1:0]      line_next;
 
-  // MSHRs, one per read, indexed by the read's tag
+  // MSHRs by read tag
   logic        [MSHRS-1:0]      read_busy;
   logic        [MSHRS-1:0]      read_issued;
   line_index_t [MSHRS-1:0]      read_current;
@@ -132,19 +114,19 @@ module tsh_cache_mshr
   logic                         issue_valid;
 
   assign line_free  = ~line_busy;
-  assign line_low   = lowest(line_free);
-  assign line_high  = highest(line_free);
+  assign line_low   = line_index_t'(lowest_set(PICK_WIDTH'(line_free)));
+  assign line_high  = line_index_t'(highest_set(PICK_WIDTH'(line_free)));
   assign read_free  = ~read_busy;
-  assign read_low   = read_index_t'(lowest(LINES'(read_free)));
-  assign read_high  = read_index_t'(highest(LINES'(read_free)));
+  assign read_low   = read_index_t'(lowest_set(PICK_WIDTH'(read_free)));
+  assign read_high  = read_index_t'(highest_set(PICK_WIDTH'(read_free)));
 
-  // The allocation in the issue stage may still take an MSHR, so one more
-  // must be free for the next.
+  // keep a second MSHR free while the issue stage holds an allocation, because that
+  // allocation may still take one
   assign read_spare = issue_valid ? (|read_free && read_low != read_high) : |read_free;
   assign mshr_one   = |line_free && read_spare;
   assign mshr_two   = |line_free && line_low != line_high && read_spare;
 
-  // one group allocates in a clock, alternating when both ask
+  // luma and chroma grant
   logic prefer_luma;
 
   assign luma_grant   = luma_want && (!chroma_want || prefer_luma);
@@ -186,7 +168,7 @@ module tsh_cache_mshr
   assign take_partner_way  = chroma_alloc ? chroma_partner_way : luma_partner_way;
   assign take_partner_line = '{hr: take_line.hr ^ hr_t'(1), tc: take_line.tc};
 
-  // a tile is read upper half first
+  // upper half first
   assign take_swap         = take_pair && take_line.hr[0];
   assign first_line        = take_swap ? take_partner_line : take_line;
   assign first_set         = take_swap ? take_partner_set : take_set;
@@ -195,7 +177,7 @@ module tsh_cache_mshr
   assign second_set        = take_swap ? take_set : take_partner_set;
   assign second_way        = take_swap ? take_way : take_partner_way;
 
-  // read issue stage, a clock after allocation
+  // issue stage
   logic        issue_chroma;
   logic        issue_pair;
   line_t       issue_line;
@@ -220,7 +202,7 @@ module tsh_cache_mshr
     end
   end
 
-  // position of the allocation in its page
+  // page position
   tile_row_t issue_row;
   page_t     issue_page;
   position_t issue_position;
@@ -235,13 +217,13 @@ module tsh_cache_mshr
   assign issue_end = issue_position + position_t'(issue_pair);
   assign issue_lines = issue_pair ? run_t'(2) : run_t'(1);
 
-  // the fields never overlap, because a page holds a plane's run and the pitch holds the pages
+  // the fields are ORed, because a page holds a plane's run and the pitch holds the pages
   assign issue_offset = (AXI_ADDR_BITS'(issue_row) << (ROW_SHIFT + 32'(pitch_log2))) |
       (AXI_ADDR_BITS'(issue_page) << PAGE_SHIFT) | (AXI_ADDR_BITS'(issue_chroma) << CHROMA_SHIFT) |
       AXI_ADDR_BITS'(32'(issue_position) * LINE_BYTES);
   assign issue_addr = base + issue_offset;
 
-  // open reads, one per group
+  // open reads per group
   logic        [GROUPS-1:0] open_valid;
   read_index_t [GROUPS-1:0] open_read;
   line_index_t [GROUPS-1:0] open_last;
@@ -286,7 +268,7 @@ module tsh_cache_mshr
     end
   end
 
-  // one read enters the queue in a clock
+  // read queue push
   assign push_valid = forced || |ready;
   assign push_group = forced ? issue_group : !ready[LUMA];
 
@@ -362,8 +344,8 @@ module tsh_cache_mshr
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // reads in flight stay within the pixel class share of the arbiter's IDs.
-  // The count only falls while a request waits, so ar_valid holds.
+  // reads in flight are held to the pixel share of the arbiter's IDs. This never drops
+  // ar_valid, because the count only falls while a request waits
   assign fill.ar_valid = !fifo_empty && in_flight < COUNT_WIDTH'(READ_LIMIT);
   assign fill.ar_addr  = head.addr;
   assign fill.ar_len   = head.len;
@@ -458,8 +440,8 @@ module tsh_cache_mshr
     end
   end
 
-  // rows written to the banks come back a clock later. The line turns valid
-  // and its fill line frees in the clock after its last row was written.
+  // a written row returns a clock later, and the line turns valid and frees its fill
+  // line in the clock after its last row
   logic        luma_written;
   line_index_t luma_written_line;
   logic        luma_written_pair;
@@ -539,7 +521,7 @@ module tsh_cache_mshr
     end
   end
 
-  // beat steering, the next line's link read at the last beat of a line
+  // beat steering along the line links
   always_ff @(posedge clk) begin
     if (open_new) begin
       read_current[read_low] <= issue_first;

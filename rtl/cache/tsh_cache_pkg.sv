@@ -50,6 +50,12 @@ package tsh_cache_pkg;
   typedef logic [MSHR_INDEX_BITS-1:0] mshr_index_t;
   typedef logic signed [REACH_BITS-1:0] reach_row_t;
 
+  // signed coordinate before clamping
+  typedef logic signed [COORD_BITS+1:0] edge_t;
+
+  localparam int unsigned PICK_WIDTH = 64;
+  typedef logic [$clog2(PICK_WIDTH)-1:0] pick_t;
+
   typedef enum logic [1:0] {
     LINE_INVALID = 2'd0,
     LINE_PENDING = 2'd1,
@@ -122,21 +128,23 @@ package tsh_cache_pkg;
     return chroma ? 2 : 4;
   endfunction
 
-  function automatic int unsigned step_rows(bit chroma, int unsigned qb);
-    return (!chroma || qb >= 3) ? 2 : 1;
+  function automatic int unsigned step_rows(bit chroma, int unsigned class_set_bits);
+    return (!chroma || class_set_bits >= 3) ? 2 : 1;
   endfunction
 
-  function automatic set_index_t set_of(line_t line, bit chroma, int unsigned qb);
+  function automatic set_index_t set_of(line_t line, bit chroma, int unsigned class_set_bits);
     set_index_t row_key;
     set_index_t index;
     set_index_t mask;
-    mask    = set_index_t'((1 << qb) - 1);
+    mask    = set_index_t'((1 << class_set_bits) - 1);
     row_key = chroma ? set_index_t'(line.hr) : set_index_t'(line.hr >> 1);
     index   = (set_index_t'(line.tc >> 1) + (row_key << 2)) & mask;
     if (chroma) begin
-      return index | (set_index_t'(line.tc[0]) << qb);
+      index = index | (set_index_t'(line.tc[0]) << class_set_bits);
+    end else begin
+      index = index | (set_index_t'({line.hr[0], line.tc[0]}) << class_set_bits);
     end
-    return index | (set_index_t'({line.hr[0], line.tc[0]}) << qb);
+    return index;
   endfunction
 
   function automatic wide_line_t widen(line_t line);
@@ -149,10 +157,10 @@ package tsh_cache_pkg;
 
   // line word per bank
   function automatic logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] word_of_line(
-      set_index_t set, way_index_t way, int unsigned qb, int unsigned way_bits);
+      set_index_t set, way_index_t way, int unsigned class_set_bits, int unsigned way_bits);
     logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] index;
     logic [SET_INDEX_BITS+WAY_INDEX_BITS-1:0] ways;
-    index = (SET_INDEX_BITS + WAY_INDEX_BITS)'(set) & ((1 << qb) - 1);
+    index = (SET_INDEX_BITS + WAY_INDEX_BITS)'(set) & ((1 << class_set_bits) - 1);
     ways  = (SET_INDEX_BITS + WAY_INDEX_BITS)'(way) & ((1 << way_bits) - 1);
     return (index << way_bits) | ways;
   endfunction
@@ -170,10 +178,11 @@ package tsh_cache_pkg;
     return tag;
   endfunction
 
-  function automatic line_t line_of_tag(line_t tag, set_index_t set, bit chroma, int unsigned qb);
+  function automatic line_t line_of_tag(line_t tag, set_index_t set, bit chroma,
+                                        int unsigned class_set_bits);
     line_t line;
-    line.tc = {tag.tc[TC_BITS-2:0], set[qb]};
-    line.hr = chroma ? tag.hr : {tag.hr[HR_BITS-2:0], set[qb+1]};
+    line.tc = {tag.tc[TC_BITS-2:0], set[class_set_bits]};
+    line.hr = chroma ? tag.hr : {tag.hr[HR_BITS-2:0], set[class_set_bits+1]};
     return line;
   endfunction
 
@@ -183,6 +192,7 @@ package tsh_cache_pkg;
     logic current;
     logic next;
     logic below;
+    logic [RANK_BITS-1:0] rank;
     row = reach_row_t'({2'b00, line.hr});
     twice_tc = {line.tc, 1'b0};
     current  = row >= reach.current_top && row <= reach.current_bottom &&
@@ -190,15 +200,46 @@ package tsh_cache_pkg;
     next = row >= reach.next_top && row <= reach.next_bottom;
     below = row > reach.next_bottom;
     if (current) begin
-      return RANK_CURRENT | RANK_BITS'(twice_tc >= reach.far_current);
+      rank = RANK_CURRENT | RANK_BITS'(twice_tc >= reach.far_current);
+    end else if (next) begin
+      rank = RANK_NEXT | RANK_BITS'(twice_tc >= reach.far_other);
+    end else if (below) begin
+      rank = RANK_BELOW | RANK_BITS'(twice_tc >= reach.far_other);
+    end else begin
+      rank = RANK_DEAD;
     end
-    if (next) begin
-      return RANK_NEXT | RANK_BITS'(twice_tc >= reach.far_other);
+    return rank;
+  endfunction
+
+  function automatic dim_t clamp(edge_t value, dim_t size);
+    dim_t clamped;
+    if (value < 0) begin
+      clamped = '0;
+    end else if (value >= edge_t'({1'b0, size})) begin
+      clamped = size - 1'b1;
+    end else begin
+      clamped = dim_t'(value);
     end
-    if (below) begin
-      return RANK_BELOW | RANK_BITS'(twice_tc >= reach.far_other);
+    return clamped;
+  endfunction
+
+  // priority encoders, masks zero-extended to PICK_WIDTH
+  function automatic pick_t lowest_set(logic [PICK_WIDTH-1:0] mask);
+    pick_t index;
+    index = '0;
+    for (int position = PICK_WIDTH - 1; position >= 0; position--) begin
+      if (mask[position]) index = pick_t'(position);
     end
-    return RANK_DEAD;
+    return index;
+  endfunction
+
+  function automatic pick_t highest_set(logic [PICK_WIDTH-1:0] mask);
+    pick_t index;
+    index = '0;
+    for (int position = 0; position < PICK_WIDTH; position++) begin
+      if (mask[position]) index = pick_t'(position);
+    end
+    return index;
   endfunction
 
 endpackage

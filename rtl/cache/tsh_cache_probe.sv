@@ -2,11 +2,11 @@ module tsh_cache_probe
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter  bit          CHROMA   = 1'b0,
-    parameter  int unsigned DEPTH    = 8,
-    parameter  int unsigned WAYS     = 16,
-    localparam int unsigned TAG_BITS = (CHROMA ? HR_BITS : HR_BITS - 1) + TC_BITS - 1,
-    localparam int unsigned QB       = $clog2(DEPTH)
+    parameter  bit          CHROMA         = 1'b0,
+    parameter  int unsigned DEPTH          = 8,
+    parameter  int unsigned WAYS           = 16,
+    localparam int unsigned TAG_BITS       = (CHROMA ? HR_BITS : HR_BITS - 1) + TC_BITS - 1,
+    localparam int unsigned CLASS_SET_BITS = $clog2(DEPTH)
 ) (
     input  line_state_e [DEPTH-1:0][WAYS-1:0]               state,
     input  logic        [DEPTH-1:0][WAYS-1:0]               errored,
@@ -35,7 +35,7 @@ module tsh_cache_probe
 
   assign key         = tag_of(line, CHROMA);
   assign wanted      = {key.hr[TAG_HR_BITS-1:0], key.tc[TAG_TC_BITS-1:0]};
-  assign index       = 32'(set_of(line, CHROMA, QB)) & (DEPTH - 1);
+  assign index       = 32'(set_of(line, CHROMA, CLASS_SET_BITS)) & (DEPTH - 1);
 
   // set within class bank
   assign row_state   = state[index];
@@ -46,13 +46,7 @@ module tsh_cache_probe
     assign match[w] = row_state[w] != LINE_INVALID && row_tag[w] == wanted;
   end
 
-  always_comb begin
-    found = 0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (match[w]) found = w;
-    end
-  end
-
+  assign found   = 32'(lowest_set(PICK_WIDTH'(match)));
   assign hit     = |match;
   assign way     = way_index_t'(found);
   assign pending = hit && row_state[found] == LINE_PENDING;

@@ -15,19 +15,17 @@ module tsh_cache_reach
     output reach_t             reach
 );
 
-  localparam int unsigned BY_BITS = HR_BITS - 1;
-
-  typedef logic [BY_BITS-1:0] by_t;
+  typedef logic [HR_BITS-2:0] tile_row_t;
 
   // block position
-  pin_t             target;
-  pin_t             position;
-  tc_t              column;
-  by_t              row;
-  pin_t             remaining;
-  logic [TC_BITS:0] room;
-  logic             behind;
-  logic             same_row;
+  pin_t                  target;
+  pin_t                  position;
+  tc_t                   column;
+  tile_row_t             row;
+  pin_t                  remaining;
+  logic      [TC_BITS:0] room;
+  logic                  behind;
+  logic                  same_row;
 
   assign behind    = position < target;
   assign remaining = target - position;

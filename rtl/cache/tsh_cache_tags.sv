@@ -62,14 +62,14 @@ module tsh_cache_tags
   localparam int unsigned CLASS_BITS = CHROMA ? 1 : 2;
   localparam int unsigned CLASSES = 1 << CLASS_BITS;
   localparam int unsigned SET_BITS = $clog2(SETS);
-  localparam int unsigned QB = SET_BITS - CLASS_BITS;
+  localparam int unsigned CLASS_SET_BITS = SET_BITS - CLASS_BITS;
   localparam int unsigned DEPTH = SETS / CLASSES;
   localparam int unsigned WAY_BITS = $clog2(WAYS);
   localparam int unsigned TAG_HR_BITS = CHROMA ? HR_BITS : HR_BITS - 1;
   localparam int unsigned TAG_TC_BITS = TC_BITS - 1;
   localparam int unsigned TAG_BITS = TAG_HR_BITS + TAG_TC_BITS;
   localparam int unsigned COLUMNS = step_columns(CHROMA);
-  localparam int unsigned ROWS = step_rows(CHROMA, QB);
+  localparam int unsigned ROWS = step_rows(CHROMA, CLASS_SET_BITS);
   localparam int unsigned SLOTS = COLUMNS * ROWS;
   localparam int unsigned SLOT_BITS = $clog2(SLOTS);
   localparam int unsigned STREAK_LIMIT = 3;
@@ -109,26 +109,8 @@ module tsh_cache_tags
   // set read per slot
   function automatic set_t slot_set(wide_line_t line, int unsigned k);
     set_t index;
-    index = set_t'(set_of(narrow(line), CHROMA, QB)) & set_t'(DEPTH - 1);
+    index = set_t'(set_of(narrow(line), CHROMA, CLASS_SET_BITS)) & set_t'(DEPTH - 1);
     return set_t'(slot_class(k) * DEPTH) | index;
-  endfunction
-
-  function automatic way_t first_way(logic [WAYS-1:0] mask);
-    way_t way;
-    way = '0;
-    for (int index = WAYS - 1; index >= 0; index--) begin
-      if (mask[index]) way = way_t'(index);
-    end
-    return way;
-  endfunction
-
-  function automatic slot_t first_slot(logic [SLOTS-1:0] mask);
-    slot_t slot;
-    slot = '0;
-    for (int index = SLOTS - 1; index >= 0; index--) begin
-      if (mask[index]) slot = slot_t'(index);
-    end
-    return slot;
   endfunction
 
   // highest-rank evictable way
@@ -144,10 +126,13 @@ module tsh_cache_tags
   } victim_t;
 
   function automatic choice_t better(choice_t low, choice_t high);
+    choice_t choice;
     if (high.found && (!low.found || high.rank > low.rank)) begin
-      return high;
+      choice = high;
+    end else begin
+      choice = low;
     end
-    return low;
+    return choice;
   endfunction
 
   function automatic victim_t victim_of(logic [WAYS-1:0] evictable,
@@ -285,7 +270,7 @@ module tsh_cache_tags
     end
 
     assign read_hit[k]   = read_present[k] && (|match || forward);
-    assign read_way[k]   = forward ? forward_way : first_way(match);
+    assign read_way[k]   = forward ? forward_way : way_t'(lowest_set(PICK_WIDTH'(match)));
     assign read_table[k] = read_present[k] && listed(line);
   end
 
@@ -369,7 +354,7 @@ module tsh_cache_tags
   end
 
   assign any_miss   = |miss;
-  assign first      = first_slot(miss);
+  assign first      = slot_t'(lowest_set(PICK_WIDTH'(miss)));
   assign partner    = (ROWS == 2) ? first | slot_t'(1) : first;
 
   assign want       = any_miss && victim_found[first];
@@ -492,7 +477,7 @@ module tsh_cache_tags
   for (genvar way = 0; way < WAYS; way++) begin : g_scrub
     line_t scrub_line;
     assign scrub_line = line_of_tag(
-        unpacked_tag(tag[scrub_set][way]), set_index_t'(scrub_set), CHROMA, QB
+        unpacked_tag(tag[scrub_set][way]), set_index_t'(scrub_set), CHROMA, CLASS_SET_BITS
     );
     assign scrub_lapsed[way] = {1'b0, pin[scrub_set][way]} < oldest_count;
     assign scrub_rank[way] = rank_of(scrub_line, reach);

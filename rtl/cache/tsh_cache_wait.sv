@@ -7,25 +7,40 @@ module tsh_cache_wait
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
+    // tag stage
     input  logic                                  load,
-    input  logic        [LINES-1:0]               load_wait,
-    input  logic                                  load_errored,
-    input  logic        [LINES-1:0][SET_BITS-1:0] set,
-    input  logic        [LINES-1:0][WAY_BITS-1:0] way,
+    input  logic        [LINES-1:0]               line_used,
+    input  logic        [LINES-1:0][SET_BITS-1:0] line_set,
+    input  logic        [LINES-1:0][WAY_BITS-1:0] line_way,
+    input  logic        [LINES-1:0]               line_pending,
+    input  logic        [LINES-1:0]               line_errored,
     // verilator lint_off UNUSEDSIGNAL
     // a completion is compared by its set and way only, at the width of the port
     input  completion_t                           complete,
     // verilator lint_on UNUSEDSIGNAL
+    // bank stage
+    output logic        [LINES-1:0][SET_BITS-1:0] bank_set,
+    output logic        [LINES-1:0][WAY_BITS-1:0] bank_way,
     output logic        [LINES-1:0]               waiting,
     output logic                                  errored
 );
 
+  logic [LINES-1:0] arriving;
   logic [LINES-1:0] landed;
 
-  // a waiting line is cleared by the completion of its set and way
+  // a line that completes in the tag stage is not waited for
   for (genvar k = 0; k < LINES; k++) begin : g_landed
-    assign landed[k] = complete.valid && complete.set[SET_BITS-1:0] == set[k] &&
-        complete.way[WAY_BITS-1:0] == way[k];
+    assign arriving[k] = complete.valid && complete.set[SET_BITS-1:0] == line_set[k] &&
+        complete.way[WAY_BITS-1:0] == line_way[k];
+    assign landed[k] = complete.valid && complete.set[SET_BITS-1:0] == bank_set[k] &&
+        complete.way[WAY_BITS-1:0] == bank_way[k];
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      bank_set <= line_set;
+      bank_way <= line_way;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -33,8 +48,8 @@ module tsh_cache_wait
       waiting <= '0;
       errored <= 1'b0;
     end else if (load) begin
-      waiting <= load_wait;
-      errored <= load_errored;
+      waiting <= line_used & line_pending & ~arriving;
+      errored <= |(line_used & (line_errored | (arriving &{LINES{complete.errored}})));
     end else begin
       waiting <= waiting & ~landed;
       if (|(waiting & landed) && complete.errored) errored <= 1'b1;

@@ -36,22 +36,9 @@ module tsh_cache_walk
     output box_t                                capture_box
 );
 
-  localparam int unsigned QB = SET_BITS - CLASS_BITS;
+  localparam int unsigned CLASS_SET_BITS = SET_BITS - CLASS_BITS;
   localparam int unsigned COLUMNS = step_columns(CHROMA);
-  localparam int unsigned ROWS = step_rows(CHROMA, QB);
-
-  typedef logic signed [COORD_BITS+1:0] edge_t;
-
-  // clamp span to frame
-  function automatic dim_t clamp(edge_t value, dim_t size);
-    if (value < 0) begin
-      return '0;
-    end
-    if (value >= edge_t'({1'b0, size})) begin
-      return size - 1'b1;
-    end
-    return dim_t'(value);
-  endfunction
+  localparam int unsigned ROWS = step_rows(CHROMA, CLASS_SET_BITS);
 
   function automatic logic within_box(box_t inner, box_t outer);
     return inner.tc_lo >= outer.tc_lo && inner.tc_hi <= outer.tc_hi &&

@@ -1,9 +1,9 @@
-module tsh_cache_errtab
+module tsh_cache_error_table
   import tsh_pkg::*;
   import tsh_cache_pkg::*;
 #(
-    parameter int unsigned LUMA_QB   = 3,
-    parameter int unsigned CHROMA_QB = 3
+    parameter int unsigned LUMA_CLASS_SET_BITS   = 3,
+    parameter int unsigned CHROMA_CLASS_SET_BITS = 3
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -30,13 +30,13 @@ module tsh_cache_errtab
           valid: 1'b1,
           chroma: 1'b0,
           line: luma_line,
-          set: set_of(luma_line, 1'b0, LUMA_QB)
+          set: set_of(luma_line, 1'b0, LUMA_CLASS_SET_BITS)
       };
   assign chroma_entry = '{
           valid: 1'b1,
           chroma: 1'b1,
           line: chroma_line,
-          set: set_of(chroma_line, 1'b1, CHROMA_QB)
+          set: set_of(chroma_line, 1'b1, CHROMA_CLASS_SET_BITS)
       };
 
   assign luma_fits = count != FULL;
