@@ -465,16 +465,16 @@ Module                      Contents
 ``tsh_cache_walk``          region clamp, steps and remembered boxes (per group)
 ``tsh_cache_tags``          tag entries, lookup pipeline, victims, sweep
 ``tsh_cache_probe``         tag read and compare of one set for a read port
-``tsh_cache_wait``          wait and error mark of a read in the bank stage
+``tsh_cache_wait``          completion compares, wait and error marks of a read
 ``tsh_cache_reach``         block position and reach bounds for the ranks
-``tsh_cache_errtab``        table of errored lines and pass-through
+``tsh_cache_error_table``   table of errored lines and pass-through
 ``tsh_cache_mshr``          MSHRs, read issue, beat assembly, completions
 ``tsh_cache_fill_buffer``   row pairs waiting for idle banks (per group)
 ``tsh_cache_banks``         data banks through the RAM wrappers (per group)
 ``tsh_cache_luma_port``     luma read port for the search engine and the MC fetch
 ``tsh_cache_chroma_port``   chroma read port for the MC fetch
 ``tsh_cache_assemble``      20 x 5 region from the bank rows, with edge clamping
-``tsh_cache_pkg``           line, step and set mapping types and functions
+``tsh_cache_pkg``           line, step and set mapping, clamp and priority encoders
 ==========================  =====================================================
 
 Lookup steps
