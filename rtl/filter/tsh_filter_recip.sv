@@ -33,11 +33,14 @@ module tsh_filter_recip
   function automatic logic [REMAINDER_BITS:0] divide_step(input remainder_t remainder,
                                                           input sigma_t divisor);
     remainder_t doubled;
+    logic [REMAINDER_BITS:0] step;
     doubled = remainder << 1;
     if (doubled >= remainder_t'(divisor)) begin
-      return {1'b1, doubled - remainder_t'(divisor)};
+      step = {1'b1, doubled - remainder_t'(divisor)};
+    end else begin
+      step = {1'b0, doubled};
     end
-    return {1'b0, doubled};
+    return step;
   endfunction
 
   // commits as rising live bits
