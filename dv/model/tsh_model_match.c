@@ -247,14 +247,15 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   state.context = context;
   state.result = result;
   state.have_best = 0;
-  state.sad_at_zero = TSH_ZERO_SAD_UNKNOWN;
+  state.sad_at_zero = 0;
 
   /* ZERO_SAD is known only where the zero vector is a candidate or the final vector */
-  result->zero_sad = TSH_ZERO_SAD_UNKNOWN;
   for (index = 0; index < candidates->count; index++) {
     evaluate(&state, candidates->vx[index], candidates->vy[index]);
-    if (candidates->vx[index] == 0 && candidates->vy[index] == 0)
+    if (candidates->vx[index] == 0 && candidates->vy[index] == 0) {
       result->zero_sad = state.sad_at_zero;
+      result->zero_sad_valid = 1;
+    }
   }
   cx = result->vx;
   cy = result->vy;
@@ -274,8 +275,10 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
-  if (result->vx == 0 && result->vy == 0)
+  if (result->vx == 0 && result->vy == 0) {
     result->zero_sad = result->sad;
+    result->zero_sad_valid = 1;
+  }
 }
 
 /* confidence and mode */
@@ -722,7 +725,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     /* statistics, and a cut that makes the rest of the frame pass */
     tsh_stats_block(ctx, result->confidence,
                     tsh_block_still(result->mode, result->search.sad, result->search.zero_sad,
-                                    sigma),
+                                    result->search.zero_sad_valid, sigma),
                     tsh_block_activity(block.luma) <= TSH_FLAT_SIGMAS * sigma, mean,
                     result->search.zero_sad);
   }

@@ -16,7 +16,6 @@ extern "C" {
 #define TSH_PEAKS_PER_WINDOW 4
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
-#define TSH_ZERO_SAD_UNKNOWN 65535u
 #define TSH_LOW_PEAK_HEIGHT 8192u
 
 /* reads of 20 x 5 samples */
@@ -88,7 +87,8 @@ int tsh_peaks_late_count(void);
 void tsh_stats_reset(void);
 void tsh_stats_begin_frame(const tsh_context_t *ctx);
 unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
-int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, unsigned sigma);
+int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, int zero_sad_valid,
+                    unsigned sigma);
 int tsh_stats_block(const tsh_context_t *ctx, int confidence, int still, int flat, unsigned mean,
                     unsigned zero_sad);
 int tsh_stats_cut(void);
@@ -127,6 +127,7 @@ typedef struct {
   unsigned sad;
   unsigned cost;
   unsigned zero_sad;
+  int zero_sad_valid;
   int evaluations;
   int evaluated_vx[TSH_MAX_EVALUATIONS];
   int evaluated_vy[TSH_MAX_EVALUATIONS];

@@ -97,9 +97,10 @@ unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
 }
 
 /* a FILTER block whose zero vector costs at most 5 sigma more SAD than its final vector */
-int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, unsigned sigma)
+int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, int zero_sad_valid,
+                    unsigned sigma)
 {
-  if (mode != TSH_MODE_FILTER || zero_sad == TSH_ZERO_SAD_UNKNOWN)
+  if (mode != TSH_MODE_FILTER || !zero_sad_valid)
     return 0;
   return zero_sad <= sad + TSH_STILL_SIGMAS * sigma;
 }

@@ -514,19 +514,19 @@ void case_zero_candidate(void)
   cone_floor = 5;
   tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
   EXPECT("final x away from zero", result.vx, 2);
-  EXPECT("zero never evaluated", result.zero_sad, 65535);
+  EXPECT("zero never evaluated", result.zero_sad_valid, 0);
   list.vx[0] = 2;
   cone_x = 1;
   cone_floor = 0;
   tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
   EXPECT("zero evaluated by a step", result.evaluated_vx[1] == 0 && result.evaluated_vy[1] == 0, 1);
   EXPECT("final x next to zero", result.vx, 1);
-  EXPECT("zero evaluated but not final", result.zero_sad, 65535);
+  EXPECT("zero evaluated but not final", result.zero_sad_valid, 0);
   cone_x = 0;
   cone_floor = 5;
   tsh_search(&list, 0, 0, 0, cone_sad, NULL, &result);
   EXPECT("final zero", result.vx == 0 && result.vy == 0, 1);
-  EXPECT("ZERO_SAD of a final zero", result.zero_sad, 5);
+  EXPECT("ZERO_SAD of a final zero", result.zero_sad_valid && result.zero_sad == 5, 1);
 
   start_frames(&at, 0);
   picture = picture_shift;

@@ -485,13 +485,15 @@ void case_still_rule(void)
 {
   tsh_window_peaks_t peaks;
 
-  EXPECT("ZERO_SAD at the margin", tsh_block_still(TSH_MODE_FILTER, 1000, 1000 + 5 * 512, 512), 1);
-  EXPECT("ZERO_SAD past the margin", tsh_block_still(TSH_MODE_FILTER, 1000, 1001 + 5 * 512, 512),
-         0);
-  EXPECT("final zero", tsh_block_still(TSH_MODE_FILTER, 700, 700, 16), 1);
-  EXPECT("ZERO_SAD not evaluated", tsh_block_still(TSH_MODE_FILTER, 0, 65535, 4095), 0);
-  EXPECT("PASS block", tsh_block_still(TSH_MODE_PASS, 1000, 1000, 512), 0);
-  EXPECT("FALLBACK block", tsh_block_still(TSH_MODE_FALLBACK, 1000, 1000, 512), 0);
+  EXPECT("ZERO_SAD at the margin",
+         tsh_block_still(TSH_MODE_FILTER, 1000, 1000 + 5 * 512, 1, 512), 1);
+  EXPECT("ZERO_SAD past the margin",
+         tsh_block_still(TSH_MODE_FILTER, 1000, 1001 + 5 * 512, 1, 512), 0);
+  EXPECT("final zero", tsh_block_still(TSH_MODE_FILTER, 700, 700, 1, 16), 1);
+  EXPECT("ZERO_SAD not evaluated", tsh_block_still(TSH_MODE_FILTER, 0, 0, 0, 4095), 0);
+  EXPECT("ZERO_SAD of 65535", tsh_block_still(TSH_MODE_FILTER, 65535, 65535, 1, 16), 1);
+  EXPECT("PASS block", tsh_block_still(TSH_MODE_PASS, 1000, 1000, 1, 512), 0);
+  EXPECT("FALLBACK block", tsh_block_still(TSH_MODE_FALLBACK, 1000, 1000, 1, 512), 0);
 
   memset(&peaks, 0, sizeof(peaks));
   EXPECT("no valid peak admits", tsh_window_admits(&peaks), 1);
