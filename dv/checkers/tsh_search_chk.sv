@@ -67,6 +67,8 @@ module tsh_search_chk
   ) && $stable(
       search.rsp_zero_sad
   ) && $stable(
+      search.rsp_zero_valid
+  ) && $stable(
       search.rsp_error
   ) && $stable(
       search.rsp_evaluations
@@ -108,6 +110,11 @@ module tsh_search_chk
   request_in_range :
   assert property (search.req_valid |-> candidates_in_range)
   else $error("block %0d has a candidate or predictor outside the vector range", search.req_seq);
+
+  response_zero_final :
+  assert property (search.rsp_valid && search.rsp_mv == '0 |->
+      search.rsp_zero_valid && search.rsp_zero_sad == search.rsp_sad)
+  else $error("block %0d ends at the zero vector without its SAD as ZERO_SAD", search.rsp_seq);
 
   // blocks in flight
   logic [SEQ_COUNT-1:0] active;

@@ -345,8 +345,7 @@ module tsh_stats_chk
     end else begin
       seen_valid <= final_fire;
       seen_end <= final_frame_end;
-      seen_still <= final_mode == MODE_FILTER && final_record.zero_sad != 19'h0ffff &&
-          final_lines == 4'd8;
+      seen_still <= final_mode == MODE_FILTER && final_record.zero_sad_valid && final_lines == 4'd8;
       seen_excess <= int'(final_record.zero_sad) - int'(final_record.sad);
       seen_index <= 16 * int'(final_record.mean_luma >> 8) +
           ((int'(final_record.zero_sad >> 9) > 15) ? 15 : int'(final_record.zero_sad >> 9));

@@ -21,6 +21,7 @@ interface tsh_search_if;
   cost_t rsp_cost;
   sad_t rsp_sad;
   sad_t rsp_zero_sad;
+  logic rsp_zero_valid;
   logic rsp_error;
   logic [3:0] rsp_evaluations;
 
@@ -41,6 +42,7 @@ interface tsh_search_if;
       input rsp_cost,
       input rsp_sad,
       input rsp_zero_sad,
+      input rsp_zero_valid,
       input rsp_error,
       input rsp_evaluations,
       output rsp_ready
@@ -63,6 +65,7 @@ interface tsh_search_if;
       output rsp_cost,
       output rsp_sad,
       output rsp_zero_sad,
+      output rsp_zero_valid,
       output rsp_error,
       output rsp_evaluations,
       input rsp_ready

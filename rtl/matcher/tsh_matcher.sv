@@ -235,6 +235,7 @@ module tsh_matcher
       .rsp_cost       (search.rsp_cost),
       .rsp_sad        (search.rsp_sad),
       .rsp_zero_sad   (search.rsp_zero_sad),
+      .rsp_zero_valid (search.rsp_zero_valid),
       .rsp_error      (search.rsp_error),
       .close_valid    (close_valid),
       .close_frame_end(close_frame_end),

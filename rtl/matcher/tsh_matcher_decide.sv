@@ -17,6 +17,7 @@ module tsh_matcher_decide
     input  cost_t rsp_cost,
     input  sad_t  rsp_sad,
     input  sad_t  rsp_zero_sad,
+    input  logic  rsp_zero_valid,
     input  logic  rsp_error,
 
     input  logic close_valid,
@@ -90,6 +91,7 @@ module tsh_matcher_decide
   cost_t result_cost;
   sad_t result_sad;
   sad_t result_zero_sad;
+  logic result_zero_sad_valid;
   logic result_error;
   sad_t excess;
   logic [PRODUCT_BITS-CONF_SHIFT-1:0] penalty;
@@ -103,6 +105,7 @@ module tsh_matcher_decide
     cost_t cost;
     sad_t  sad;
     sad_t  zero_sad;
+    logic  zero_sad_valid;
     logic  error;
   } result_t;
 
@@ -117,6 +120,7 @@ module tsh_matcher_decide
           cost: rsp_cost,
           sad: rsp_sad,
           zero_sad: rsp_zero_sad,
+          zero_sad_valid: rsp_zero_valid,
           error: rsp_error
       };
   assign rsp_ready = !result_full;
@@ -149,6 +153,7 @@ module tsh_matcher_decide
       result_cost <= result_head.cost;
       result_sad <= result_head.sad;
       result_zero_sad <= result_head.zero_sad;
+      result_zero_sad_valid <= result_head.zero_sad_valid;
       result_error <= result_head.error;
     end
     if (state == DECIDE_EXCESS) begin
@@ -188,6 +193,7 @@ module tsh_matcher_decide
       record.cost = result_cost;
       record.sad = result_sad;
       record.zero_sad = result_zero_sad;
+      record.zero_sad_valid = result_zero_sad_valid;
       record.mean_luma = held.mean_luma;
       record.activity = held.activity;
     end

@@ -22,9 +22,6 @@ module tsh_search
 
   localparam slot_t LAST_SLOT = slot_t'(SLOTS - 1);
 
-  // ZERO_SAD of a block whose candidates and final vector are all off zero
-  localparam sad_t NO_ZERO_SAD = sad_t'(16'hffff);
-
   typedef struct packed {
     search_phase_e phase;
     list_mask_t    pending;
@@ -42,6 +39,7 @@ module tsh_search
     cost_t                    best_cost;
     sad_t                     best_sad;
     sad_t                     zero_sad;
+    logic                     zero_sad_valid;
     cost_t                    center_cost;
     cost_t [STEPS-1:0]        step_cost;
     best_place_e              place;
@@ -85,6 +83,7 @@ module tsh_search
   assign search.rsp_sad = data[retire_slot].best_sad;
   assign search.rsp_zero_sad = (data[retire_slot].best == '0) ? data[retire_slot].best_sad :
       data[retire_slot].zero_sad;
+  assign search.rsp_zero_valid = data[retire_slot].best == '0 || data[retire_slot].zero_sad_valid;
   assign search.rsp_error = data[retire_slot].error;
   assign search.rsp_evaluations = data[retire_slot].evaluations;
   assign respond = search.rsp_valid && search.rsp_ready;
@@ -391,19 +390,20 @@ module tsh_search
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (accept && alloc_slot == slot_t'(s)) begin
-        luma[s]             <= search.req_luma;
-        data[s].seq         <= search.req_seq;
-        data[s].x           <= search.req_x;
-        data[s].y           <= search.req_y;
-        data[s].lambda      <= search.req_lambda;
-        data[s].predictor   <= search.req_predictor;
-        data[s].list        <= search.req_candidates;
-        data[s].best        <= '0;
-        data[s].best_cost   <= '1;
-        data[s].best_sad    <= '0;
-        data[s].zero_sad    <= NO_ZERO_SAD;
-        data[s].error       <= 1'b0;
-        data[s].evaluations <= '0;
+        luma[s]                <= search.req_luma;
+        data[s].seq            <= search.req_seq;
+        data[s].x              <= search.req_x;
+        data[s].y              <= search.req_y;
+        data[s].lambda         <= search.req_lambda;
+        data[s].predictor      <= search.req_predictor;
+        data[s].list           <= search.req_candidates;
+        data[s].best           <= '0;
+        data[s].best_cost      <= '1;
+        data[s].best_sad       <= '0;
+        data[s].zero_sad       <= '0;
+        data[s].zero_sad_valid <= 1'b0;
+        data[s].error          <= 1'b0;
+        data[s].evaluations    <= '0;
       end else begin
         if (load && issue_slot == slot_t'(s)) begin
           data[s].evaluations <= data[s].evaluations + 1'b1;
@@ -418,6 +418,7 @@ module tsh_search
           end
           if (result_tag.phase == SEARCH_CANDIDATES && result_mv == '0) begin
             data[s].zero_sad <= result_sad;
+            data[s].zero_sad_valid <= 1'b1;
           end
           if (result_tag.phase == SEARCH_INTEGER) begin
             data[s].step_cost[result_step] <= result_cost;

@@ -194,6 +194,7 @@ package tsh_pkg;
     cost_t cost;
     sad_t sad;
     sad_t zero_sad;
+    logic zero_sad_valid;
     sample_t mean_luma;
     logic [15:0] activity;
   } block_record_t;

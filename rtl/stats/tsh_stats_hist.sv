@@ -32,7 +32,6 @@ module tsh_stats_hist
   localparam logic [3:0] FULL_ROW = 4'(BLOCK_HEIGHT);
   localparam int unsigned LEVEL_WIDTH = SAD_BITS - DIFF_BIN_SHIFT;
   localparam logic [LEVEL_WIDTH-1:0] DIFF_LAST = LEVEL_WIDTH'(HIST_DIFF_BINS - 1);
-  localparam sad_t NO_ZERO_SAD = sad_t'(16'hffff);
   localparam int unsigned EXCESS_BITS = SAD_BITS + 1;
   localparam int unsigned MARGIN_BITS = NOISE_SIGMA_BITS + 3;
 
@@ -82,7 +81,7 @@ module tsh_stats_hist
     end else begin
       seen_valid <= final_jobs.valid && final_jobs.ready;
       seen_end <= final_jobs.frame_end;
-      seen_still <= final_jobs.mode == MODE_FILTER && final_jobs.record.zero_sad != NO_ZERO_SAD &&
+      seen_still <= final_jobs.mode == MODE_FILTER && final_jobs.record.zero_sad_valid &&
           final_jobs.lines == FULL_ROW;
       seen_excess <= zero_excess;
       seen_tag <= final_jobs.record.tag;
