@@ -466,9 +466,9 @@ that the three costs of a V-shaped cost curve point to.
 
 A vector already evaluated for the block may be evaluated again, which
 changes nothing. The block's final vector is the best vector after the
-vertical step, its SAD and cost are those at that vector, and ZERO_SAD is
-the SAD at the zero vector when the zero vector is a candidate or the final
-vector, and 65535 otherwise.
+vertical step, and its SAD and cost are those at that vector. ZERO_SAD is
+known only when the zero vector is a candidate or the final vector, and it is
+then the SAD at the zero vector, whatever its value.
 
 Confidence and block mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -923,7 +923,7 @@ A block is flat when its activity is at most 24σ, with σ as for its
 confidence, where the activity is the sum of \|\ *C*\ (*i* + 1, *j*) −
 *C*\ (*i*, *j*)\| over *i* from 0 to 14 and of \|\ *C*\ (*i*, *j* + 1) −
 *C*\ (*i*, *j*)\| over *j* from 0 to 6, saturated to 65535. A block is still
-when its mode is FILTER, its ZERO_SAD is not 65535 and
+when its mode is FILTER, its ZERO_SAD is known and
 
    ZERO_SAD ≤ SAD + 5σ
 

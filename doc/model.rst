@@ -565,7 +565,7 @@ sample from the image bit by bit.
      - The zero vector first where the window has no peak, no zero
        candidate where a pan fails the zero test, the temporal candidate or
        the first peak first instead, a zero temporal candidate, and ZERO_SAD
-       of 65535 where the zero vector is not a candidate, also when an
+       not known where the zero vector is not a candidate, also when an
        integer step evaluates it, and the SAD of a final zero vector
    * - Previous records per read beat
      - Frames 1 and 2 after a restart read no record, although an error
@@ -595,9 +595,9 @@ sample from the image bit by bit.
        as bad.
    * - Still block and low first peak
      - ZERO_SAD at and one past SAD + 5σ, a final zero vector, a ZERO_SAD
-       of 65535, PASS and FALLBACK blocks, and the fallback of a window
-       with no valid peak, a first peak at 8,191 and 8,192, and a zero test
-       passed
+       not known and a known one of 65535, PASS and FALLBACK blocks, and the
+       fallback of a window with no valid peak, a first peak at 8,191 and
+       8,192, and a zero test passed
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
        RESTART, FMT limited after the merge, and a HI base write without

@@ -101,12 +101,13 @@ keep at least one candidate. The best cost starts at
 2\ :sup:`20` − 1, which no evaluation reaches (a cost is at most
 524,160 + 255 x 510).
 
-ZERO_SAD starts at 65,535. A result of the candidate phase at the zero
-vector stores its SAD there, whichever list entry it came from, and the
-result reports the best SAD instead when the final vector is zero. The value
-is therefore the SAD at the zero vector when the zero vector is a candidate
-or the final vector, and 65,535 otherwise, also when an integer or half step
-evaluated the zero vector and moved on.
+ZERO_SAD carries a valid bit (``rsp_zero_valid``), which is cleared when the
+block is accepted. A result of the candidate phase at the zero vector stores
+its SAD and sets the bit, whichever list entry it came from, and the result
+reports the best SAD with the bit set when the final vector is zero. ZERO_SAD
+is therefore known exactly when the zero vector is a candidate or the final
+vector. It is not known when only an integer or half step evaluated the zero
+vector and moved on.
 
 Half steps
 ----------
@@ -334,6 +335,8 @@ answered.
    * - ``request_has_candidate``, ``request_in_range``
      - At least one candidate is kept, and every candidate and the
        predictor lie in the vector range
+   * - ``response_zero_final``
+     - A result at the zero vector has ZERO_SAD known and equal to its SAD
    * - ``request_seq_unused``, ``block_ring_room``
      - A block is not requested again while in flight, and fewer than 16
        blocks are in flight

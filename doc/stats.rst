@@ -239,7 +239,7 @@ clock later, with the frame's sigma:
 
 * the block is flat when ``activity`` ≤ 24 × sigma;
 * the block is still when its mode is ``MODE_FILTER``, ``lines`` is 8,
-  ``zero_sad`` is not 65,535 and ``zero_sad`` − ``sad`` ≤ 5 × sigma;
+  ``zero_sad_valid`` is set and ``zero_sad`` − ``sad`` ≤ 5 × sigma;
 * its entry is 16 × (``mean_luma`` >> 8) + min(15, ``zero_sad`` >> 9).
 
 Each flat and still job, and each ``frame_end`` job, enters a 16-entry queue
