@@ -32,8 +32,8 @@ module tsh_matcher_decide
 
   localparam int unsigned EXPECTED_BITS = NOISE_SIGMA_BITS + 4;
   localparam int unsigned PRODUCT_BITS = SAD_BITS + 8;
-  localparam int unsigned CONF_SHIFT = 10;
-  localparam logic [7:0] CONF_LOW = 8'd128;
+  localparam int unsigned CONFIDENCE_SHIFT = 10;
+  localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
   localparam int unsigned MC_REGION = 0;
   localparam int unsigned SEAM_REGION = 1;
@@ -94,7 +94,7 @@ module tsh_matcher_decide
   logic result_zero_sad_valid;
   logic result_error;
   sad_t excess;
-  logic [PRODUCT_BITS-CONF_SHIFT-1:0] penalty;
+  logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] penalty;
   logic [7:0] confidence;
 
   logic [EXPECTED_BITS-1:0] expected;
@@ -160,8 +160,8 @@ module tsh_matcher_decide
       excess <= (result_sad > SAD_BITS'(expected)) ? result_sad - SAD_BITS'(expected) : '0;
     end
     if (state == DECIDE_SCALE) begin
-      penalty <= (PRODUCT_BITS-CONF_SHIFT)'((PRODUCT_BITS'(excess) *
-          PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONF_SHIFT);
+      penalty <= (PRODUCT_BITS-CONFIDENCE_SHIFT)'((PRODUCT_BITS'(excess) *
+          PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONFIDENCE_SHIFT);
     end
     if (state == DECIDE_CONFIDENCE) begin
       confidence <= 8'd255 - ((penalty > 255) ? 8'd255 : penalty[7:0]);
@@ -175,7 +175,7 @@ module tsh_matcher_decide
   logic moved;
   logic searched_clean;
 
-  assign low_confidence = confidence < CONF_LOW;
+  assign low_confidence = confidence < CONFIDENCE_LOW;
   assign moved = result_mv != '0;
   assign searched_clean = held.info.searched && !result_error;
 
