@@ -17,6 +17,7 @@ module tsh_matcher_decide
     input  cost_t rsp_cost,
     input  sad_t  rsp_sad,
     input  sad_t  rsp_zero_sad,
+    input  logic  rsp_zero_valid,
     input  logic  rsp_error,
 
     input  logic close_valid,
@@ -31,8 +32,8 @@ module tsh_matcher_decide
 
   localparam int unsigned EXPECTED_BITS = NOISE_SIGMA_BITS + 4;
   localparam int unsigned PRODUCT_BITS = SAD_BITS + 8;
-  localparam int unsigned CONF_SHIFT = 10;
-  localparam logic [7:0] CONF_LOW = 8'd128;
+  localparam int unsigned CONFIDENCE_SHIFT = 10;
+  localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
   localparam int unsigned MC_REGION = 0;
   localparam int unsigned SEAM_REGION = 1;
@@ -90,9 +91,10 @@ module tsh_matcher_decide
   cost_t result_cost;
   sad_t result_sad;
   sad_t result_zero_sad;
+  logic result_zero_sad_valid;
   logic result_error;
   sad_t excess;
-  logic [PRODUCT_BITS-CONF_SHIFT-1:0] penalty;
+  logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] penalty;
   logic [7:0] confidence;
 
   logic [EXPECTED_BITS-1:0] expected;
@@ -103,6 +105,7 @@ module tsh_matcher_decide
     cost_t cost;
     sad_t  sad;
     sad_t  zero_sad;
+    logic  zero_sad_valid;
     logic  error;
   } result_t;
 
@@ -117,6 +120,7 @@ module tsh_matcher_decide
           cost: rsp_cost,
           sad: rsp_sad,
           zero_sad: rsp_zero_sad,
+          zero_sad_valid: rsp_zero_valid,
           error: rsp_error
       };
   assign rsp_ready = !result_full;
@@ -149,14 +153,15 @@ module tsh_matcher_decide
       result_cost <= result_head.cost;
       result_sad <= result_head.sad;
       result_zero_sad <= result_head.zero_sad;
+      result_zero_sad_valid <= result_head.zero_sad_valid;
       result_error <= result_head.error;
     end
     if (state == DECIDE_EXCESS) begin
       excess <= (result_sad > SAD_BITS'(expected)) ? result_sad - SAD_BITS'(expected) : '0;
     end
     if (state == DECIDE_SCALE) begin
-      penalty <= (PRODUCT_BITS-CONF_SHIFT)'((PRODUCT_BITS'(excess) *
-          PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONF_SHIFT);
+      penalty <= (PRODUCT_BITS-CONFIDENCE_SHIFT)'((PRODUCT_BITS'(excess) *
+          PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONFIDENCE_SHIFT);
     end
     if (state == DECIDE_CONFIDENCE) begin
       confidence <= 8'd255 - ((penalty > 255) ? 8'd255 : penalty[7:0]);
@@ -170,7 +175,7 @@ module tsh_matcher_decide
   logic moved;
   logic searched_clean;
 
-  assign low_confidence = confidence < CONF_LOW;
+  assign low_confidence = confidence < CONFIDENCE_LOW;
   assign moved = result_mv != '0;
   assign searched_clean = held.info.searched && !result_error;
 
@@ -188,6 +193,7 @@ module tsh_matcher_decide
       record.cost = result_cost;
       record.sad = result_sad;
       record.zero_sad = result_zero_sad;
+      record.zero_sad_valid = result_zero_sad_valid;
       record.mean_luma = held.mean_luma;
       record.activity = held.activity;
     end
