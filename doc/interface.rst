@@ -407,7 +407,7 @@ and otherwise by the zero vector. Blocks of block row 0 use the zero vector.
 The candidate list holds up to eight vectors in this order:
 
 #. the zero vector, when the block's window admits the zero-vector fallback
-   (see Confidence and block mode);
+   (see Confidence and block mode) or the block is still (see below);
 #. the temporal candidate, which is the previous frame's vector record of the
    same block when the frame has temporal candidates (see below), the
    32-byte beat that holds the record was read without error and its VALID
@@ -430,6 +430,15 @@ field), and every beat read with a response other than OKAY sets
 ERROR.AUX_READ, whether or not the blocks of that row are searched. Any
 other frame reads no vector record and sets no AUX_READ through the vector
 field.
+
+A block of a searched frame is still when the frame has no temporal
+candidates, or when the block has a temporal candidate (the frame has
+temporal candidates, and the record was read without error with VALID set)
+whose vector lies within 2 of the zero vector in both components
+(\|\ *vx*\| ≤ 2 and \|\ *vy*\| ≤ 2). A still block has the zero vector as
+a candidate whatever its window admits. Stillness does not make the
+window admit the fallback, so the FALLBACK mode and its reads at the zero
+vector depend on the window alone (see Confidence and block mode).
 
 A block belongs to window (*wx*, *wy*) = (min(*X0* / 128, *NX* − 1),
 min(*Y0* / 128, *NY* − 1)) of the frame's *NX* × *NY* windows. The
