@@ -170,9 +170,12 @@ peak, so no window is late and every window admits the fallback.
 
 The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
-of the vertical neighbour. The zero vector is present only when the window
-admits the fallback. The temporal candidate is present only in a frame whose
-two predecessors were both searched. An own peak is present when the window
+of the vertical neighbour. The zero vector is present when the window
+admits the fallback or the block is still. A block is still in a frame
+without temporal candidates, and in a frame with them when its temporal
+record is usable and within 2 of zero in both components (``mv_near``
+against zero, the merge test). The temporal candidate is present only in a
+frame whose two predecessors were both searched. An own peak is present when the window
 is usable, the peak is valid and its height is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8. Every entry is clamped to ±96 × ±48, and an entry is dropped
 when an earlier kept entry lies within 2 in both components. The search
@@ -286,16 +289,20 @@ final vector *a* of the block above, looked up when that block is usable,
 which is the only case in which the MC fetch blends and reads it. The cache
 clamps the regions to the frame.
 
-The zero-vector region is looked up only for a block whose window admits
-the fallback, and then as the region of the zero candidate, which is kept
-first. The FALLBACK reads at the zero vector lie inside that region, and a
-block whose window does not admit the fallback never reads there. The
-prefetch needs no answer of its own for this. The gather stage has the
-peak answers of every block before the block enters the prefetch, so the
-admit bit and the kept list reach the prefetch with the block, however far
-ahead of the search it runs. On a global pan with valid peaks whose zero
-test fails, the zero-vector band is therefore not pinned at all, and the
-luma group holds only the pan band.
+The zero-vector region is looked up as the region of the zero candidate,
+which is kept first, so it is pinned for every block that has the zero
+vector as a candidate, whether its window admits the fallback or the block
+is still. The SAD reads at the zero vector and its refinement steps lie
+inside that region. A FALLBACK block always has the zero candidate, because
+its window admits the fallback, so its MC reads at the zero vector lie
+inside the region as well, and a block without the zero candidate never
+reads there. The prefetch needs no answer of its own for this. The gather
+stage has the peak answers and the temporal record of every block before
+the block enters the prefetch, so the admit bit and the kept list reach the
+prefetch with the block, however far ahead of the search it runs. On a
+global pan with valid peaks whose zero test fails, the zero-vector band is
+pinned only for still blocks, and in a frame with temporal candidates the
+luma group then holds only the pan band.
 
 Lookups go out back to back, each held until ``ready``. A block enters the
 stage only while fewer than PREFETCH_BLOCKS (5) blocks have completed their
@@ -518,6 +525,11 @@ Checker
    * - Memory and lines
      - Vector bursts of at most 16 beats that do not cross 4 KiB, line
        requests that only read, inside the ring and the line
+   * - Zero candidate
+     - A block whose window admits the fallback is searched and keeps the
+       zero candidate (``a_fallback_zero_kept``), and the cover
+       ``c_still_zero`` is hit by a searched block that keeps the zero
+       candidate although its window does not admit the fallback
 
 At the end of simulation the checker prints ``measure matcher`` lines: the
 number of searches, the minimum, maximum and mean clocks from a search

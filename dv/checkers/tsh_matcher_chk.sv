@@ -20,7 +20,11 @@ module tsh_matcher_chk
     input logic restart_next,
     input ctx_tag_t restart_tag,
     input logic frame_has_peaks,
-    input ctx_tag_t peaks_tag
+    input ctx_tag_t peaks_tag,
+    input logic gather_take,
+    input logic gather_searched,
+    input logic gather_zero_kept,
+    input logic gather_window_admit
 );
 
   localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
@@ -463,6 +467,13 @@ module tsh_matcher_chk
 
   a_vec_temporal :
   assert property (vec_rd.ar_valid |-> done_searched && done_before);
+
+  // zero candidate admission
+  a_fallback_zero_kept :
+  assert property (gather_take && gather_window_admit |-> gather_searched && gather_zero_kept);
+
+  c_still_zero :
+  cover property (gather_take && gather_searched && gather_zero_kept && !gather_window_admit);
 
   // ref_done reports frames in order, so its tag only needs to be legal
   /* verilator lint_off UNUSEDSIGNAL */

@@ -368,6 +368,9 @@ module tsh_matcher_gather
   logic [MAX_CANDIDATES-1:0][MAX_CANDIDATES-1:0] near;
   logic [MAX_CANDIDATES-1:0] keep;
 
+  // still block: no temporal candidates, or a temporal vector near zero
+  logic still;
+
   logic own_late_now;
   logic own_late;
   logic gave_peak;
@@ -379,6 +382,7 @@ module tsh_matcher_gather
   assign own_late_now = held.window.first && !held.window.no_peaks && !answer.ready;
   assign threshold_product = answer.peaks[0].height * cfg[held.info.tag].peak_frac;
   assign near_late = held.window.near_y < held.window.wy && late_above[held.window.wx];
+  assign still = !held.temporal || (temporal.usable && mv_near(temporal.mv, '0));
 
   // own peaks compacted to front
   assign gave_peak = (own_usable && own_peaks[0].valid) || side_ok || near_ok;
@@ -497,7 +501,7 @@ module tsh_matcher_gather
     if (state == GATHER_LIST) begin
       present <= '0;
       list <= '0;
-      present[0] <= own_admit;
+      present[0] <= own_admit || still;
       if (held.info.searched) begin
         present[1] <= held.temporal && temporal.usable;
         list[1] <= clamp_mv(temporal.mv);
