@@ -446,7 +446,10 @@ horizontally nearest window is *wx* − 1 when *X0* + 8 < 128\ *wx* + 64 and
 *wx* + 1 otherwise, or the other side where that window does not exist, and
 the vertically nearest likewise with *Y0* + 4 and 128\ *wy* + 64. Each
 candidate is clamped, and a candidate is dropped when an earlier kept
-candidate lies within 2 of it in both components.
+candidate lies within 2 of it in both components. The zero vector of a
+still block whose window does not admit the fallback is kept but drops no
+candidate. A temporal candidate or peak at (±2, ±2) is therefore still
+evaluated, because the refinement from the zero vector cannot reach it.
 
 The search then evaluates, in this order, where an evaluation computes the
 cost at a vector and the best vector changes only to one of strictly lower

@@ -178,7 +178,8 @@ against zero, the merge test). The temporal candidate is present only in a
 frame whose two predecessors were both searched. An own peak is present when the window
 is usable, the peak is valid and its height is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8. Every entry is clamped to ±96 × ±48, and an entry is dropped
-when an earlier kept entry lies within 2 in both components. The search
+when an earlier kept entry lies within 2 in both components. A zero entry
+that is present only because the block is still drops no entry. The search
 request carries the clamped list with ``req_keep``, and entries that are not
 kept are zero. The window admits the fallback when it is late or not ready,
 has no valid peak, answers ``rsp_zero_admit`` or has a first peak below

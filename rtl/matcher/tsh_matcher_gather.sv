@@ -516,10 +516,13 @@ module tsh_matcher_gather
         list[NEAR_PEAK] <= clamp_mv(near_mv);
       end
     end
+    // A zero vector admitted only by stillness merges nothing, so a (2, 2) candidate that the
+    // refinement from zero cannot reach is still evaluated.
     if (state == GATHER_MERGE) begin
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
         for (int earlier = 0; earlier < MAX_CANDIDATES; earlier++) begin
-          near[k][earlier] <= earlier < k && mv_near(list[k], list[earlier]);
+          near[k][earlier] <= earlier < k && mv_near(list[k], list[earlier]) &&
+              (earlier != 0 || own_admit);
         end
       end
     end
