@@ -407,7 +407,7 @@ and otherwise by the zero vector. Blocks of block row 0 use the zero vector.
 The candidate list holds up to eight vectors in this order:
 
 #. the zero vector, when the block's window admits the zero-vector fallback
-   (see Confidence and block mode) or the block is still (see below);
+   (see Confidence and block mode) or the block is at rest (see below);
 #. the temporal candidate, which is the previous frame's vector record of the
    same block when the frame has temporal candidates (see below), the
    32-byte beat that holds the record was read without error and its VALID
@@ -421,7 +421,8 @@ A searched frame *N* has temporal candidates when frames *N* − 1 and
 vectors of a restarted frame are zero, and a frame whose predecessor was
 restarted searches without peaks and finds vectors near zero, so neither
 gives a useful candidate, and its zero band would be read again through
-them. Only a frame with temporal candidates reads the previous vector field. It
+them. A searched frame whose predecessor was searched reads the previous
+vector field, for its temporal candidates and for the rest test below. It
 reads the records of block rows 0 and 1 at the first block of its block row
 0, and those of row *r* + 1 at the first block of every later block row
 *r*, up to row HEIGHT/8 − 1, each only when the row holding that first block
@@ -429,16 +430,22 @@ is complete. A row is read as the beats that hold its records (see Vector
 field), and every beat read with a response other than OKAY sets
 ERROR.AUX_READ, whether or not the blocks of that row are searched. Any
 other frame reads no vector record and sets no AUX_READ through the vector
-field.
+field. A record is usable when its beat was read without error and its VALID
+bit is set.
 
-A block of a searched frame is still when the frame has no temporal
-candidates, or when the block has a temporal candidate (the frame has
-temporal candidates, and the record was read without error with VALID set)
-whose vector lies within 2 of the zero vector in both components
-(\|\ *vx*\| ≤ 2 and \|\ *vy*\| ≤ 2). A still block has the zero vector as
-a candidate whatever its window admits. Stillness does not make the
-window admit the fallback, so the FALLBACK mode and its reads at the zero
-vector depend on the window alone (see Confidence and block mode).
+A block of a searched frame whose predecessor was searched is at rest
+when its record in the previous vector field is not usable, or when the
+record is usable, its vector lies within 2 of the zero vector in both
+components (\|\ *vx*\| ≤ 2 and \|\ *vy*\| ≤ 2) and, in a frame without
+temporal candidates, its CONFIDENCE is at least 128. A block at rest has
+the zero vector as a candidate whatever its window admits. Rest does not
+make the window admit the fallback, so the FALLBACK mode and its reads at
+the zero vector depend on the window alone (see Confidence and block mode).
+In a frame without temporal candidates the previous frame searched without
+peaks, so every one of its vectors lies near zero and only a confident one
+shows a block at rest. A record that is not usable puts its block at rest,
+so that a read error does not keep a static block off the zero vector in
+the frames that follow.
 
 A block belongs to window (*wx*, *wy*) = (min(*X0* / 128, *NX* − 1),
 min(*Y0* / 128, *NY* − 1)) of the frame's *NX* × *NY* windows. The
@@ -446,10 +453,9 @@ horizontally nearest window is *wx* − 1 when *X0* + 8 < 128\ *wx* + 64 and
 *wx* + 1 otherwise, or the other side where that window does not exist, and
 the vertically nearest likewise with *Y0* + 4 and 128\ *wy* + 64. Each
 candidate is clamped, and a candidate is dropped when an earlier kept
-candidate lies within 2 of it in both components. The zero vector of a
-still block whose window does not admit the fallback is kept but drops no
-candidate. A temporal candidate or peak at (±2, ±2) is therefore still
-evaluated, because the refinement from the zero vector cannot reach it.
+candidate lies within 2 of it in both components, except at a difference
+of (±2, ±2), because the refinement around a vector can reach every other
+vector within 2 of it, but not those four.
 
 The search then evaluates, in this order, where an evaluation computes the
 cost at a vector and the best vector changes only to one of strictly lower
@@ -479,8 +485,8 @@ that the three costs of a V-shaped cost curve point to.
 A vector already evaluated for the block may be evaluated again, which
 changes nothing. The block's final vector is the best vector after the
 vertical step, its SAD and cost are those at that vector, and ZERO_SAD is
-the SAD at the zero vector when the zero vector is a candidate or the final
-vector, and 65535 otherwise.
+the SAD at the zero vector when a kept candidate or the final vector is the
+zero vector, and 65535 otherwise.
 
 Confidence and block mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -956,7 +962,7 @@ as long as NOISE_LUT holds the true noise. Content that moved adds its own
 difference to ZERO_SAD and leaves the block out once that exceeds the
 margin. The zero vector is evaluated for a flat static block because its
 window admits the fallback, either through the zero test or, for flat
-content, through its low first peak.
+content, through its low first peak, or because the block is at rest.
 
 The confidence statistics are the number of blocks of the frame with low
 confidence, taken at the search (a block with a read error counts with
