@@ -171,15 +171,17 @@ peak, so no window is late and every window admits the fallback.
 The list holds eight entries in specification order: the zero vector, the
 temporal candidate, the four own peaks, the first peak of the horizontal and
 of the vertical neighbour. The zero vector is present when the window
-admits the fallback or the block is still. A block is still in a frame
-without temporal candidates, and in a frame with them when its temporal
-record is usable and within 2 of zero in both components (``mv_near``
-against zero, the merge test). The temporal candidate is present only in a
-frame whose two predecessors were both searched. An own peak is present when the window
+admits the fallback or the block is at rest. The rest test reads the
+block's previous record in every frame with peaks: the block is at rest
+when the record is unusable, or when its vector is within REST_REACH (2)
+of zero in both components and, in a frame without temporal candidates,
+its confidence is at least 128 (the ``confident`` bit of the store). The
+temporal candidate is present only in a frame whose two predecessors were
+both searched. An own peak is present when the window
 is usable, the peak is valid and its height is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8. Every entry is clamped to ±96 × ±48, and an entry is dropped
-when an earlier kept entry lies within 2 in both components. A zero entry
-that is present only because the block is still drops no entry. The search
+when an earlier kept entry lies within 2 in both components, except at a
+difference of (±2, ±2), which the refinement cannot reach (``mv_near``). The search
 request carries the clamped list with ``req_keep``, and entries that are not
 kept are zero. The window admits the fallback when it is late or not ready,
 has no valid peak, answers ``rsp_zero_admit`` or has a first peak below
@@ -208,9 +210,10 @@ blocks that are not searched, and the prefetch stage neither waits nor
 rotates for it.
 
 The stage also keeps whether each of the last two frames was searched. A
-frame whose predecessor was not searched has no peaks, and a frame whose two
-predecessors were both searched has temporal candidates and reads the
-previous vectors. The wait holds the vector reads and peak requests of the
+frame whose predecessor was not searched has no peaks and reads no previous
+vectors. A frame whose predecessor was searched reads them for the rest
+test, and when its two predecessors were both searched it also has
+temporal candidates. The wait holds the vector reads and peak requests of the
 frame's first block, so their latency follows the previous frame's last tile
 write. In normal operation that write ends during the vertical blanking and
 the wait costs nothing.
@@ -219,9 +222,9 @@ Previous vectors
 ----------------
 
 The records of the previous frame are read one block row ahead into a store
-of two row slots, selected by row parity, only for a frame with temporal
-candidates. The first block of such a frame loads rows 0 and 1, and the first
-block of every later row loads the next row, up to the frame's last row. A
+of two row slots, selected by row parity, for every frame with peaks. The
+first block of such a frame loads rows 0 and 1, and the first block of
+every later row loads the next row, up to the frame's last row. A
 row of *n* blocks is ceil(*n* / 8) beats at ``vec_rd_base`` + *by* × 1024,
 read as one burst of up to 16 beats and a second burst for the rest. The read
 tag names the slot and the burst, and the two bursts may return in any order
@@ -230,9 +233,12 @@ has arrived.
 
 A slot is reloaded only after every earlier block has read its entry from
 it. A beat with SLVERR or DECERR marks its eight records unusable and pulses
-``aux_read_error``. A record is used when it is VALID and was read without
-error. Other frames read nothing, and their blocks skip the read of the
-store.
+``aux_read_error``. A record is usable when it is VALID and was read without
+error. Each entry of the store holds the usable bit, a confident bit
+(CONFIDENCE of at least 128) and the clamped vector, with its vertical
+component in 7 bits. The entry stays at 17 bits, so the store of the
+default build holds 4,080 bits and remains in flip-flops. Other frames
+read nothing, and their blocks skip the read of the store.
 
 The records are read without waiting for the previous frame's vector writes
 to be answered. They were written when that frame's block row was filtered,
@@ -293,17 +299,16 @@ clamps the regions to the frame.
 The zero-vector region is looked up as the region of the zero candidate,
 which is kept first, so it is pinned for every block that has the zero
 vector as a candidate, whether its window admits the fallback or the block
-is still. The SAD reads at the zero vector and its refinement steps lie
+is at rest. The SAD reads at the zero vector and its refinement steps lie
 inside that region. A FALLBACK block always has the zero candidate, because
 its window admits the fallback, so its MC reads at the zero vector lie
-inside the region as well, and a block without the zero candidate never
-reads there. The prefetch needs no answer of its own for this. The gather
-stage has the peak answers and the temporal record of every block before
-the block enters the prefetch, so the admit bit and the kept list reach the
-prefetch with the block, however far ahead of the search it runs. On a
-global pan with valid peaks whose zero test fails, the zero-vector band is
-pinned only for still blocks, and in a frame with temporal candidates the
-luma group then holds only the pan band.
+inside the region as well. The prefetch needs no answer of its own for
+this. The gather stage has the peak answers and the previous record of
+every block before the block enters the prefetch, so the admit bit and the
+kept list reach the prefetch with the block, however far ahead of the
+search it runs. On a global pan with valid peaks whose zero test fails, the
+zero-vector band is pinned only for blocks at rest, and the luma group
+otherwise holds only the pan band.
 
 Lookups go out back to back, each held until ``ready``. A block enters the
 stage only while fewer than PREFETCH_BLOCKS (5) blocks have completed their
@@ -520,17 +525,17 @@ Checker
        search request, and every job of it is a PASS job with a zero record
        and no left or above usability. No peak request and no rotation
        request carries the tag of a marked frame
-   * - Temporal reads
-     - A vector read is issued only while the last two frames to complete
-       at ``jobs`` were both searched
+   * - Record reads
+     - A vector read is issued only while the last frame to complete at
+       ``jobs`` was searched
    * - Memory and lines
      - Vector bursts of at most 16 beats that do not cross 4 KiB, line
        requests that only read, inside the ring and the line
    * - Zero candidate
      - A block whose window admits the fallback is searched and keeps the
-       zero candidate (``a_fallback_zero_kept``), and the cover
-       ``c_still_zero`` is hit by a searched block that keeps the zero
-       candidate although its window does not admit the fallback
+       zero candidate (``a_fallback_zero_kept``). The cover ``c_rest_zero``
+       is hit by a searched block that keeps the zero candidate although its
+       window does not admit the fallback, so by the rest test alone
 
 At the end of simulation the checker prints ``measure matcher`` lines: the
 number of searches, the minimum, maximum and mean clocks from a search

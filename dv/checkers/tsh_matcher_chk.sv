@@ -436,14 +436,13 @@ module tsh_matcher_chk
   a_marked_no_rotation :
   assert property (rotate.request |-> !(restart_next && restart_tag == rotate.tag));
 
-  // Vector rows are read only for a frame whose two predecessors were both
-  // searched. A searched frame starts after every job of the frame before it
-  // has left, so the last two completed frames are those predecessors.
+  // Vector rows are read only for a frame whose predecessor was searched. A
+  // searched frame starts after every job of the frame before it has left, so
+  // the last completed frame is that predecessor.
   logic first_job;
   logic first_searched;
   logic open_searched;
   logic done_searched;
-  logic done_before;
 
   assign first_job = jobs.record.row == '0 && jobs.record.col == '0;
   assign first_searched = ctx.ctx[jobs.record.tag].en && !ctx.ctx[jobs.record.tag].restart &&
@@ -453,26 +452,24 @@ module tsh_matcher_chk
     if (!rst_n) begin
       open_searched <= 1'b0;
       done_searched <= 1'b0;
-      done_before   <= 1'b0;
     end else if (job_take) begin
       if (first_job) begin
         open_searched <= first_searched;
       end
       if (jobs.frame_end) begin
         done_searched <= first_job ? first_searched : open_searched;
-        done_before   <= done_searched;
       end
     end
   end
 
   a_vec_temporal :
-  assert property (vec_rd.ar_valid |-> done_searched && done_before);
+  assert property (vec_rd.ar_valid |-> done_searched);
 
   // zero candidate admission
   a_fallback_zero_kept :
   assert property (gather_take && gather_window_admit |-> gather_searched && gather_zero_kept);
 
-  c_still_zero :
+  c_rest_zero :
   cover property (gather_take && gather_searched && gather_zero_kept && !gather_window_admit);
 
   // ref_done reports frames in order, so its tag only needs to be legal

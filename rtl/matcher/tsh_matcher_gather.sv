@@ -59,6 +59,7 @@ module tsh_matcher_gather
   typedef struct packed {
     block_info_t  info;
     window_info_t window;
+    logic         records;
     logic         temporal;
   } gathered_t;
 
@@ -128,10 +129,12 @@ module tsh_matcher_gather
   logic frame_temporal;
   logic block_no_peaks;
   logic block_temporal;
+  logic block_records;
 
   assign frame_active   = frame.searched && !marked_now;
   assign block_no_peaks = frame_start ? !prev_searched : frame_no_peaks;
   assign block_temporal = frame_start ? prev_searched && prev_prev_searched : frame_temporal;
+  assign block_records  = block_searched && !block_no_peaks;
 
   // own and nearest windows
   window_info_t window;
@@ -187,7 +190,7 @@ module tsh_matcher_gather
 
   // record row loads
   assign fetch_second = current.row == '0 && current.row != frame.last_row;
-  assign fetches_done = !block_searched || !block_temporal || col != '0 ||
+  assign fetches_done = !block_records || col != '0 ||
       (fetched == 2'd2) || (fetched == 2'd1 && !fetch_second) ||
       (current.row != '0 && (fetched == 2'd1 || current.row == frame.last_row));
   // a fetch waits until every earlier block has read its record, because it reloads their slot
@@ -294,6 +297,7 @@ module tsh_matcher_gather
     push_block.info.row_end = col == frame.last_col;
     push_block.info.last_row = current.row >= frame.last_row;
     push_block.window = window;
+    push_block.records = block_records;
     push_block.temporal = block_searched && block_temporal;
   end
 
@@ -368,8 +372,9 @@ module tsh_matcher_gather
   logic [MAX_CANDIDATES-1:0][MAX_CANDIDATES-1:0] near;
   logic [MAX_CANDIDATES-1:0] keep;
 
-  // still block: no temporal candidates, or a temporal vector near zero
-  logic still;
+  // rest test
+  logic record_near;
+  logic at_rest;
 
   logic own_late_now;
   logic own_late;
@@ -382,7 +387,8 @@ module tsh_matcher_gather
   assign own_late_now = held.window.first && !held.window.no_peaks && !answer.ready;
   assign threshold_product = answer.peaks[0].height * cfg[held.info.tag].peak_frac;
   assign near_late = held.window.near_y < held.window.wy && late_above[held.window.wx];
-  assign still = !held.temporal || (temporal.usable && mv_near(temporal.mv, '0));
+  assign record_near = mv_at_rest(temporal.mv) && (held.temporal || temporal.confident);
+  assign at_rest = held.records && (!temporal.usable || record_near);
 
   // own peaks compacted to front
   assign gave_peak = (own_usable && own_peaks[0].valid) || side_ok || near_ok;
@@ -417,7 +423,7 @@ module tsh_matcher_gather
         GATHER_IDLE: begin
           if (block_pop) begin
             state <= !block.info.searched ? GATHER_LIST :
-                block.temporal ? GATHER_TEMPORAL : GATHER_OWN;
+                block.records ? GATHER_TEMPORAL : GATHER_OWN;
             if (block.info.frame_first) begin
               late_row <= '0;
               late_above <= '0;
@@ -501,10 +507,10 @@ module tsh_matcher_gather
     if (state == GATHER_LIST) begin
       present <= '0;
       list <= '0;
-      present[0] <= own_admit || still;
+      present[0] <= own_admit || at_rest;
       if (held.info.searched) begin
         present[1] <= held.temporal && temporal.usable;
-        list[1] <= clamp_mv(temporal.mv);
+        list[1] <= temporal.mv;
         for (int n = 0; n < PEAKS_PER_WINDOW; n++) begin
           present[FIRST_PEAK+n] <= own_usable && own_peaks[n].valid &&
               own_peaks[n].height >= threshold;
@@ -516,13 +522,10 @@ module tsh_matcher_gather
         list[NEAR_PEAK] <= clamp_mv(near_mv);
       end
     end
-    // A zero vector admitted only by stillness merges nothing, so a (2, 2) candidate that the
-    // refinement from zero cannot reach is still evaluated.
     if (state == GATHER_MERGE) begin
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
         for (int earlier = 0; earlier < MAX_CANDIDATES; earlier++) begin
-          near[k][earlier] <= earlier < k && mv_near(list[k], list[earlier]) &&
-              (earlier != 0 || own_admit);
+          near[k][earlier] <= earlier < k && mv_near(list[k], list[earlier]);
         end
       end
     end

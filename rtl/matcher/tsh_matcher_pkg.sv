@@ -17,6 +17,8 @@ package tsh_matcher_pkg;
   localparam int unsigned RECORD_LANES = AXI_DATA_BITS / $bits(vec_record_t);
   localparam int unsigned MERGE_REACH = 2;
   localparam int unsigned PEAK_WEAK_HEIGHT = 8192;
+  localparam int unsigned REST_REACH = 2;
+  localparam int unsigned CONFIDENT = 128;
 
   localparam logic signed [MV_BITS-1:0] MV_X_MAX = MV_BITS'(MV_X_LIMIT);
   localparam logic signed [MV_BITS-1:0] MV_X_MIN = MV_BITS'(-MV_X_LIMIT);
@@ -90,9 +92,10 @@ package tsh_matcher_pkg;
     logic usable;
   } final_entry_t;
 
-  // previous-frame vector of one block
+  // previous-frame record of one block, vector clamped
   typedef struct packed {
     logic usable;
+    logic confident;
     mv_t  mv;
   } temporal_t;
 
@@ -150,14 +153,22 @@ package tsh_matcher_pkg;
     return (c < low) ? low : (c > high) ? high : c;
   endfunction
 
-  // both components within MERGE_REACH
+  // both components within MERGE_REACH, corners excepted
   function automatic logic mv_near(input mv_t a, input mv_t b);
     logic signed [MV_BITS:0] dx;
     logic signed [MV_BITS:0] dy;
+    logic corner;
     localparam logic signed [MV_BITS:0] REACH = (MV_BITS + 1)'(MERGE_REACH);
     dx = (MV_BITS + 1)'(a.x) - (MV_BITS + 1)'(b.x);
     dy = (MV_BITS + 1)'(a.y) - (MV_BITS + 1)'(b.y);
-    return dx <= REACH && dx >= -REACH && dy <= REACH && dy >= -REACH;
+    corner = (dx == REACH || dx == -REACH) && (dy == REACH || dy == -REACH);
+    return dx <= REACH && dx >= -REACH && dy <= REACH && dy >= -REACH && !corner;
+  endfunction
+
+  // both components within REST_REACH of zero
+  function automatic logic mv_at_rest(input mv_t mv);
+    localparam logic signed [MV_BITS-1:0] REACH = MV_BITS'(REST_REACH);
+    return mv.x <= REACH && mv.x >= -REACH && mv.y <= REACH && mv.y >= -REACH;
   endfunction
 
   function automatic coord_t block_x(input block_col_t col);

@@ -32,10 +32,20 @@ module tsh_matcher_vec
   localparam int unsigned WORD_BITS = BLOCK_COL_BITS - LANE_BITS;
   localparam int unsigned BURST_BEAT_BITS = $clog2(AXI_MAX_BURST);
   localparam int unsigned ROW_BEAT_BITS = WORD_BITS + 1;
-  localparam int unsigned STORE_WIDTH = RECORD_LANES * $bits(temporal_t);
   localparam int unsigned BURST_BYTES = AXI_MAX_BURST * AXI_BEAT_BYTES;
   localparam int unsigned RECORD_BITS = $bits(vec_record_t);
-  localparam int unsigned VALID_BIT = $bits(mv_t);
+  localparam int unsigned STORED_Y_BITS = $clog2(MV_Y_LIMIT + 1) + 1;
+
+  // The vertical component is stored clamped in 7 bits, so the confidence bit keeps the store
+  // at 4,080 bits in the default build, below the size that the RAM wrapper maps to a macro.
+  typedef struct packed {
+    logic usable;
+    logic confident;
+    logic signed [STORED_Y_BITS-1:0] y;
+    logic signed [MV_BITS-1:0] x;
+  } stored_t;
+
+  localparam int unsigned STORE_WIDTH = RECORD_LANES * $bits(stored_t);
 
   typedef logic [STORE_ADDR_BITS-1:0] store_addr_t;
   typedef logic [WORD_BITS-1:0] word_t;
@@ -141,10 +151,19 @@ module tsh_matcher_vec
 
   always_comb begin
     for (int lane = 0; lane < RECORD_LANES; lane++) begin
-      temporal_t entry;
-      entry.mv = vec_rd.r_data[lane*RECORD_BITS+:$bits(mv_t)];
-      entry.usable = vec_rd.r_data[lane*RECORD_BITS+VALID_BIT] && !beat_error;
-      beat_lanes[lane*$bits(temporal_t)+:$bits(temporal_t)] = entry;
+      // error and reserved bits unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      vec_record_t record;
+      /* verilator lint_on UNUSEDSIGNAL */
+      mv_t mv;
+      stored_t entry;
+      record = vec_rd.r_data[lane*RECORD_BITS+:RECORD_BITS];
+      mv = clamp_mv(record.mv);
+      entry.x = mv.x;
+      entry.y = STORED_Y_BITS'(mv.y);
+      entry.usable = record.valid && !beat_error;
+      entry.confident = record.confidence >= 8'(CONFIDENT);
+      beat_lanes[lane*$bits(stored_t)+:$bits(stored_t)] = entry;
     end
   end
 
@@ -201,6 +220,13 @@ module tsh_matcher_vec
     end
   end
 
-  assign read_data = temporal_t'(store_rdata[read_lane*$bits(temporal_t)+:$bits(temporal_t)]);
+  stored_t read_entry;
+
+  assign read_entry = stored_t'(store_rdata[read_lane*$bits(stored_t)+:$bits(stored_t)]);
+  assign read_data = '{
+          usable: read_entry.usable,
+          confident: read_entry.confident,
+          mv: '{x: read_entry.x, y: MV_BITS'(read_entry.y)}
+      };
 
 endmodule
