@@ -1,5 +1,6 @@
 module tsh_stats_chk
   import tsh_pkg::*;
+  import tsh_job_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -86,20 +87,6 @@ module tsh_stats_chk
 
   localparam int unsigned ENTRIES = 256;
 
-  typedef struct packed {
-    block_seq_t    seq;
-    block_mode_e   mode;
-    block_record_t record;
-    logic [3:0]    lines;
-    logic          last_row;
-    logic          row_end;
-    logic          frame_end;
-    logic          reads;
-    mv_t           mv_above;
-    logic          above_usable;
-    logic          left_usable;
-  } job_t;
-
   logic running;
 
   always_ff @(posedge clk) running <= rst_n;
@@ -111,30 +98,30 @@ module tsh_stats_chk
   logic final_fire;
 
   assign in_job = '{
-          in_seq,
-          in_mode,
-          in_record,
-          in_lines,
-          in_last_row,
-          in_row_end,
-          in_frame_end,
-          in_reads,
-          in_mv_above,
-          in_above_usable,
-          in_left_usable
+          seq: in_seq,
+          mode: in_mode,
+          record: in_record,
+          lines: in_lines,
+          last_row: in_last_row,
+          row_end: in_row_end,
+          frame_end: in_frame_end,
+          reads: in_reads,
+          mv_above: in_mv_above,
+          above_usable: in_above_usable,
+          left_usable: in_left_usable
       };
   assign out_job = '{
-          out_seq,
-          out_mode,
-          out_record,
-          out_lines,
-          out_last_row,
-          out_row_end,
-          out_frame_end,
-          out_reads,
-          out_mv_above,
-          out_above_usable,
-          out_left_usable
+          seq: out_seq,
+          mode: out_mode,
+          record: out_record,
+          lines: out_lines,
+          last_row: out_last_row,
+          row_end: out_row_end,
+          frame_end: out_frame_end,
+          reads: out_reads,
+          mv_above: out_mv_above,
+          above_usable: out_above_usable,
+          left_usable: out_left_usable
       };
   assign in_fire = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
