@@ -32,10 +32,9 @@ static void edge_position(const tsh_block_edges_t *edges, int *i, int *j)
     *i = TSH_BLOCK_WIDTH - 1;
 }
 
-void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+void tsh_gather_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
                        const uint16_t left[TSH_OWN_HEIGHT], const uint16_t above[TSH_GRID_WIDTH],
-                       const tsh_block_edges_t *edges,
-                       uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
+                       const tsh_block_edges_t *edges, int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
 {
   int i;
   int j;
@@ -44,7 +43,7 @@ void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
     for (i = -1; i <= TSH_BLOCK_WIDTH; i++) {
       int column = i;
       int row = j;
-      uint16_t value;
+      int value;
 
       edge_position(edges, &column, &row);
       if (row < 0)
@@ -58,10 +57,10 @@ void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
   }
 }
 
-/* the zero-vector errors never take a neighbour's value */
-void tsh_gather_zero_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                            const tsh_block_edges_t *edges,
-                            uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
+/* the zero-vector and signed errors never take a neighbour's value */
+void tsh_gather_inside_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                              const tsh_block_edges_t *edges,
+                              int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
 {
   int i;
   int j;
@@ -77,10 +76,10 @@ void tsh_gather_zero_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
   }
 }
 
-unsigned tsh_smooth(const uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j)
+int tsh_smooth(const int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j)
 {
-  static const unsigned weight[3][3] = {{1, 2, 1}, {2, 4, 2}, {1, 2, 1}};
-  unsigned sum = 0;
+  static const int weight[3][3] = {{1, 2, 1}, {2, 4, 2}, {1, 2, 1}};
+  int sum = 0;
   int di;
   int dj;
 
@@ -88,7 +87,7 @@ unsigned tsh_smooth(const uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i,
     for (di = 0; di < 3; di++)
       sum += weight[dj][di] * grid[j + dj][i + di];
   }
-  return (sum + 8) >> 4;
+  return tsh_floor_shift(sum + 8, 4);
 }
 
 /* gain */
@@ -152,39 +151,6 @@ int tsh_half_pel_block(int mode, int vx, int vy)
   return mode == TSH_MODE_FILTER && ((vx & 1) || (vy & 1));
 }
 
-/* the signed errors take the positions of the zero-vector errors */
-void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                              const tsh_block_edges_t *edges,
-                              int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH])
-{
-  int i;
-  int j;
-
-  for (j = -1; j <= TSH_BLOCK_HEIGHT; j++) {
-    for (i = -1; i <= TSH_BLOCK_WIDTH; i++) {
-      int column = i < 0 ? 0 : i;
-      int row = j < 0 ? 0 : j;
-
-      edge_position(edges, &column, &row);
-      grid[j + 1][i + 1] = own[row][column];
-    }
-  }
-}
-
-int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j)
-{
-  static const int weight[3][3] = {{1, 2, 1}, {2, 4, 2}, {1, 2, 1}};
-  int sum = 0;
-  int di;
-  int dj;
-
-  for (dj = 0; dj < 3; dj++) {
-    for (di = 0; di < 3; di++)
-      sum += weight[dj][di] * grid[j + dj][i + di];
-  }
-  return tsh_floor_shift(sum + 8, 4);
-}
-
 /* coring by half of sigma in codes */
 int tsh_core(int smoothed, unsigned sigma)
 {
@@ -243,7 +209,7 @@ static const tsh_pixel_t *pixel_at(const tsh_pixel_t *rows, size_t stride, int x
 
 static void signed_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
                           const tsh_block_edges_t *edges, const tsh_prediction_t *prediction,
-                          int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
+                          int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
 {
   int i;
   int j;
@@ -255,24 +221,22 @@ static void signed_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0
         own[j][i] = 0;
         continue;
       }
-      own[j][i] = (int16_t)((int)pixel_at(rows, stride, x0 + i, y0 + j)->y -
-                            prediction->luma[j][i]);
+      own[j][i] = (int)pixel_at(rows, stride, x0 + i, y0 + j)->y - prediction->luma[j][i];
     }
   }
 }
 
 static void own_errors(const tsh_pixel_t *rows, size_t stride, int x0, int y0,
                        const tsh_block_edges_t *edges, const tsh_prediction_t *prediction,
-                       uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
+                       int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH])
 {
-  int16_t error[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
   int i;
   int j;
 
-  signed_errors(rows, stride, x0, y0, edges, prediction, error);
+  signed_errors(rows, stride, x0, y0, edges, prediction, own);
   for (j = 0; j < TSH_OWN_HEIGHT; j++) {
     for (i = 0; i < TSH_OWN_WIDTH; i++)
-      own[j][i] = (uint16_t)absolute(error[j][i]);
+      own[j][i] = absolute(own[j][i]);
   }
 }
 
@@ -300,13 +264,13 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
     tsh_block_edges_t edges;
     tsh_prediction_t prediction;
     tsh_prediction_t zero;
-    uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
-    uint16_t own_zero[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+    int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+    int own_zero[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
     uint16_t above_errors[TSH_GRID_WIDTH];
-    uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
-    uint16_t grid_zero[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
-    int16_t own_signed[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
-    int16_t grid_signed[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+    int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+    int grid_zero[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+    int own_signed[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+    int grid_signed[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
     int fallback = block->mode == TSH_MODE_FALLBACK;
     int half_pel = tsh_half_pel_block(block->mode, block->vx, block->vy);
     int i;
@@ -348,11 +312,11 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
     tsh_gather_errors(own, left, above_errors, &edges, grid);
     if (fallback) {
       own_errors(rows, stride, x0, y0, &edges, &zero, own_zero);
-      tsh_gather_zero_errors(own_zero, &edges, grid_zero);
+      tsh_gather_inside_errors(own_zero, &edges, grid_zero);
     }
     if (half_pel) {
       signed_errors(rows, stride, x0, y0, &edges, &prediction, own_signed);
-      tsh_gather_signed_errors(own_signed, &edges, grid_signed);
+      tsh_gather_inside_errors(own_signed, &edges, grid_signed);
     }
 
     for (j = 0; j < TSH_BLOCK_HEIGHT; j++) {
@@ -361,14 +325,14 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
         tsh_pixel_t *result = &out[(size_t)j * stride + (size_t)(x0 + i)];
         unsigned sigma = ctx->noise_lut[cur->y >> 6];
         unsigned rho = tsh_noise_scale(sigma);
-        unsigned s = tsh_smooth(grid, i, j);
+        unsigned s = (unsigned)tsh_smooth(grid, i, j);
         int k = tsh_gain_of_error(tsh_normalized_error(s, rho), ctx->k_min, ctx->k_max);
         int luma = prediction.luma[j][i];
         int chroma = prediction.chroma[j][i];
 
         /* the correction moves the luma prediction alone, and the gain stays that of s */
         if (half_pel) {
-          luma += tsh_half_pel_correction(tsh_core(tsh_smooth_signed(grid_signed, i, j), sigma),
+          luma += tsh_half_pel_correction(tsh_core(tsh_smooth(grid_signed, i, j), sigma),
                                           own_signed[j][i]);
         }
 
@@ -376,7 +340,7 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
           k = tsh_filter_gain(k, block->confidence);
         } else {
           int use_zero;
-          k = tsh_fallback_gain(s, tsh_smooth(grid_zero, i, j), rho, ctx->k_min, ctx->k_max,
+          k = tsh_fallback_gain(s, (unsigned)tsh_smooth(grid_zero, i, j), rho, ctx->k_min, ctx->k_max,
                                 &use_zero);
           if (use_zero) {
             luma = zero.luma[j][i];
@@ -390,8 +354,8 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
 
     /* errors of this block's own M for the block on the right and the row below */
     for (j = 0; j < TSH_OWN_HEIGHT; j++)
-      left[j] = own[j][TSH_BLOCK_WIDTH - 1];
+      left[j] = (uint16_t)own[j][TSH_BLOCK_WIDTH - 1];
     for (i = 0; i < TSH_BLOCK_WIDTH; i++)
-      motion->next_error_row[x0 + i] = own[TSH_BLOCK_HEIGHT - 1][i];
+      motion->next_error_row[x0 + i] = (uint16_t)own[TSH_BLOCK_HEIGHT - 1][i];
   }
 }

@@ -155,14 +155,13 @@ typedef struct {
 } tsh_block_edges_t;
 
 int tsh_seam_blend(int own, int above, int left, int above_blended, int left_blended);
-void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+void tsh_gather_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
                        const uint16_t left[TSH_OWN_HEIGHT], const uint16_t above[TSH_GRID_WIDTH],
-                       const tsh_block_edges_t *edges,
-                       uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-void tsh_gather_zero_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                            const tsh_block_edges_t *edges,
-                            uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-unsigned tsh_smooth(const uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
+                       const tsh_block_edges_t *edges, int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+void tsh_gather_inside_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                              const tsh_block_edges_t *edges,
+                              int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+int tsh_smooth(const int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
 unsigned tsh_noise_scale(unsigned sigma);
 unsigned tsh_normalized_error(unsigned s, unsigned rho);
 int tsh_gain_of_error(unsigned t, int k_min, int k_max);
@@ -171,10 +170,6 @@ int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
 int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
 int tsh_half_pel_block(int mode, int vx, int vy);
-void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                              const tsh_block_edges_t *edges,
-                              int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
 int tsh_core(int smoothed, unsigned sigma);
 int tsh_half_pel_correction(int smoothed, int error);
 

@@ -587,10 +587,10 @@ void case_seams(void)
 
 /* errors around a block */
 
-static uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+static int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
 static uint16_t left_errors[TSH_OWN_HEIGHT];
 static uint16_t above_errors[TSH_GRID_WIDTH];
-static uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+static int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
 
 static void fill_errors(void)
 {
@@ -599,14 +599,14 @@ static void fill_errors(void)
 
   for (j = 0; j < TSH_OWN_HEIGHT; j++) {
     for (i = 0; i < TSH_OWN_WIDTH; i++)
-      own[j][i] = (uint16_t)(100 * j + i);
+      own[j][i] = 100 * j + i;
     left_errors[j] = (uint16_t)(1000 + j);
   }
   for (i = 0; i < TSH_GRID_WIDTH; i++)
     above_errors[i] = (uint16_t)(2000 + i);
 }
 
-static unsigned grid_at(int i, int j)
+static int grid_at(int i, int j)
 {
   return grid[j + 1][i + 1];
 }
@@ -622,7 +622,7 @@ static void gather(int first_column, int last_column, int first_row, int last_ro
   tsh_gather_errors(own, left_errors, above_errors, &edges, grid);
 }
 
-static void gather_zero(int first_column, int last_column, int first_row, int last_row)
+static void gather_inside(int first_column, int last_column, int first_row, int last_row)
 {
   tsh_block_edges_t edges;
 
@@ -630,7 +630,7 @@ static void gather_zero(int first_column, int last_column, int first_row, int la
   edges.last_column = last_column;
   edges.first_row = first_row;
   edges.last_row = last_row;
-  tsh_gather_zero_errors(own, &edges, grid);
+  tsh_gather_inside_errors(own, &edges, grid);
 }
 
 void case_error_edges(void)
@@ -678,12 +678,12 @@ void case_error_edges(void)
   EXPECT("bottom-right corner", grid_at(16, 8), 715);
 
   /* zero-vector errors take the nearest position inside columns 0 to 16 and rows 0 to 8 */
-  gather_zero(0, 0, 0, 0);
+  gather_inside(0, 0, 0, 0);
   EXPECT("zero above-left", grid_at(-1, -1), 0);
   EXPECT("zero left", grid_at(-1, 5), 500);
   EXPECT("zero above-right", grid_at(16, -1), 16);
   EXPECT("zero below-right", grid_at(16, 8), 816);
-  gather_zero(0, 1, 0, 1);
+  gather_inside(0, 1, 0, 1);
   EXPECT("zero right edge", grid_at(16, 3), 315);
   EXPECT("zero bottom edge", grid_at(3, 8), 703);
 }
@@ -764,8 +764,8 @@ void case_fallback(void)
 
 void case_half_pel_arithmetic(void)
 {
-  static int16_t errors[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
-  static int16_t signed_grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
+  static int errors[TSH_OWN_HEIGHT][TSH_OWN_WIDTH];
+  static int signed_grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH];
   tsh_block_edges_t edges;
   int i;
   int j;
@@ -782,26 +782,26 @@ void case_half_pel_arithmetic(void)
   /* signed smoothing floors */
   memset(signed_grid, 0, sizeof(signed_grid));
   signed_grid[4][6] = -3;
-  EXPECT("minus 12 floors to -1", tsh_smooth_signed(signed_grid, 5, 3), -1);
+  EXPECT("minus 12 floors to -1", tsh_smooth(signed_grid, 5, 3), -1);
   signed_grid[4][6] = -2;
-  EXPECT("minus 8 rounds to 0", tsh_smooth_signed(signed_grid, 5, 3), 0);
+  EXPECT("minus 8 rounds to 0", tsh_smooth(signed_grid, 5, 3), 0);
   signed_grid[4][6] = 2;
-  EXPECT("plus 8 rounds to 1", tsh_smooth_signed(signed_grid, 5, 3), 1);
+  EXPECT("plus 8 rounds to 1", tsh_smooth(signed_grid, 5, 3), 1);
   signed_grid[4][6] = 1;
-  EXPECT("plus 4 rounds to 0", tsh_smooth_signed(signed_grid, 5, 3), 0);
+  EXPECT("plus 4 rounds to 0", tsh_smooth(signed_grid, 5, 3), 0);
   signed_grid[3][5] = -16;
   signed_grid[4][6] = 0;
-  EXPECT("corner weight", tsh_smooth_signed(signed_grid, 5, 3), -1);
+  EXPECT("corner weight", tsh_smooth(signed_grid, 5, 3), -1);
   for (j = 0; j < TSH_GRID_HEIGHT; j++) {
     for (i = 0; i < TSH_GRID_WIDTH; i++)
       signed_grid[j][i] = -4095;
   }
-  EXPECT("lowest", tsh_smooth_signed(signed_grid, 0, 0), -4095);
+  EXPECT("lowest", tsh_smooth(signed_grid, 0, 0), -4095);
   for (j = 0; j < TSH_GRID_HEIGHT; j++) {
     for (i = 0; i < TSH_GRID_WIDTH; i++)
       signed_grid[j][i] = 4095;
   }
-  EXPECT("highest", tsh_smooth_signed(signed_grid, 15, 7), 4095);
+  EXPECT("highest", tsh_smooth(signed_grid, 15, 7), 4095);
 
   /* the correction lies between 0 and the pixel's own error */
   EXPECT("inside, positive", tsh_half_pel_correction(5, 10), 5);
@@ -828,13 +828,13 @@ void case_half_pel_arithmetic(void)
   /* positions of the zero-vector errors, never a neighbour's */
   for (j = 0; j < TSH_OWN_HEIGHT; j++) {
     for (i = 0; i < TSH_OWN_WIDTH; i++)
-      errors[j][i] = (int16_t)(-100 * j - i);
+      errors[j][i] = -100 * j - i;
   }
   edges.first_column = 0;
   edges.last_column = 0;
   edges.first_row = 0;
   edges.last_row = 0;
-  tsh_gather_signed_errors(errors, &edges, signed_grid);
+  tsh_gather_inside_errors(errors, &edges, signed_grid);
   EXPECT("inside", signed_grid[4][6], -305);
   EXPECT("above-left", signed_grid[0][0], 0);
   EXPECT("left", signed_grid[6][0], -500);
@@ -843,7 +843,7 @@ void case_half_pel_arithmetic(void)
   EXPECT("below-right", signed_grid[9][17], -816);
   edges.last_column = 1;
   edges.last_row = 1;
-  tsh_gather_signed_errors(errors, &edges, signed_grid);
+  tsh_gather_inside_errors(errors, &edges, signed_grid);
   EXPECT("right edge", signed_grid[4][17], -315);
   EXPECT("bottom edge", signed_grid[9][4], -703);
   EXPECT("bottom-right corner", signed_grid[9][17], -715);
