@@ -575,21 +575,32 @@ static void ask_peaks(const tsh_context_t *ctx, int x0, int y0, tsh_window_peaks
   tsh_peaks_block(ctx, x0 / TSH_BLOCK_WIDTH, y0 / TSH_BLOCK_HEIGHT, request, answer);
 }
 
-/* zero when admitted, temporal, window peaks, then the first peaks of the nearest windows */
+/* still in a frame without temporal candidates, or with a temporal vector near zero */
+static int block_still(const tsh_context_t *ctx, int has_temporal, tsh_vec_record_t previous)
+{
+  if (!ctx->temporal)
+    return 1;
+  return has_temporal && abs(record_mv_x(previous)) <= TSH_STILL_TEMPORAL &&
+         abs(record_mv_y(previous)) <= TSH_STILL_TEMPORAL;
+}
+
+/* zero when admitted or still, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback)
 {
   tsh_window_peaks_t answer[3];
   const tsh_window_peaks_t *peaks = &answer[0];
+  int has_temporal = !previous_error && (previous & RECORD_VALID);
   int n;
 
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
 
+  /* stillness adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
-  if (*admits_fallback)
+  if (*admits_fallback || block_still(ctx, has_temporal, previous))
     tsh_add_candidate(list, 0, 0);
-  if (!previous_error && (previous & RECORD_VALID))
+  if (has_temporal)
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
   for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
     const tsh_peak_t *peak = &peaks->peak[n];

@@ -18,6 +18,7 @@ extern "C" {
 #define TSH_TABLE_LINES 16
 #define TSH_ZERO_SAD_UNKNOWN 65535u
 #define TSH_LOW_PEAK_HEIGHT 8192u
+#define TSH_STILL_TEMPORAL 2
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20

@@ -497,7 +497,7 @@ static unsigned cone_sad(void *context, int vx, int vy)
          cone_floor;
 }
 
-/* the zero vector is a candidate only where the window admits the fallback */
+/* the zero vector is a candidate where the window admits the fallback or the block is still */
 void case_zero_candidate(void)
 {
   const buffers_t at = buffers_at(0x6600000000ull);
@@ -540,14 +540,25 @@ void case_zero_candidate(void)
   EXPECT("temporal second", list.vx[1], 10);
   rest_of_frame(1);
 
-  /* the pan of 8 pixels fails the zero test, so the list starts with the temporal candidate */
+  /* frame 2 has a peak but no temporal candidates, so every block is still */
   begin_frame(2);
   table_entry(0, &entry);
   EXPECT("peak of the pan x", entry.peak[0].x, 16);
   EXPECT("peak of the pan y", entry.peak[0].y, 0);
   EXPECT("zero test of the pan", entry.zero_pass, 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
   EXPECT("window with a peak", admits, 0);
+  EXPECT("still without temporal candidates", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("first peak second x", list.vx[1], 16);
+  EXPECT("first peak second y", list.vy[1], 0);
+  rest_of_frame(2);
+
+  /* frame 3 has temporal candidates, so only a temporal vector near zero makes a block still */
+  begin_frame(3);
+  table_entry(0, &entry);
+  EXPECT("peak of frame 3", entry.peak[0].valid && entry.peak[0].x == 16, 1);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  EXPECT("window of frame 3 with a peak", admits, 0);
   EXPECT("temporal first x", list.vx[0], 10);
   EXPECT("temporal first y", list.vy[0], -4);
   EXPECT("no zero candidate", has_zero(&list), 0);
@@ -555,9 +566,23 @@ void case_zero_candidate(void)
   EXPECT("first peak first x", list.vx[0], 16);
   EXPECT("first peak first y", list.vy[0], 0);
   EXPECT("no zero without a temporal candidate", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits);
+  EXPECT("temporal 3 away is not still", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits);
+  EXPECT("temporal 3 below is not still", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits);
+  EXPECT("temporal 2 away is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("temporal merged into zero", list.vx[1], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits);
-  EXPECT("zero as the temporal candidate", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  rest_of_frame(2);
+  EXPECT("zero temporal is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("zero temporal merged", list.vx[1], 16);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits);
+  EXPECT("errored record is not still", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0) & 0xFFFFu, 0, &list,
+                        &admits);
+  EXPECT("invalid record is not still", has_zero(&list), 0);
+  EXPECT("stillness leaves the fallback to the window", admits, 0);
+  rest_of_frame(3);
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
