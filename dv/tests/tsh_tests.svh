@@ -127,37 +127,64 @@ task automatic check_band_pan();
   if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
 endtask
 
-// A camera tracking a player: a textured object stands still in the middle of the frame
-// while the band-limited background pans by (vx2, vy2) half pixels a frame. The object
-// shows another part of the same texture, so only its motion tells it apart.
+// A camera tracking a player: a textured object stands in the middle of the frame, still or
+// moving by (OBJECT_VX, OBJECT_VY) half pixels a frame in whole pixels, while the band-limited
+// background pans by (vx2, vy2) half pixels a frame. The object shows another part of the
+// same texture, so only its motion tells it apart.
 localparam int TRACKED_WIDTH = 96;
 localparam int TRACKED_HEIGHT = 64;
 localparam real TRACKED_TEXTURE_X = 700.0;
 localparam real TRACKED_TEXTURE_Y = 300.0;
+localparam int REGIONS = 4;
 
+// a block whose true source leaves the frame is judged apart only where a test asks for it
 typedef enum int {
   REGION_OBJECT,
   REGION_BACKGROUND,
-  REGION_EDGE
+  REGION_EDGE,
+  REGION_OUTSIDE
 } region_e;
 
 int tracked_x;
 int tracked_y;
+int tracked_vx = 0;
+int tracked_vy = 0;
+bit tracked_outside = 1'b0;
 tsh_frame tracked_sent[$];
+
+// the object's top-left pixel in frame k, so that its vector is (tracked_vx, tracked_vy)
+function automatic int object_left(input int index);
+  return tracked_x - index * (tracked_vx >>> 1);
+endfunction
+
+function automatic int object_top(input int index);
+  return tracked_y - index * (tracked_vy >>> 1);
+endfunction
+
+function automatic void object_arguments();
+  if (!$value$plusargs("OBJECT_VX=%d", tracked_vx)) tracked_vx = 0;
+  if (!$value$plusargs("OBJECT_VY=%d", tracked_vy)) tracked_vy = 0;
+  if ((tracked_vx & 1) || (tracked_vy & 1)) begin
+    tb_fail($sformatf("object vector (%0d, %0d) is not in whole pixels", tracked_vx, tracked_vy));
+  end
+endfunction
 
 function automatic tsh_frame tracked_frame(input int index, input int vx2, input int vy2,
                                            input int noise);
   tsh_frame frame;
+  int left;
+  int top;
   frame = band_panned(index, vx2, vy2, noise);
   frame.band_picture = new[frame_width * frame_height];
+  left = object_left(index);
+  top  = object_top(index);
   for (int y = 0; y < frame_height; y++) begin
     for (int x = 0; x < frame_width; x++) begin
       real u;
       real v;
-      if (x >= tracked_x && x < tracked_x + TRACKED_WIDTH && y >= tracked_y &&
-          y < tracked_y + TRACKED_HEIGHT) begin
-        u = x + TRACKED_TEXTURE_X;
-        v = y + TRACKED_TEXTURE_Y;
+      if (x >= left && x < left + TRACKED_WIDTH && y >= top && y < top + TRACKED_HEIGHT) begin
+        u = x - left + tracked_x + TRACKED_TEXTURE_X;
+        v = y - top + tracked_y + TRACKED_TEXTURE_Y;
       end else begin
         u = x + frame.band_x;
         v = y + frame.band_y;
@@ -169,32 +196,42 @@ function automatic tsh_frame tracked_frame(input int index, input int vx2, input
   return frame;
 endfunction
 
-function automatic bit overlaps_object(input int x0, input int y0, input int x1, input int y1);
-  return x1 > tracked_x && x0 < tracked_x + TRACKED_WIDTH && y1 > tracked_y &&
-      y0 < tracked_y + TRACKED_HEIGHT;
+function automatic bit overlaps_object(input int index, input int x0, input int y0, input int x1,
+                                       input int y1);
+  return x1 > object_left(index) && x0 < object_left(index) + TRACKED_WIDTH &&
+      y1 > object_top(index) && y0 < object_top(index) + TRACKED_HEIGHT;
 endfunction
 
-// An object block lies wholly inside the object. A background block and the pixels that its
-// true vector predicts it from, interpolation included, lie wholly outside. The rest straddle
-// the edge, or are covered or uncovered by the object, and are not judged.
-function automatic region_e block_region(input int bx, input int by);
+// An object block lies wholly inside the object of frame k. A background block lies wholly
+// outside it, and the pixels that its true vector predicts it from, interpolation included,
+// lie wholly outside the object of frame k - 1. The rest straddle the edge, or are covered or
+// uncovered by the object, and are not judged.
+function automatic region_e block_region(input int bx, input int by, input int index);
   int x0;
   int y0;
+  int source_x;
+  int source_y;
   x0 = bx * BLOCK_WIDTH;
   y0 = by * BLOCK_HEIGHT;
-  if (x0 >= tracked_x && x0 + BLOCK_WIDTH <= tracked_x + TRACKED_WIDTH && y0 >= tracked_y &&
-      y0 + BLOCK_HEIGHT <= tracked_y + TRACKED_HEIGHT)
+  if (x0 >= object_left(index) && x0 + BLOCK_WIDTH <= object_left(index) + TRACKED_WIDTH &&
+      y0 >= object_top(index) && y0 + BLOCK_HEIGHT <= object_top(index) + TRACKED_HEIGHT)
     return REGION_OBJECT;
-  if (overlaps_object(x0, y0, x0 + BLOCK_WIDTH, y0 + BLOCK_HEIGHT)) return REGION_EDGE;
-  if (overlaps_object(x0 + (pan_vx >>> 1), y0 + (pan_vy >>> 1), x0 + (pan_vx >>> 1) +
-                      BLOCK_WIDTH + 1, y0 + (pan_vy >>> 1) + BLOCK_HEIGHT + 1))
+  if (overlaps_object(index, x0, y0, x0 + BLOCK_WIDTH, y0 + BLOCK_HEIGHT)) return REGION_EDGE;
+  source_x = x0 + (pan_vx >>> 1);
+  source_y = y0 + (pan_vy >>> 1);
+  if (overlaps_object(index - 1, source_x, source_y, source_x + BLOCK_WIDTH + 1,
+                      source_y + BLOCK_HEIGHT + 1))
     return REGION_EDGE;
+  if (tracked_outside && (source_x < 0 || source_y < 0 || source_x + BLOCK_WIDTH + 1 > frame_width
+      || source_y + BLOCK_HEIGHT + 1 > frame_height))
+    return REGION_OUTSIDE;
   return REGION_BACKGROUND;
 endfunction
 
 // the first frame is restarted, so eight frames are filtered
 task automatic test_tracked_player();
   pan_arguments(7, 3, 9, 32);
+  object_arguments();
   tracked_x = frame_width / 2 - TRACKED_WIDTH / 2 - 3;
   tracked_y = frame_height / 2 - TRACKED_HEIGHT / 2 - 3;
   peak_raster(frame_width, frame_height);
@@ -209,16 +246,16 @@ task automatic test_tracked_player();
 endtask
 
 // vector shares of every frame by region, taken before a later frame reuses the slot
-real region_share[int][3];
-int region_blocks[3];
+real region_share[int][REGIONS];
+int region_blocks[int][REGIONS];
 
 function automatic void take_region_vectors(input int frame);
-  int good[3];
-  int total[3];
+  int good[REGIONS];
+  int total[REGIONS];
   longint slot;
   slot = vec_slot(frame + 1);
-  good  = '{0, 0, 0};
-  total = '{0, 0, 0};
+  good  = '{default: 0};
+  total = '{default: 0};
   for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
     for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
       logic [31:0] record;
@@ -227,9 +264,9 @@ function automatic void take_region_vectors(input int frame);
       int true_y;
       int mv_x;
       int mv_y;
-      region = block_region(bx, by);
-      true_x = (region == REGION_OBJECT) ? 0 : pan_vx;
-      true_y = (region == REGION_OBJECT) ? 0 : pan_vy;
+      region = block_region(bx, by, frame);
+      true_x = (region == REGION_OBJECT) ? tracked_vx : pan_vx;
+      true_y = (region == REGION_OBJECT) ? tracked_vy : pan_vy;
       record = vec_record(slot, bx, by);
       mv_x = int'(signed'(record[7:0]));
       mv_y = int'(signed'(record[15:8]));
@@ -239,8 +276,8 @@ function automatic void take_region_vectors(input int frame);
         good[region]++;
     end
   end
-  for (int region = 0; region < 3; region++) begin
-    region_blocks[region] = total[region];
+  for (int region = 0; region < REGIONS; region++) begin
+    region_blocks[frame][region] = total[region];
     region_share[frame][region] =
         (total[region] > 0) ? 100.0 * real'(good[region]) / real'(total[region]) : 0.0;
   end
@@ -278,7 +315,7 @@ task automatic measure_region_psnr(input tsh_frame noisy, input int index, input
       int truth;
       int seen;
       int sent;
-      if (block_region(x / BLOCK_WIDTH, y / BLOCK_HEIGHT) != region) continue;
+      if (block_region(x / BLOCK_WIDTH, y / BLOCK_HEIGHT, index) != region) continue;
       truth = noisy.band_picture[y*frame_width+x] & CODE_MAX;
       sent = int'(noisy.pixel(x, y) & CODE_MAX);
       seen = int'(frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:SAMPLE_BITS]);
@@ -319,15 +356,220 @@ task automatic check_tracked_player();
     gain  = output_db[region] - input_db[region];
     share = region_share[pan_frames-1][region];
     $display(
-        "measure tracked %s: %0d blocks, pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB, %0.1f%% of the vectors within half a pixel against 95%%",
-        names[region], region_blocks[region], pan_vx, pan_vy, pan_frames - 1, input_db[region],
-        output_db[region], gain, share);
+        "measure tracked %s: %0d blocks, pan (%0d, %0d) and object (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB, %0.1f%% of the vectors within half a pixel against 95%%",
+        names[region], region_blocks[pan_frames-1][region], pan_vx, pan_vy, tracked_vx, tracked_vy,
+        pan_frames - 1, input_db[region], output_db[region], gain, share);
     if (gain < 6.0) failures = {failures, $sformatf(", %s PSNR gain %0.2f dB", names[region], gain)};
     if (share < 95.0)
       failures = {failures, $sformatf(", %s %0.1f%% of the vectors", names[region], share)};
   end
-  $display("measure tracked edge: %0d blocks, not judged", region_blocks[REGION_EDGE]);
+  $display("measure tracked edge: %0d blocks, not judged", region_blocks[pan_frames-1][REGION_EDGE]);
   if (failures != "") tb_fail({"tracked player", failures});
+endtask
+
+// A still 96 x 64 object over a textured background panned by (+24, -12) pixels a frame, at the
+// 1080p480 raster. Frame 0 is restarted and frame 1 is searched without peaks, so the
+// background can have its vectors from frame 2 on and the object from frame 1 on.
+int static_frames;
+
+task automatic test_static_pan();
+  int height;
+  if (!$value$plusargs("HEIGHT=%d", height)) height = 256;
+  if (!$value$plusargs("FRAMES=%d", static_frames)) static_frames = 3;
+  if (!$value$plusargs("VX=%d", pan_vx)) pan_vx = 48;
+  if (!$value$plusargs("VY=%d", pan_vy)) pan_vy = -24;
+  configure(1920, height, 1'b1);
+  tracked_x = frame_width / 2 - TRACKED_WIDTH / 2 - 3;
+  tracked_y = frame_height / 2 - TRACKED_HEIGHT / 2 - 3;
+  tracked_outside = 1'b1;
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RASTER;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_sink.record = 1'b0;
+  tsh_tb_top.u_ddr.read_latency = 128;
+  tsh_tb_top.u_ddr.measuring = 1'b1;
+  drain_cycles = 1_000_000;
+  track_region_vectors();
+  for (int k = 0; k < static_frames; k++) begin
+    tsh_frame frame;
+    frame = panned(k, pan_vx, pan_vy, 32);
+    add_moving(frame, k, tracked_x, tracked_y, TRACKED_WIDTH, TRACKED_HEIGHT, 0, 0);
+    send(frame);
+  end
+endtask
+
+task automatic check_static_pan();
+  string failures;
+  real traffic;
+  failures = "";
+  take_region_vectors(static_frames - 1);
+  for (int k = 1; k < static_frames; k++) begin
+    $display(
+        "measure static frame %0d: object %0d blocks %0.1f%%, background %0d blocks %0.1f%%, source outside the frame %0d blocks %0.1f%%, edge %0d blocks %0.1f%% of the vectors within half a pixel",
+        k, region_blocks[k][REGION_OBJECT], region_share[k][REGION_OBJECT],
+        region_blocks[k][REGION_BACKGROUND], region_share[k][REGION_BACKGROUND],
+        region_blocks[k][REGION_OUTSIDE], region_share[k][REGION_OUTSIDE],
+        region_blocks[k][REGION_EDGE], region_share[k][REGION_EDGE]);
+    if (region_share[k][REGION_OBJECT] < 95.0) begin
+      failures = {
+        failures, $sformatf(", object %0.1f%% of the vectors in frame %0d", region_share[k][REGION_OBJECT], k)
+      };
+    end
+    if (k >= 2 && region_share[k][REGION_BACKGROUND] < 95.0) begin
+      failures = {
+        failures,
+        $sformatf(", background %0.1f%% of the vectors in frame %0d", region_share[k][REGION_BACKGROUND], k)
+      };
+    end
+  end
+  traffic = reference_traffic(static_frames - 1);
+  $display(
+      "measure traffic static object on pan (%0d, %0d) half pixels: %0.3f frame sizes per searched frame against 1.35, %0d reads, at most %0d and on average %0.2f in flight",
+      pan_vx, pan_vy, traffic, tsh_tb_top.u_ddr.reads_accepted,
+      tsh_tb_top.u_ddr.reads_in_flight_max,
+      real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  check_input_never_held();
+  if (traffic == 0.0) failures = {failures, ", no reference read was measured"};
+  if (traffic > 1.35) failures = {failures, $sformatf(", reference traffic %0.3f above 1.35", traffic)};
+  if (failures != "") tb_fail({"static object", failures});
+endtask
+
+// A still flat picture with noise, whose blocks take half-pel vectors because the bilinear
+// prediction averages the reference noise.
+task automatic test_flat_still();
+  pan_arguments(0, 0, 9, 32);
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE, REG_STATUS, REG_FRAME_OUT};
+  start_polling();
+  for (int k = 0; k < pan_frames; k++) send(flat_frame(k, pan_noise));
+endtask
+
+function automatic tsh_frame flat_frame(input int index, input int noise);
+  tsh_frame frame;
+  frame = new(frame_width, frame_height);
+  frame.pattern = PATTERN_FLAT;
+  frame.noise = noise;
+  frame.noise_seed = hash32(seed, index, 17);
+  return frame;
+endfunction
+
+// blocks of a vector field that are corrected: FILTER, so valid with high confidence, and half-pel
+function automatic real half_pel_share(input longint slot);
+  int count;
+  count = 0;
+  for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+    for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+      logic [31:0] record;
+      record = vec_record(slot, bx, by);
+      if (record[16] && !record[17] && record[31:24] >= 8'd128 && (record[0] || record[8])) count++;
+    end
+  end
+  return 100.0 * real'(count) / real'((frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT));
+endfunction
+
+task automatic check_flat_still();
+  real input_db;
+  real output_db;
+  real share;
+  real corrected;
+  string failures;
+  for (int k = 1; k < pan_frames; k++) begin
+    measure_psnr(flat_frame(k, pan_noise), flat_frame(k, 0), input_db, output_db, k);
+    $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
+             output_db, output_db - input_db);
+  end
+  share = vector_share(vec_slot(pan_frames), 0, 0);
+  corrected = half_pel_share(vec_slot(pan_frames));
+  $display(
+      "measure psnr: flat still picture, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      pan_frames - 1, input_db, output_db, output_db - input_db);
+  $display(
+      "measure vectors: %0.1f%% of the blocks within half a pixel of (0, 0) against 95%%, %0.1f%% corrected half-pel blocks",
+      share, corrected);
+  failures = "";
+  if (output_db - input_db < 6.0)
+    failures = {failures, $sformatf(", PSNR gain %0.2f dB", output_db - input_db)};
+  if (share < 95.0) failures = {failures, $sformatf(", %0.1f%% of the vectors", share)};
+  // the test is built for the correction, so a picture that hardly takes it fails
+  if (corrected < 50.0)
+    failures = {failures, $sformatf(", only %0.1f%% of the blocks corrected", corrected)};
+  if (failures != "") tb_fail({"flat still", failures});
+endtask
+
+// The band-limited half-pel pan with STRENGTH at the ends of its fields. With K_MIN at 128 or
+// above every gain is 128, so every output sample must equal its input sample.
+int strength_k_min;
+int strength_k_max;
+int strength_chroma;
+tsh_frame strength_sent[$];
+
+task automatic test_strength_pan();
+  pan_arguments(5, 3, 9, 32);
+  if (!$value$plusargs("K_MIN=%d", strength_k_min)) strength_k_min = 16;
+  if (!$value$plusargs("K_MAX=%d", strength_k_max)) strength_k_max = 128;
+  if (!$value$plusargs("CHROMA_GAIN=%d", strength_chroma)) strength_chroma = 64;
+  write(REG_STRENGTH, {8'h00, 8'(strength_chroma), 8'(strength_k_max), 8'(strength_k_min)});
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+  poll_list = '{REG_CONFIDENCE, REG_PEAK_LATE, REG_STATUS, REG_FRAME_OUT};
+  start_polling();
+  for (int k = 0; k < pan_frames; k++) begin
+    strength_sent.push_back(band_panned(k, pan_vx, pan_vy, pan_noise));
+    send(strength_sent[k]);
+  end
+endtask
+
+// samples of output frame k that differ from the input
+function automatic int changed_samples(input int index);
+  logic [BEAT_BITS-1:0] frame_beats[$];
+  int beats_per_line;
+  int changed;
+  output_frame(index, frame_beats);
+  beats_per_line = frame_width / BEAT_PIXELS;
+  if (frame_beats.size() != beats_per_line * frame_height) return -1;
+  changed = 0;
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      logic [PIXEL_BITS-1:0] seen;
+      logic [PIXEL_BITS-1:0] sent;
+      seen = frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:PIXEL_BITS];
+      sent = strength_sent[index].pixel(x, y);
+      changed += int'(seen[SAMPLE_BITS-1:0] != sent[SAMPLE_BITS-1:0]);
+      changed += int'(seen[PIXEL_BITS-1:SAMPLE_BITS] != sent[PIXEL_BITS-1:SAMPLE_BITS]);
+    end
+  end
+  return changed;
+endfunction
+
+task automatic check_strength_pan();
+  real input_db;
+  real output_db;
+  real share;
+  real corrected;
+  string failures;
+  bit unity;
+  failures = "";
+  unity = strength_k_min >= 128 && strength_chroma >= 64;
+  for (int k = 1; k < pan_frames; k++) begin
+    int changed;
+    measure_psnr(strength_sent[k], band_panned(k, pan_vx, pan_vy, 0), input_db, output_db, k);
+    changed = changed_samples(k);
+    $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB, %0d samples changed",
+             k, input_db, output_db, output_db - input_db, changed);
+    if (unity && changed != 0) begin
+      failures = {failures, $sformatf(", %0d samples of frame %0d changed at a gain of 128", changed, k)};
+    end
+  end
+  share = vector_share(vec_slot(pan_frames), pan_vx, pan_vy);
+  corrected = half_pel_share(vec_slot(pan_frames));
+  $display(
+      "measure strength: K_MIN %0d, K_MAX %0d, CHROMA_GAIN %0d, pan (%0d, %0d) half pixels, frame %0d, gain %0.2f dB, %0.1f%% of the vectors within half a pixel against 95%%, %0.1f%% corrected half-pel blocks",
+      strength_k_min, strength_k_max, strength_chroma, pan_vx, pan_vy, pan_frames - 1,
+      output_db - input_db, share, corrected);
+  if (share < 95.0) failures = {failures, $sformatf(", %0.1f%% of the vectors", share)};
+  if (corrected < 50.0)
+    failures = {failures, $sformatf(", only %0.1f%% of the blocks corrected", corrected)};
+  if (failures != "") tb_fail({"strength", failures});
 endtask
 
 // textured pan, towards or away from the frame edges and up to the vector range
@@ -2101,6 +2343,9 @@ task automatic run_test(input string name);
     "filter_pan": test_filter_pan();
     "band_pan": test_band_pan();
     "tracked_player": test_tracked_player();
+    "static_pan": test_static_pan();
+    "flat_still": test_flat_still();
+    "strength_pan": test_strength_pan();
     "short_lines": test_short_lines();
     "long_lines": test_long_lines();
     "truncated_long": test_truncated_long();
@@ -2152,6 +2397,9 @@ task automatic check_test(input string name);
     "filter_pan": check_filter_pan();
     "band_pan": check_band_pan();
     "tracked_player": check_tracked_player();
+    "static_pan": check_static_pan();
+    "flat_still": check_flat_still();
+    "strength_pan": check_strength_pan();
     "pan": check_pan();
     "fallback": check_fallback();
     "read_error": check_read_error();
