@@ -575,6 +575,23 @@ static void ask_peaks(const tsh_context_t *ctx, int x0, int y0, tsh_window_peaks
   tsh_peaks_block(ctx, x0 / TSH_BLOCK_WIDTH, y0 / TSH_BLOCK_HEIGHT, request, answer);
 }
 
+/*
+ * A zero vector that stillness alone admits comes first and drops no candidate. Without it
+ * the list holds at most seven, so the shift stays inside it.
+ */
+static void put_zero_first(tsh_candidates_t *list)
+{
+  int index;
+
+  for (index = list->count; index > 0; index--) {
+    list->vx[index] = list->vx[index - 1];
+    list->vy[index] = list->vy[index - 1];
+  }
+  list->vx[0] = 0;
+  list->vy[0] = 0;
+  list->count++;
+}
+
 /* still in a frame without temporal candidates, or with a temporal vector near zero */
 static int block_still(const tsh_context_t *ctx, int has_temporal, tsh_vec_record_t previous)
 {
@@ -596,9 +613,8 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
 
-  /* stillness adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
-  if (*admits_fallback || block_still(ctx, has_temporal, previous))
+  if (*admits_fallback)
     tsh_add_candidate(list, 0, 0);
   if (has_temporal)
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
@@ -611,6 +627,10 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
     if (answer[n].peak[0].valid)
       tsh_add_candidate(list, answer[n].peak[0].x, answer[n].peak[0].y);
   }
+
+  /* stillness adds the zero candidate alone, and FALLBACK stays the window's */
+  if (!*admits_fallback && block_still(ctx, has_temporal, previous))
+    put_zero_first(list);
 }
 
 void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, size_t stride)

@@ -572,10 +572,13 @@ void case_zero_candidate(void)
   EXPECT("temporal 3 below is not still", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits);
   EXPECT("temporal 2 away is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("temporal merged into zero", list.vx[1], 16);
+  EXPECT("still zero drops no temporal x", list.vx[1], -2);
+  EXPECT("still zero drops no temporal y", list.vy[1], 2);
+  EXPECT("peak after the kept temporal", list.vx[2], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits);
   EXPECT("zero temporal is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("zero temporal merged", list.vx[1], 16);
+  EXPECT("zero temporal kept", list.vx[1] == 0 && list.vy[1] == 0, 1);
+  EXPECT("peak after the zero temporal", list.vx[2], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits);
   EXPECT("errored record is not still", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0) & 0xFFFFu, 0, &list,
