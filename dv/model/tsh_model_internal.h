@@ -159,6 +159,7 @@ typedef struct {
   int restart;
   tsh_process_t process;
   int cut_restart;
+  int previous_searched;
   int temporal;
   int width;
   int height;

@@ -123,8 +123,12 @@ void tsh_add_candidate(tsh_candidates_t *list, int vx, int vy)
   vx = tsh_clamp(vx, -TSH_MV_X_LIMIT, TSH_MV_X_LIMIT);
   vy = tsh_clamp(vy, -TSH_MV_Y_LIMIT, TSH_MV_Y_LIMIT);
   for (index = 0; index < list->count; index++) {
-    if (absolute(vx - list->vx[index]) <= TSH_MERGE_DISTANCE &&
-        absolute(vy - list->vy[index]) <= TSH_MERGE_DISTANCE)
+    int dx = absolute(vx - list->vx[index]);
+    int dy = absolute(vy - list->vy[index]);
+
+    /* the refinement cannot reach the four diagonal corners, so those are kept */
+    if (dx <= TSH_MERGE_DISTANCE && dy <= TSH_MERGE_DISTANCE &&
+        (dx != TSH_MERGE_DISTANCE || dy != TSH_MERGE_DISTANCE))
       return;
   }
   if (list->count == TSH_MAX_CANDIDATES)
@@ -416,7 +420,7 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
     }
   }
 
-  /* previous records are read row by row, and only by a frame with temporal candidates */
+  /* previous records are read row by row, and only by a frame whose predecessor was searched */
   memset(motion->previous, 0, tiles * sizeof(tsh_vec_record_t));
   memset(motion->previous_state, 0, tiles);
 }
@@ -576,47 +580,37 @@ static void ask_peaks(const tsh_context_t *ctx, int x0, int y0, tsh_window_peaks
 }
 
 /*
- * A zero vector that stillness alone admits comes first and drops no candidate. Without it
- * the list holds at most seven, so the shift stays inside it.
+ * At rest after a searched frame when the previous record is not usable, or when its vector
+ * lies near zero, which in a frame without temporal candidates must also be confident.
  */
-static void put_zero_first(tsh_candidates_t *list)
+int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error)
 {
-  int index;
-
-  for (index = list->count; index > 0; index--) {
-    list->vx[index] = list->vx[index - 1];
-    list->vy[index] = list->vy[index - 1];
-  }
-  list->vx[0] = 0;
-  list->vy[0] = 0;
-  list->count++;
-}
-
-/* still in a frame without temporal candidates, or with a temporal vector near zero */
-static int block_still(const tsh_context_t *ctx, int has_temporal, tsh_vec_record_t previous)
-{
-  if (!ctx->temporal)
+  if (!ctx->previous_searched)
+    return 0;
+  if (previous_error || !(previous & RECORD_VALID))
     return 1;
-  return has_temporal && abs(record_mv_x(previous)) <= TSH_STILL_TEMPORAL &&
-         abs(record_mv_y(previous)) <= TSH_STILL_TEMPORAL;
+  if (abs(record_mv_x(previous)) > TSH_REST_DISTANCE ||
+      abs(record_mv_y(previous)) > TSH_REST_DISTANCE)
+    return 0;
+  return ctx->temporal || (previous >> RECORD_CONFIDENCE_SHIFT) >= TSH_REST_CONFIDENCE;
 }
 
-/* zero when admitted or still, temporal, window peaks, then the first peaks of the nearest windows */
+/* zero when admitted or at rest, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback)
 {
   tsh_window_peaks_t answer[3];
   const tsh_window_peaks_t *peaks = &answer[0];
-  int has_temporal = !previous_error && (previous & RECORD_VALID);
   int n;
 
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
 
+  /* rest adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
-  if (*admits_fallback)
+  if (*admits_fallback || tsh_block_at_rest(ctx, previous, previous_error))
     tsh_add_candidate(list, 0, 0);
-  if (has_temporal)
+  if (ctx->temporal && !previous_error && (previous & RECORD_VALID))
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
   for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
     const tsh_peak_t *peak = &peaks->peak[n];
@@ -627,10 +621,6 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
     if (answer[n].peak[0].valid)
       tsh_add_candidate(list, answer[n].peak[0].x, answer[n].peak[0].y);
   }
-
-  /* stillness adds the zero candidate alone, and FALLBACK stays the window's */
-  if (!*admits_fallback && block_still(ctx, has_temporal, previous))
-    put_zero_first(list);
 }
 
 void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, size_t stride)
@@ -649,7 +639,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
   block.ref.chroma = motion->ref_chroma;
 
   /* rows 0 and 1 at the first block of row 0, then the row below at the first block of each row */
-  if (ctx->temporal) {
+  if (ctx->previous_searched) {
     if (by == 0)
       read_previous_row(ctx, 0);
     if (by + 1 < motion->tiles_y)

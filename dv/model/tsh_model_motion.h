@@ -18,7 +18,8 @@ extern "C" {
 #define TSH_TABLE_LINES 16
 #define TSH_ZERO_SAD_UNKNOWN 65535u
 #define TSH_LOW_PEAK_HEIGHT 8192u
-#define TSH_STILL_TEMPORAL 2
+#define TSH_REST_DISTANCE 2
+#define TSH_REST_CONFIDENCE 128u
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20
@@ -194,6 +195,7 @@ typedef struct {
 void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int vy,
                        const tsh_block_result_t *above, const tsh_block_result_t *left,
                        tsh_prediction_t *out);
+int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error);
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback);
 

@@ -274,7 +274,8 @@ void tsh_regs_commit(tsh_context_t *next, int previous_errored, int previous_sce
     next->process = TSH_PROCESS_SEARCH;
   next->cut_restart = next->en && !next->restart && previous_scene_cut;
 
-  /* temporal candidates need the two frames before this one searched */
+  /* previous records need the frame before this one searched, temporal candidates the two */
+  next->previous_searched = next->process == TSH_PROCESS_SEARCH && tsh_model.searched_run >= 1;
   next->temporal = next->process == TSH_PROCESS_SEARCH && tsh_model.searched_run >= 2;
   if (next->process != TSH_PROCESS_SEARCH)
     tsh_model.searched_run = 0;

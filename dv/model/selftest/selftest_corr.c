@@ -475,15 +475,25 @@ static tsh_vec_record_t valid_record(int vx, int vy)
          0x10000u;
 }
 
-static int has_zero(const tsh_candidates_t *list)
+static tsh_vec_record_t confident_record(int vx, int vy, unsigned confidence)
+{
+  return valid_record(vx, vy) | (tsh_vec_record_t)confidence << 24;
+}
+
+static int has_vector(const tsh_candidates_t *list, int vx, int vy)
 {
   int n;
 
   for (n = 0; n < list->count; n++) {
-    if (list->vx[n] == 0 && list->vy[n] == 0)
+    if (list->vx[n] == vx && list->vy[n] == vy)
       return 1;
   }
   return 0;
+}
+
+static int has_zero(const tsh_candidates_t *list)
+{
+  return has_vector(list, 0, 0);
 }
 
 /* a cost cone around (cone_x, 0), ten per half pixel, with cone_floor at its tip */
@@ -497,7 +507,7 @@ static unsigned cone_sad(void *context, int vx, int vy)
          cone_floor;
 }
 
-/* the zero vector is a candidate where the window admits the fallback or the block is still */
+/* the zero vector is a candidate where the window admits the fallback or the block is at rest */
 void case_zero_candidate(void)
 {
   const buffers_t at = buffers_at(0x6600000000ull);
@@ -532,28 +542,42 @@ void case_zero_candidate(void)
   picture = picture_shift;
   next_frame(0);
 
-  /* frame 1 has no peak, so zero comes first */
+  /* frame 1 follows the restarted frame, so it has no peak, no previous record and no rest */
   begin_frame(1);
+  EXPECT("frame 1 never at rest", tsh_block_at_rest(tsh_model_context(), 0, 1), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
   EXPECT("no peak admits", admits, 1);
   EXPECT("zero first", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("temporal second", list.vx[1], 10);
+  EXPECT("no temporal candidate in frame 1", list.count, 1);
   rest_of_frame(1);
 
-  /* frame 2 has a peak but no temporal candidates, so every block is still */
+  /* frame 2 has a peak and reads frame 1's records, but has no temporal candidates */
   begin_frame(2);
   table_entry(0, &entry);
   EXPECT("peak of the pan x", entry.peak[0].x, 16);
   EXPECT("peak of the pan y", entry.peak[0].y, 0);
   EXPECT("zero test of the pan", entry.zero_pass, 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 128), 0, &list,
+                        &admits);
   EXPECT("window with a peak", admits, 0);
-  EXPECT("still without temporal candidates", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("confident record near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("first peak second x", list.vx[1], 16);
   EXPECT("first peak second y", list.vy[1], 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 127), 0, &list,
+                        &admits);
+  EXPECT("unconfident record not at rest", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(3, 0, 255), 0, &list,
+                        &admits);
+  EXPECT("confident record 3 away not at rest", has_zero(&list), 0);
+  EXPECT("no temporal candidate in frame 2", has_vector(&list, 3, 0), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
+  EXPECT("invalid record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(8, 0, 255), 1, &list,
+                        &admits);
+  EXPECT("errored record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
   rest_of_frame(2);
 
-  /* frame 3 has temporal candidates, so only a temporal vector near zero makes a block still */
+  /* frame 3 has temporal candidates, so a usable record near zero is at rest at any confidence */
   begin_frame(3);
   table_entry(0, &entry);
   EXPECT("peak of frame 3", entry.peak[0].valid && entry.peak[0].x == 16, 1);
@@ -562,54 +586,57 @@ void case_zero_candidate(void)
   EXPECT("temporal first x", list.vx[0], 10);
   EXPECT("temporal first y", list.vy[0], -4);
   EXPECT("no zero candidate", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
-  EXPECT("first peak first x", list.vx[0], 16);
-  EXPECT("first peak first y", list.vy[0], 0);
-  EXPECT("no zero without a temporal candidate", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits);
-  EXPECT("temporal 3 away is not still", has_zero(&list), 0);
+  EXPECT("temporal 3 away not at rest", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits);
-  EXPECT("temporal 3 below is not still", has_zero(&list), 0);
+  EXPECT("temporal 3 below not at rest", has_zero(&list), 0);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits);
+  EXPECT("temporal near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("temporal near zero merged", list.vx[1], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits);
-  EXPECT("temporal 2 away is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("still zero drops no temporal x", list.vx[1], -2);
-  EXPECT("still zero drops no temporal y", list.vy[1], 2);
-  EXPECT("peak after the kept temporal", list.vx[2], 16);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits);
-  EXPECT("zero temporal is still", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("zero temporal kept", list.vx[1] == 0 && list.vy[1] == 0, 1);
-  EXPECT("peak after the zero temporal", list.vx[2], 16);
+  EXPECT("temporal at a corner at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("corner temporal kept", list.vx[1] == -2 && list.vy[1] == 2, 1);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits);
-  EXPECT("errored record is not still", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0) & 0xFFFFu, 0, &list,
+  EXPECT("errored record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("errored record gives no temporal", list.vx[1], 16);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4) & 0xFFFFu, 0, &list,
                         &admits);
-  EXPECT("invalid record is not still", has_zero(&list), 0);
-  EXPECT("stillness leaves the fallback to the window", admits, 0);
+  EXPECT("invalid record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("rest leaves the fallback to the window", admits, 0);
   rest_of_frame(3);
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
 /*
- * A record error range of four bytes takes the whole beat of eight records. Frames 1 and 2
- * follow a restarted frame, so only frame 3 reads a previous vector field.
+ * A record error range of four bytes takes the whole beat of eight records. Frame 1 follows
+ * the restarted frame and reads no vector field, frame 2 reads slot 1 and frame 3 slot 0.
  */
 void case_record_beats(void)
 {
   const buffers_t at = buffers_at(0x6700000000ull);
-  const uint64_t unread = at.vec + VEC_SLOT + 2 * 1024 + 3 * 4;
+  const uint64_t second = at.vec + VEC_SLOT + 2 * 1024 + 3 * 4;
   const uint64_t record = at.vec + 2 * 1024 + 3 * 4;
   int bx;
 
-  tsh_model_read_error(unread, unread + 4, 2);
+  tsh_model_read_error(second, second + 4, 2);
   tsh_model_read_error(record, record + 4, 2);
   start_frames(&at, 0);
   picture = picture_shift;
   next_frame(0);
   next_frame(1);
-  next_frame(2);
   EXPECT("frame 1 without temporal candidates", tsh_model_commit_searched(1), 1);
-  EXPECT("ERROR before a frame with temporal candidates", reg_read(TSH_REG_ERROR), 0);
-  EXPECT("records of frame 2", tsh_motion.previous_state[2 * BLOCKS_X], 0);
+  EXPECT("ERROR after frame 1", reg_read(TSH_REG_ERROR), 0);
+  EXPECT("records of frame 1", tsh_motion.previous_state[2 * BLOCKS_X], 0);
+
+  /* frame 2 reads slot 1, which frame 1 wrote */
+  next_frame(2);
+  EXPECT("ERROR after frame 2", reg_read(TSH_REG_ERROR), TSH_ERROR_AUX_READ);
+  for (bx = 0; bx < BLOCKS_X; bx++) {
+    EXPECT("record of frame 2 row 2 unusable", tsh_motion.previous_state[2 * BLOCKS_X + bx] != 0,
+           bx < 8);
+  }
+  reg_write(TSH_REG_ERROR, TSH_ERROR_AUX_READ);
+  reg_write(TSH_REG_IRQ_STATUS, 0xFFFFFFFFu);
 
   /* frame 3 reads slot 0, which frame 2 wrote */
   begin_frame(3);

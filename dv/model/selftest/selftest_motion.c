@@ -390,10 +390,22 @@ void case_merge(void)
   tsh_add_candidate(&list, -95, 47);
   tsh_add_candidate(&list, 3, 0);
   EXPECT("kept", list.count, 4);
-  EXPECT("second x", list.vx[1], 3);
-  EXPECT("third x", list.vx[2], 6);
+  EXPECT("diagonal corner kept x", list.vx[1], 2);
+  EXPECT("diagonal corner kept y", list.vy[1], 2);
+  EXPECT("third x", list.vx[2], 5);
   EXPECT("clamped x", list.vx[3], -96);
   EXPECT("clamped y", list.vy[3], 48);
+
+  /* every diagonal corner at 2 is kept, any other vector within 2 dropped */
+  list.count = 0;
+  tsh_add_candidate(&list, 10, 10);
+  tsh_add_candidate(&list, 8, 12);
+  tsh_add_candidate(&list, 12, 8);
+  tsh_add_candidate(&list, 8, 8);
+  tsh_add_candidate(&list, 12, 11);
+  tsh_add_candidate(&list, 9, 12);
+  EXPECT("corners kept", list.count, 4);
+  EXPECT("last corner", list.vx[3] == 8 && list.vy[3] == 8, 1);
 }
 
 static tsh_vec_record_t record(int vx, int vy, int valid)
@@ -458,6 +470,8 @@ void case_candidates(void)
   ctx.width = 256;
   ctx.height = 128;
   ctx.peak_frac = 0x40;
+  ctx.previous_searched = 1;
+  ctx.temporal = 1;
 
   tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits);
   EXPECT("temporal kept", list.count, 2);
