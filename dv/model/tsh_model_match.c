@@ -123,8 +123,12 @@ void tsh_add_candidate(tsh_candidates_t *list, int vx, int vy)
   vx = tsh_clamp(vx, -TSH_MV_X_LIMIT, TSH_MV_X_LIMIT);
   vy = tsh_clamp(vy, -TSH_MV_Y_LIMIT, TSH_MV_Y_LIMIT);
   for (index = 0; index < list->count; index++) {
-    if (absolute(vx - list->vx[index]) <= TSH_MERGE_DISTANCE &&
-        absolute(vy - list->vy[index]) <= TSH_MERGE_DISTANCE)
+    int dx = absolute(vx - list->vx[index]);
+    int dy = absolute(vy - list->vy[index]);
+
+    /* the refinement cannot reach the four diagonal corners, so those are kept */
+    if (dx <= TSH_MERGE_DISTANCE && dy <= TSH_MERGE_DISTANCE &&
+        (dx != TSH_MERGE_DISTANCE || dy != TSH_MERGE_DISTANCE))
       return;
   }
   if (list->count == TSH_MAX_CANDIDATES)
@@ -416,7 +420,7 @@ void tsh_motion_begin_frame(const tsh_context_t *ctx)
     }
   }
 
-  /* previous records are read row by row, and only by a frame with temporal candidates */
+  /* previous records are read row by row, and only by a frame whose predecessor was searched */
   memset(motion->previous, 0, tiles * sizeof(tsh_vec_record_t));
   memset(motion->previous_state, 0, tiles);
 }
@@ -575,7 +579,23 @@ static void ask_peaks(const tsh_context_t *ctx, int x0, int y0, tsh_window_peaks
   tsh_peaks_block(ctx, x0 / TSH_BLOCK_WIDTH, y0 / TSH_BLOCK_HEIGHT, request, answer);
 }
 
-/* zero when admitted, temporal, window peaks, then the first peaks of the nearest windows */
+/*
+ * At rest after a searched frame when the previous record is not usable, or when its vector
+ * lies near zero, which in a frame without temporal candidates must also be confident.
+ */
+int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error)
+{
+  if (!ctx->previous_searched)
+    return 0;
+  if (previous_error || !(previous & RECORD_VALID))
+    return 1;
+  if (abs(record_mv_x(previous)) > TSH_REST_DISTANCE ||
+      abs(record_mv_y(previous)) > TSH_REST_DISTANCE)
+    return 0;
+  return ctx->temporal || (previous >> RECORD_CONFIDENCE_SHIFT) >= TSH_REST_CONFIDENCE;
+}
+
+/* zero when admitted or at rest, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback)
 {
@@ -586,10 +606,11 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
 
+  /* rest adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
-  if (*admits_fallback)
+  if (*admits_fallback || tsh_block_at_rest(ctx, previous, previous_error))
     tsh_add_candidate(list, 0, 0);
-  if (!previous_error && (previous & RECORD_VALID))
+  if (ctx->temporal && !previous_error && (previous & RECORD_VALID))
     tsh_add_candidate(list, record_mv_x(previous), record_mv_y(previous));
   for (n = 0; n < TSH_PEAKS_PER_WINDOW; n++) {
     const tsh_peak_t *peak = &peaks->peak[n];
@@ -618,7 +639,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
   block.ref.chroma = motion->ref_chroma;
 
   /* rows 0 and 1 at the first block of row 0, then the row below at the first block of each row */
-  if (ctx->temporal) {
+  if (ctx->previous_searched) {
     if (by == 0)
       read_previous_row(ctx, 0);
     if (by + 1 < motion->tiles_y)
