@@ -590,3 +590,92 @@ and the others were settled in its text.
      - ρ and *τ* are taken at the level of *cur*, and every use other than
        the luma blend takes *M*.
      - None needed
+
+Zero candidate of blocks at rest
+--------------------------------
+
+The rule that gives a block at rest the zero vector as a candidate was
+reviewed from its written text, the requirements and the plan, by a reader
+who had no part in it and did not see the RTL. The first row is the case
+that started the change, and the last comes from the RTL design. The rule
+was changed for the rows in between before the RTL was tested, except
+where a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A 96 × 64 textured object standing still at the centre of 512 × 256,
+       with the background panned by (4, 2) pixels a frame. Every window of
+       the object has a first peak of 14,700 to 19,100 and fails the zero
+       test, and the second searched frame has no temporal candidates, so
+       35 object blocks have no zero candidate. They take the pan vector
+       and walk back by about two half pixels a frame, and two never reach
+       zero.
+     - high
+     - A block at rest, decided from its record in the previous vector
+       field, has the zero vector as a candidate whatever its window
+       admits.
+     - ``tracked_player`` seeds 83 and 84, ``static_pan`` seed 90 and the
+       cover ``tsh_matcher_chk.c_rest_zero``
+   * - The first rule put every block of a frame without temporal
+       candidates at rest. On a (+24, −24) pixel pan of 1920 × 256 the
+       second searched frame then pins the zero-vector band three tile rows
+       from the pan band, and the two searched frames read 1.480 frame
+       sizes against 1.35 (1.152 before).
+     - high
+     - In that frame rest is decided from the records of the frame before,
+       which searched without peaks, and a record must also have a
+       confidence of at least 128. Every frame with peaks therefore reads
+       the previous vector field, with its AUX_READ rule.
+     - ``traffic`` seeds 50 to 58. The figure of the first rule was
+       measured once on a build of it (``traffic`` seed 57, 256 lines) and
+       is not kept
+   * - A candidate at a difference of (±2, ±2) from an earlier kept one was
+       dropped, although the refinement around a vector cannot reach those
+       four points. On a (1, −1) pixel pan the zero test passes, the zero
+       vector drops the peak and the temporal candidate at (2, −2), and
+       the blocks end at (2, −1) or (1, −2), a half-pel prediction for an
+       integer motion, in every frame.
+     - medium
+     - The merge keeps a later candidate at a difference of (±2, ±2).
+     - None in the suite. No test pans by (±1, ±1) pixels
+   * - A static object in a frame with temporal candidates whose records
+       were read with an error, or carry ERROR from a read error of the
+       frame before. The blocks have no temporal candidate and no zero
+       vector, end near the pan with low confidence and write the pan
+       vector, so the object stays unfiltered until the next restart.
+     - medium
+     - A block whose record is not usable is at rest.
+     - None. No test injects an error on the vector field under a static
+       object
+   * - The term still was also the statistics unit's term for its
+       histogram test, with another meaning.
+     - low
+     - The new term is at rest.
+     - None needed
+   * - ZERO_SAD was defined for a block whose zero vector is a candidate,
+       which left open the case of a neighbour's first peak at exactly
+       (0, 0).
+     - low
+     - ZERO_SAD is taken when any kept candidate or the final vector is the
+       zero vector, as the RTL and the model did before.
+     - Every top-level test against the model
+   * - A flat static block whose search moves to (3, ±1) by noise is not at
+       rest in the next frame, so it loses the zero vector and ZERO_SAD and
+       leaves the histogram.
+     - low
+     - None. The bound stays at two half pixels, because a bound of three
+       would also put 1.5-pixel motion at rest.
+     - None
+   * - A confidence bit per record makes a store entry 18 bits and the
+       store 4,320 bits in the default build, above the 4,096 bits that the
+       RAM wrapper keeps in flip-flops, so it would become a macro.
+     - low
+     - The vertical component is stored clamped in 7 bits, which keeps the
+       entry at 17 bits and the store at 4,080 bits.
+     - ``make lint`` on every build
