@@ -1419,7 +1419,8 @@ Errors
      - REF_READ
    * - A read response other than OKAY on decimated luma, spectra or the
        vector field
-     - That window's peaks, or those previous vectors, are not used
+     - That window's peaks, or those previous vectors, are not used, and
+       the blocks of those vectors are at rest (see Search)
      - AUX_READ
    * - More than 16 errored reference lines in one frame
      - The rest of the frame passes through
