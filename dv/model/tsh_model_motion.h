@@ -17,6 +17,8 @@ extern "C" {
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
 #define TSH_LOW_PEAK_HEIGHT 8192u
+#define TSH_REST_DISTANCE 2
+#define TSH_REST_CONFIDENCE 128u
 
 /* reads of 20 x 5 samples */
 #define TSH_READ_WIDTH 20
@@ -156,14 +158,13 @@ typedef struct {
 } tsh_block_edges_t;
 
 int tsh_seam_blend(int own, int above, int left, int above_blended, int left_blended);
-void tsh_gather_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+void tsh_gather_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
                        const uint16_t left[TSH_OWN_HEIGHT], const uint16_t above[TSH_GRID_WIDTH],
-                       const tsh_block_edges_t *edges,
-                       uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-void tsh_gather_zero_errors(const uint16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                            const tsh_block_edges_t *edges,
-                            uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-unsigned tsh_smooth(const uint16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
+                       const tsh_block_edges_t *edges, int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+void tsh_gather_inside_errors(const int own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
+                              const tsh_block_edges_t *edges,
+                              int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
+int tsh_smooth(const int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
 unsigned tsh_noise_scale(unsigned sigma);
 unsigned tsh_normalized_error(unsigned s, unsigned rho);
 int tsh_gain_of_error(unsigned t, int k_min, int k_max);
@@ -172,10 +173,6 @@ int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
 int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
 int tsh_half_pel_block(int mode, int vx, int vy);
-void tsh_gather_signed_errors(const int16_t own[TSH_OWN_HEIGHT][TSH_OWN_WIDTH],
-                              const tsh_block_edges_t *edges,
-                              int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH]);
-int tsh_smooth_signed(const int16_t grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
 int tsh_core(int smoothed, unsigned sigma);
 int tsh_half_pel_correction(int smoothed, int error);
 
@@ -199,6 +196,7 @@ typedef struct {
 void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int vy,
                        const tsh_block_result_t *above, const tsh_block_result_t *left,
                        tsh_prediction_t *out);
+int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error);
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback);
 
