@@ -556,8 +556,10 @@ and the others were settled in its text.
      - high
      - The gain is the unchanged gain from *s*, so a large error still
        drives *k* to K_MAX.
-     - ``band_pan`` and ``objects`` bit-exact with the model. No directed
-       test of an object moving against a half-pel pan was added
+     - ``band_pan`` and ``objects`` bit-exact with the model, and
+       ``tracked_player`` 85, an object moving by (+3, +1) pixels a frame
+       against a (2.5, 1.5) pixel pan. Its object gains 5.79 dB and its
+       background 5.62 dB with every vector right, a known failure
    * - The correction passes the smoothed noise of *cur* into the
        prediction, so a flat static picture whose blocks take half-pel
        vectors gained 6.6 dB instead of 12.6 dB.
@@ -565,14 +567,18 @@ and the others were settled in its text.
      - *ŝ* is cored by half of σ before the limit. In the prototype of the
        rule the flat picture gains 10.8 dB, 1.8 dB less than without the
        correction, which is the remaining cost.
-     - Prototype of the reference model only. No flat half-pel test is in
-       the suite
+     - ``flat_still`` 89, a still flat picture at sigma 32, gains
+       10.72 dB with 83.2% of its blocks corrected. It is a known failure,
+       because only 19.9% of its vectors lie within half a pixel of zero,
+       where flat content leaves the vector free
    * - At K_MAX = 0 the correction still moves the luma towards *cur*, so
        STRENGTH no longer bounds the output.
      - medium
      - None in the logic. The interface specification states that STRENGTH
        bounds *k* only.
-     - None
+     - ``strength_pan`` 86 to 88, K_MIN, K_MAX and CHROMA_GAIN at the ends
+       of their fields on a half-pel pan. At K_MIN = K_MAX = 0 the pan
+       still gains 3.72 dB, and at a gain of 128 no sample changes
    * - With the first rule the lower luma gain also lowered the chroma gain,
        while the chroma prediction is not corrected.
      - medium

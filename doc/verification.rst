@@ -578,6 +578,8 @@ These runs moved to ``make test-long`` and are not run in CI:
 
 The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82, and ``tracked_player`` 83 and 84) run on the
 raster build, because a failed run is left out of the coverage merge. The
+half-pel correction lines ``flat_still``, ``strength_pan`` and
+``tracked_player`` 85 run on the default build whether they pass or not. The
 min and max testbenches and the top-level testbenches of the mutant copies
 are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
 few and short and the build takes most of their time. On the shared
@@ -1406,21 +1408,55 @@ width by height in pixels.
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
    * - ``tracked_player``
-     - raster 83 (7, 3), 84 (8, 4)
+     - raster 83 (7, 3), 84 (8, 4), default 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
        and ``+VY`` half pixels per frame with noise of sigma 32 codes, and a
-       96 x 64 object from another part of the texture standing still at
+       96 x 64 object from another part of the texture, starting at
        (205, 93), about the frame centre, where it falls into the corners of
-       four windows. Timing, memory and polling of ``filter_pan``.
-     - An object block lies wholly inside the object, and a background block
-       and its source at the pan vector, widened by one pixel, lie wholly
-       outside. The other blocks are reported and not judged. For each
+       four windows. The object stands still, or moves with the vector
+       ``+OBJECT_VX``, ``+OBJECT_VY`` in whole pixels, so that in 85 it moves
+       by (+3, +1) pixels a frame against the half-pel pan. Timing, memory
+       and polling of ``filter_pan``.
+     - An object block lies wholly inside the object of its frame, and a
+       background block lies wholly outside it, with its source at the pan
+       vector, widened by one pixel, wholly outside the object of the frame
+       before. The other blocks are reported and not judged. For each
        region separately, the luma PSNR gain of the last frame over the
        pixels of its blocks at least 6 dB, and at least 95% of its blocks
-       within half a pixel of zero (object) or of the pan (background).
+       within half a pixel of the object's vector or of the pan.
        Both are reported for every filtered frame (``measure tracked``).
      - Noise and vector targets on a static object over a pan, the zero
-       vector where the window's first peak is the pan
+       vector where the window's first peak is the pan, and the gain of the
+       half-pel correction where an object moving against the pan leaves
+       large errors at its edges
+   * - ``flat_still``
+     - default 89
+     - 256 x 128, nine frames of a still flat picture (luma and chroma
+       2048) with noise of sigma 32 codes, and the timing, memory and
+       polling of ``filter_pan``. The bilinear prediction averages the
+       reference noise, so most blocks take half-pel vectors.
+     - Luma PSNR gain of every filtered frame reported, at least 6 dB in
+       the last, at least 95% of the blocks within half a pixel of zero,
+       and at least half of the blocks corrected (valid, confidence of 128
+       or more and a half-pel vector), or the picture does not test the
+       correction (``measure psnr``, ``measure vectors``)
+     - The coring of the half-pel correction on a flat picture
+   * - ``strength_pan``
+     - default 86 (K_MIN 0, K_MAX 0, CHROMA_GAIN 0), 87 (128, 128, 255),
+       88 (0, 255, 255)
+     - The band-limited (2.5, 1.5) pixel pan of ``band_pan`` on 256 x 128,
+       nine frames, STRENGTH written from ``+K_MIN``, ``+K_MAX`` and
+       ``+CHROMA_GAIN`` before the first frame
+     - The gain and the samples that differ from the input are reported for
+       every filtered frame. With K_MIN of 128 or more and CHROMA_GAIN of
+       64 or more every *k* and *k*\ :sub:`c` is 128, so no output sample
+       may differ from its input. At least 95% of the blocks within half a
+       pixel of the pan and at least half of them corrected
+       (``measure strength``). No PSNR target, because STRENGTH is set away
+       from the settings of the noise target.
+     - STRENGTH at the ends of its fields and above them with the half-pel
+       correction active, including K_MAX = 0, where the corrected
+       prediction still follows *cur*
    * - ``pan``
      - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
        34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
@@ -1599,6 +1635,25 @@ width by height in pixels.
        sizes, or it does not load the cache as it is built to.
      - Reference read traffic target at the four vertical phases mod 4,
        throughput under heavy reference traffic
+   * - ``static_pan``
+     - raster 90
+     - 1920 x 256 at the 1080p480 raster as in ``traffic``, three frames of
+       the textured background panned by (+24, −12) pixels a frame
+       (``+VX=48``, ``+VY=-24`` by default) with noise of sigma 32 codes,
+       and a 96 x 64 object standing still at (909, 93), from another part
+       of the texture
+     - ``s_axis_tready`` never low within a frame, reference traffic at most
+       1.35 frame sizes over the two searched frames, and at least 95% of
+       the object's blocks within half a pixel of zero in frames 1 and 2 and
+       of the background's within half a pixel of the pan in frame 2.
+       Frame 1 follows the restarted frame and is searched without peaks,
+       so its background cannot have the pan. The regions are those of
+       ``tracked_player``, except that a background block whose source at
+       the pan vector leaves the frame is counted apart, reported and not
+       judged, because the reference there is the clamped edge
+       (``measure static frame``, ``measure traffic``)
+     - The zero vector of still blocks in a window whose first peak is a
+       fast pan, at the sustained rate and within the traffic target
    * - ``read_error``
      - default 12 (SLVERR), 42 (DECERR, ``+RESP=3``)
      - 256 x 128, five frames of a (3, 1) pixel pan, random timing, busy

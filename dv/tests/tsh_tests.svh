@@ -453,7 +453,7 @@ function automatic tsh_frame flat_frame(input int index, input int noise);
   return frame;
 endfunction
 
-// blocks of a vector field that are corrected: FILTER, so valid with high confidence, and half-pel
+// share of the blocks that are corrected, valid with a confidence of 128 or more and half-pel
 function automatic real half_pel_share(input longint slot);
   int count;
   count = 0;
