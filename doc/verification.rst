@@ -579,7 +579,8 @@ These runs moved to ``make test-long`` and are not run in CI:
 The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82, and ``tracked_player`` 83 and 84) run on the
 raster build, because a failed run is left out of the coverage merge. The
 half-pel correction lines ``flat_still``, ``strength_pan`` and
-``tracked_player`` 85 run on the default build whether they pass or not. The
+``tracked_player`` 85 run on the default build, also the known failures
+among them (``flat_still`` 89 and ``tracked_player`` 85). The
 min and max testbenches and the top-level testbenches of the mutant copies
 are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
 few and short and the build takes most of their time. On the shared
@@ -647,6 +648,16 @@ it misses its target of 100. The parts took:
      - 669.5
    * - ``test-ram``, ``lint``, ``test-numpy``, the FFT testbench, ``test-model`` and ``coverage``
      - 295.6
+
+The lines added later are not in these figures. Run through the script of
+``make test-top`` (``dv/tb/run_tests.sh``, two at a time) at a load average
+of about 25, ``tracked_player`` default 85, ``flat_still`` default 89 and
+``strength_pan`` default 86 to 88 took 224.6, 108.1, 72.2, 93.9 and 92.5 s
+of processor time on the instrumented default build. ``static_pan`` raster
+90 took 151.5 s on the raster build, measured before the matcher took the
+zero vector for blocks at rest, and 295.2 s on the instrumented default
+build with it. Together they add about 743 s, 11.8 times the 62.8 s of
+``pan`` 32.
 
 At that processor time a run on two cores cannot take less than about 112
 minutes, against under 100. A 2-core run of the released tree was not
