@@ -649,7 +649,14 @@ it misses its target of 100. The parts took:
    * - ``test-ram``, ``lint``, ``test-numpy``, the FFT testbench, ``test-model`` and ``coverage``
      - 295.6
 
-The lines added later are not in these figures. Run through the script of
+At that processor time a run on two cores cannot take less than about 112
+minutes, against under 100. A 2-core run of the released tree was not
+timed. An earlier 2-core run of the tree before the half-pel correction
+and the ingress checker, with the other six cores at a load average of 25
+to 35, had finished ``make mutants`` in 2,613 s of processor time and the
+testbench builds after about 50 minutes, and was not run to its end.
+
+The lines added later are not in the figures above. Run through the script of
 ``make test-top`` (``dv/tb/run_tests.sh``, two at a time) at a load average
 of about 25, ``tracked_player`` default 85, ``flat_still`` default 89 and
 ``strength_pan`` default 86 to 88 took 224.6, 108.1, 72.2, 93.9 and 92.5 s
@@ -658,13 +665,6 @@ of processor time on the instrumented default build. ``static_pan`` raster
 zero vector for blocks at rest, and 295.2 s on the instrumented default
 build with it. Together they add about 743 s, 11.8 times the 62.8 s of
 ``pan`` 32.
-
-At that processor time a run on two cores cannot take less than about 112
-minutes, against under 100. A 2-core run of the released tree was not
-timed. An earlier 2-core run of the tree before the half-pel correction
-and the ingress checker, with the other six cores at a load average of 25
-to 35, had finished ``make mutants`` in 2,613 s of processor time and the
-testbench builds after about 50 minutes, and was not run to its end.
 
 Coverage
 --------
