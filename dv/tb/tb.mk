@@ -8,9 +8,12 @@ TB_TEST_LIST ?= $(TSH_ROOT)/dv/tests/tests.list
 TB_KNOWN_FAILURES ?= $(TSH_ROOT)/dv/tests/known_failures.list
 TB_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
-TB_CFLAGS ?= -CFLAGS -O2
+# Verilator places CFLAGS after OPT_FAST and OPT_SLOW on the compile line, so an
+# optimization level in TB_CFLAGS would override both.
+TB_CFLAGS ?=
 TB_OPT_FAST ?= -O2
 TB_OPT_SLOW ?= -O1
+TB_OPT_SLOW_raster ?= -O0
 # the min and max builds run few and short tests, so their build time counts more
 TB_OPT_FAST_min ?= -O1
 TB_OPT_SLOW_min ?= -O0
