@@ -121,6 +121,16 @@ for index in $(seq 1 "$count"); do
     failed=$((failed + 1))
   fi
 done
+# processor time per line, costliest first
+echo "${label}processor time per test line:"
+for index in $(seq 1 "$count"); do
+  result="$log_dir/$index.result"
+  [ -f "$result" ] || continue
+  awk 'NR == 1 { name = $2; sub(/:$/, "", name); run = $0; sub(/.*\[/, "", run); sub(/\]$/, "", run) }
+    /^  time / { printf "%8.1f s  %s %s\n", $5, name, run }' "$result"
+done | sort -k1,1 -n -r
+awk '/^  time / { sum += $5 } END { printf "%s%.1f s of processor time in the test lines\n", label, sum }' \
+  label="$label" "$log_dir"/*.result
 echo "$label$passed passed, $((failed + known)) failed"
 [ "$known" -eq 0 ] || echo "$known of the failures are listed as known failures"
 [ "$count" -gt 0 ] || echo "${label}the test list is empty"
