@@ -53,7 +53,9 @@ done < <(rows "$@")
 proof_pids=()
 while IFS=$'\t' read -r id outcome; do
   [ "$outcome" = proved ] || continue
-  { "$here/prove_mutant.sh" "$id" > "$results/$id.proof" 2>&1; echo $? > "$results/$id.proof_rc"; } &
+  { TIMEFORMAT='%U %S'
+    { time "$here/prove_mutant.sh" "$id" > "$results/$id.proof" 2>&1; } 2> "$results/$id.proof_time"
+    echo $? > "$results/$id.proof_rc"; } &
   proof_pids+=($!)
 done < <(rows "$@" | cut -f1,9)
 
@@ -87,7 +89,7 @@ while read -r copy harness build; do
   # lint warnings on names that a plain fault leaves unused must not stop its build
   [ "$copy" = "$tree" ] || [ "$harness" != ram ] || target+=(RAM_RUNS="$build" RAM_EXTRA_FLAGS=-Wno-fatal)
   log=$work/build-$(basename "$copy")-$harness${build:+-$build}.log
-  make -C "$copy" "${target[@]}" > "$log" 2>&1 &
+  { TIMEFORMAT='%U %S'; time make -C "$copy" "${target[@]}" > "$log" 2>&1; } 2> "$log.time" &
   pids+=($!)
   logs+=("$log")
   trees+=("$copy")
@@ -167,14 +169,16 @@ export tree plain results test_timeout here
 
 # a test that fails without a fault cannot catch one
 run_baseline() {
-  echo "$1"$'\t'"$(run_test 0 $1)"
+  local status
+  { TIMEFORMAT='%U %S'; time status=$(run_test 0 $1); } 2> "$results/baseline-$(echo "$1" | tr ' +=/' '____').time"
+  echo "$1"$'\t'"$status"
 }
 export -f run_baseline
 baseline=$(rows "$@" | cut -f8 | sort -u | xargs -P "$jobs" -d '\n' -n 1 bash -c 'run_baseline "$1"' _)
 
 run_row() {
   local id=$1 spec=$2 status
-  status=$(run_test "$id" $spec)
+  { TIMEFORMAT='%U %S'; time status=$(run_test "$id" $spec); } 2> "$results/$id.time"
   echo "$status" > "$results/$id.status"
 }
 export -f run_row
@@ -225,6 +229,25 @@ while IFS=$'\t' read -r id unit class file line old new spec outcome; do
   fi
   printf '%3s %-8s %-8s %s\n' "$id" "$unit" "$class" "$verdict"
 done < <(rows "$@")
+
+# processor time of every build, run and proof, costliest first
+cost_line() {
+  tail -n 1 "$1" 2> /dev/null | awk -v what="$2" 'NF == 2 { printf "%8.1f s  %s\n", $1 + $2, what }'
+}
+echo "mutants: processor time per build, run and proof:"
+{
+  for index in "${!logs[@]}"; do
+    cost_line "${logs[$index]}.time" "build of ${runs[$index]% } in ${trees[$index]#"$work"/}"
+  done
+  while read -r spec; do
+    cost_line "$results/baseline-$(echo "$spec" | tr ' +=/' '____').time" "unmutated $spec"
+  done < <(rows "$@" | cut -f8 | sort -u)
+  while IFS=$'\t' read -r id spec outcome; do
+    cost_line "$results/$id.time" "row $id, $spec"
+    [ "$outcome" != proved ] || cost_line "$results/$id.proof_time" "proof of row $id"
+  done < <(rows "$@" | cut -f1,8,9)
+} | sort -n -r | tee "$work/costs.txt"
+awk '{ sum += $1 } END { printf "mutants: %.1f s of processor time in these\n", sum }' "$work/costs.txt"
 
 # a waived row and a listed survivor both leave a fault unresolved
 unresolved=$((waived + survived))
