@@ -14,6 +14,12 @@ params.c16 := 1920 16 24
 params.c128 := 1920 128 24
 params.r8 := 1920 64 8
 params.r32 := 1920 64 32
+params.min := 640 16 8
+params.max := 4096 128 32
+
+# Lint reads every build. Elaboration reads the default, min and max sets,
+# which between them give each parameter every value of the other builds.
+ELAB_BUILDS := default min max
 
 gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
@@ -40,9 +46,8 @@ ci-part-coverage: ci-part-test-top
 	@$(MAKE) coverage-report; status=$$?; times > $(BUILD)/ci/coverage.times; exit $$status
 
 # Every sub-target runs below one shell, so its children's processor time covers
-# them all. It is compared with the run time of the reference test of test-top.
-# The ratio is above its target of 100 and stands in the known issues, so a
-# ratio above it is reported and does not fail the run.
+# them all. It is compared with the run time of the reference test of test-top,
+# and a ratio above CI_CPU_RATIO fails the run.
 CI_REFERENCE = $(TB_REFERENCE)
 CI_CPU_RATIO := 100
 
@@ -66,7 +71,7 @@ ci:
 	ratio=$$(awk -v c="$$cpu" -v r="$$reference_cpu" 'BEGIN { printf "%.1f", c / r }'); \
 	echo "ci: $$(( $$(date +%s) - start )) s, $$cpu s of processor time, $(CI_REFERENCE) took $$reference_cpu s of processor time ($$reference_wall s wall), ratio $$ratio against at most $(CI_CPU_RATIO)"; \
 	awk -v r="$$ratio" 'BEGIN { exit !(r <= $(CI_CPU_RATIO)) }' || \
-	  echo "ci: MISSED processor time above $(CI_CPU_RATIO) times $(CI_REFERENCE), a listed known issue"; \
+	  { echo "ci: FAIL processor time above $(CI_CPU_RATIO) times $(CI_REFERENCE)"; exit 1; }; \
 	exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -76,7 +81,7 @@ lint-%:
 	slang --quiet --error-limit=20 --top tsh_top -f $(RTL_F) $(call sparams,$*)
 	@echo "lint $*: clean"
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%:
 	syn/elab.sh -f $(RTL_F) $(call gparams,$*)
