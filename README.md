@@ -120,7 +120,7 @@ the Verification plan, section Watchdog).
 | `test` | The C model's self-test, the RAM wrapper and FIFO tests, the cache unit testbench on three builds (`test-cache`), the FFT unit testbench against the C model (`test-fft`), the NumPy checks of the model's transform and peaks against double precision (`test-numpy`), and the top-level tests against the C model (`test-top`, `dv/tests/tests.list`) on the default build instrumented for coverage, the min and max builds, and the raster build, which has the default parameters without the instrumentation and runs the 1080p480 tests |
 | `formal` | One make target per SymbiYosys task (`formal-<name>`), so the tasks run in parallel: proofs at small sizes of the AXI arbiter's read ID pool and routing at 8 IDs and of its write ordering, the line buffer's word ownership, the raster output order, the filter lane's convex output, the statistics queue, the clearing of every cache line at rotation and, bounded, the cache's MSHR ownership and fill placement, with their cover runs (see the Verification plan, section Formal proofs) |
 | `mutants` | The 38 test mutants of `dv/mutants/mutants.tsv` (30 drawn by unit shares and the eight returned survivors of the first table), each against its own test in one switched copy of the tree, or in a copy of its own where the line is fixed at elaboration, with the proofs of the proved survivors. Prints the counts of the whole table, and fails on a result that differs from the table's outcome, on more than two waived rows, on more than two rows that are neither killed nor proved (waived and survived together) and on a row that could not run |
-| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`), outside CI: the 1080-line frames of the 1080p480 raster tests, whose CI lines run 256 active lines (`throughput`, `traffic` 50 to 53 and 55 to 58, `write_stall`, `fft_busy` 61 and 63, `pan_reads`), the range-limit objects (`traffic` 59), 30 frames of `back_to_back` 401, which CI runs for 12, 1920 x 1080 back to back for 12 and 48 frames (402 and 404) and the 2160p120 engine load (`fft_busy` 62) |
+| `test-long` | Top-level tests too long for `make ci` (`dv/tests/long.list`), outside CI: the 1080-line frames of the 1080p480 raster tests, whose CI lines run 256 active lines (`throughput`, `traffic` 50, 53, 55 and 58, `write_stall`, `fft_busy` 61 and 63, `pan_reads`), the (+8, +5), (+8, +6), (0, -24) and (+24, -24) pans (`traffic` 51, 52, 56 and 57), which CI does not run at either size, the range-limit objects (`traffic` 59), 30 frames of `back_to_back` 401, which CI runs for 12, 1920 x 1080 back to back for 12 and 48 frames (402 and 404) and the 2160p120 engine load (`fft_busy` 62) |
 | `coverage` | Line and branch coverage of `rtl/` and the cover points of `dv/coverage/cover_points.list`, merged from the `test-top` runs of the instrumented default build, with the figures per unit; fails below 90% of the lines or of the branches of `rtl/` (macro simulation models and the functions of `dv/coverage/exclusions.list` left out), on a missed cover point that the list does not mark as missed, and on a missing data file or an unparsed line. `coverage-report` gives the figures of the last run |
 | `model` | The Murphi models of the cache protocol and the cache trace model (outside CI, needs the rumur package) |
 | `synth` | OpenROAD-flow-scripts synthesis of every unit as its own top at the default parameters and 320 MHz, with area, cells, flip-flops, macro bits and the worst setup path at the slow corner per unit (outside CI). `synth-unit-<unit>` runs one unit, `synth-top` the whole design, `synth-top-min` the whole design at the min build (640 pixels, `CACHE_KB` 16, 8 reads), `synth-summary` prints the table |
@@ -153,10 +153,10 @@ runs the same sequences on 256 active lines.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | On 256 active lines, never in the three frames of the (+4, +2) pan of `throughput` and of `traffic` 50 to 53 and 55 to 58, and at full size never on the multi-object sequence (`traffic` 54). On `throughput` the line buffer held at most 16 of 20 slots, with 7.53 reads in flight on average and 24 at most | `make test` (tests `throughput` with `+PERF` and `traffic` 50 to 58, 256 lines, and 54) |
+| Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | On 256 active lines, never in the three frames of the (+4, +2) pan of `throughput` and of `traffic` 50 to 53 and 55 to 58 (51, 52, 56 and 57 last run in `make test` before they moved to `make test-long`), and at full size never on the multi-object sequence (`traffic` 54). On `throughput` the line buffer held at most 16 of 20 slots, with 7.53 reads in flight on average and 24 at most | `make test` (tests `throughput` with `+PERF` and `traffic` 50, 53, 55 and 58, 256 lines, and 54) |
 | The same on 1,080 active lines | never, four pixels per clock sustained | never in the three frames of each of these sequences: the (+4, +2) pan of `throughput`, the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans (`traffic` 50 to 53), the multi-object sequence (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans (55 to 58). Missed on the range-limit objects (`traffic` 59), held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4 (see the known issues). On `throughput` the line buffer held at most 16 of 20 slots, with 8.43 reads in flight on average and 24 at most | `make test-long` (tests `throughput` with `+PERF` and `traffic` 50 to 59) |
-| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8, +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53, 256 lines) and `make test-long` (1,080 lines) |
-| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232, 1.197, 1.208 and 1.283 on 1920 x 1080 | `make test` (tests `traffic`, seeds 55 to 58, 256 lines) and `make test-long` (1,080 lines) |
+| Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8, +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920 x 1080 | `make test` (tests `traffic`, seeds 50 and 53, 256 lines) and `make test-long` (seeds 50 to 53, 1,080 lines) |
+| Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232, 1.197, 1.208 and 1.283 on 1920 x 1080 | `make test` (tests `traffic`, seeds 55 and 58, 256 lines) and `make test-long` (seeds 55 to 58, 1,080 lines) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.383 frame sizes | `make test` (test `traffic`, seed 54) |
 | Reference read traffic on twelve objects moving by the vector range limits, five frames | at least 2 and at most 2.5 frame sizes | 2.290 frame sizes, 16.51 reads in flight on average and 24 at most | `make test-long` (test `traffic`, seed 59) |
 | Reference reads of a whole tile plane or more (six beats or more) | reported | On 1920 x 1080, 37.0%, 24.4%, 21.7% and 15.3% of the reads (54.6%, 39.5%, 35.8% and 26.7% of their beats) on `traffic` 50 to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6% (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the range-limit objects. On 1920 x 256, 36.9% (54.5%) on `traffic` 50 and 15.6% (27.3%) on 53 | `make test-long` (tests `traffic`, seeds 50 to 59) and `make test` (256 lines) |
