@@ -495,9 +495,13 @@ processor and wall time of ``pan`` default 32 in the same run and the ratio
 of the two processor times against its target of 100 (``CI_CPU_RATIO``).
 The ratio is above the target, which the overview lists as a known issue,
 so a ratio above it is reported as missed and does not fail the run. A
-missing run time of ``pan`` 32 fails it. ``pan`` 32, five frames of 512 x 256 on the instrumented
-default build, runs first and alone in ``test-top``, so the ratio does not
-depend on the speed of the machine.
+missing run time of ``pan`` 32 fails it. ``pan`` 32, five frames
+of 512 x 256 on the instrumented default build, runs first and alone in
+``test-top``, so the ratio does not depend on the speed of the machine.
+The limit leaves room for a landing to pass CI's 120 minutes on a slower
+machine with two cores. ``test-top`` ends with the processor time of every
+line of the test list, costliest first, and ``mutants`` with that of every
+build, run and proof, so new tests can be budgeted from the last run.
 
 The 1080p480 raster tests run on 256 active lines in ``make test`` and on
 the full 1,080 in ``make test-long``. Each keeps the 592.6-clock line period,
@@ -575,22 +579,58 @@ These runs moved to ``make test-long`` and are not run in CI:
   from frame 9 and the correlation's hold-off of the input from frame 10.
   On the slower CI host both runs were stopped by the earlier 900-s
   wall-clock limit.
+* ``traffic`` 51 and 52, the (+8, +5) and (+8, +6) pans, and ``traffic``
+  56 and 57, the (0, −24) and (+24, −24) pans, at 256 lines. They read the
+  least of their groups (1.175 and 1.174 frame sizes of the four vertical
+  phases, 1.157 and 1.152 of the 24-line pans, on 256 lines). CI keeps the
+  two of each group that read the most, ``traffic`` 50 and 53 (1.230 and
+  1.309) and 55 and 58 (1.185 and 1.298), so the 1.35-frame-size target
+  stays measured at two vertical phases and on a vertical and a diagonal
+  24-line pan. ``make test-long`` runs all eight at 1,080 lines.
 
-The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82, and ``tracked_player`` 83 and 84) run on the
-raster build, because a failed run is left out of the coverage merge. The
-min and max testbenches and the top-level testbenches of the mutant copies
-are compiled at ``-O1`` (``OPT_SLOW`` at ``-O0``), because their tests are
-few and short and the build takes most of their time. On the shared
-machine the default parameters took 395 s of processor time to build at
-``-O1`` against 886 s at ``-O2``, and ``write_stall`` 60 on 256 lines ran
-in 55.8 s against 43.8 s. The raster build stays at ``-O2``, because its
+The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82,
+and ``tracked_player`` 83 and 84) run on the raster build, because a failed
+run is left out of the coverage merge.
+
+The testbench builds take their optimization from ``OPT_FAST`` and
+``OPT_SLOW`` alone. Verilator's make rules place the user CFLAGS after both
+levels, so an optimization level in ``TB_CFLAGS`` would override them, and
+``TB_CFLAGS`` is empty by default. The builds are compiled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``OPT_FAST``
+     - ``OPT_SLOW``
+   * - default (instrumented for coverage)
+     - ``-O2``
+     - ``-O0``
+   * - raster
+     - ``-O2``
+     - ``-O0``
+   * - min, max and the top-level builds of the mutant copies
+     - ``-O1``
+     - ``-O0``
+
+The slow code runs only at initialization, so ``-O0`` costs the runs
+almost nothing. The min and max builds run few and short tests, and their build
+takes most of their cost. On the shared machine the default parameters
+took 395 s of processor time to build at ``-O1`` against 886 s at ``-O2``
+throughout, and ``write_stall`` 60 on 256 lines ran in 55.8 s against
+43.8 s. The raster build stays at ``-O2`` for its fast code, because its
 runs would lose about as much as its build would save.
+
+``elab`` reads the default, min and max parameter sets (``ELAB_BUILDS``),
+which between them give every parameter each value of the seven lint
+builds. ``lint`` still reads all seven. Each elaboration took about 122 s
+of processor time on the shared machine, 59% of it in Yosys's ``check``.
 
 The largest costs of ``make ci`` are builds. On the shared machine
 (cores 2 to 7 at a load average of 25 to 35), with ``pan`` 32 at 71.1 s of
 processor time, the instrumented default testbench took 839 s to build
 (11.8 times ``pan`` 32), the raster build 886 s, and ``elab`` 122 s on
-each of its seven builds, 59% of it in Yosys's ``check``. The 256-line
+each of the seven builds that it then read. The 256-line
 raster runs took 94 to 116 s each (``write_stall`` about 40 s), and
 ``back_to_back`` 401 288 s. The formal tasks, run three at a time on the
 same cores, took the wall-clock times below (processor time as SymbiYosys
@@ -620,7 +660,17 @@ reports it in brackets). Their depths and engines are unchanged.
    * - ``tsh_cache_mshr.sby`` prove, cover
      - 805 (174), 166 (33)
 
-On a clean clone of the released tree with an empty HOME, pinned to six
+In a later run at a load average of 25 to 40, ``tsh_linebuf.sby`` prove
+(``abc bmc3`` to depth 24) had reached step 17 after 1,998 s of ABC's
+time, each step adding about 200 s, so it is the largest formal cost by
+far. ``tsh_cache_mshr.sby`` prove took 208 s of processor time alone on
+the same machine.
+
+The current tree has not been measured in full. Its min and max builds
+took 528 s and 534 s of processor time at a load average of 25 to 40, with
+no run of ``pan`` 32 to scale them by. The figures below are of the tree
+before the optimization levels, the elaboration sets and the traffic runs
+of this section were changed. On a clean clone with an empty HOME, pinned to six
 cores (``taskset -c 0-5``) while a layout and two syntheses ran on the other
 two, ``.ci/run`` passed in 41.0 minutes. ``make ci`` took 13,427.3 s of
 processor time, 213.8 times the 62.8 s of ``pan`` 32 in the same run, so
