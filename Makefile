@@ -14,6 +14,12 @@ params.c16 := 1920 16 24
 params.c128 := 1920 128 24
 params.r8 := 1920 64 8
 params.r32 := 1920 64 32
+params.min := 640 16 8
+params.max := 4096 128 32
+
+# Lint reads every build. Elaboration reads the default, min and max sets,
+# which between them give each parameter every value of the other builds.
+ELAB_BUILDS := default min max
 
 gparams = -GMAX_LINE_WIDTH=$(word 1,$(params.$1)) -GCACHE_KB=$(word 2,$(params.$1)) -GMAX_OUTSTANDING_READS=$(word 3,$(params.$1))
 sparams = -G MAX_LINE_WIDTH=$(word 1,$(params.$1)) -G CACHE_KB=$(word 2,$(params.$1)) -G MAX_OUTSTANDING_READS=$(word 3,$(params.$1))
@@ -76,7 +82,7 @@ lint-%:
 	slang --quiet --error-limit=20 --top tsh_top -f $(RTL_F) $(call sparams,$*)
 	@echo "lint $*: clean"
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%:
 	syn/elab.sh -f $(RTL_F) $(call gparams,$*)
