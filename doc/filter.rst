@@ -323,7 +323,7 @@ Storage
      - flip-flops
    * - Prediction ring
      - 12 rows × 784 bits (*M*, *s* and *ŝ*)
-     - flip-flops
+     - ``tsh_ram_1r1w``
    * - Zero queue
      - 4 rows × 576 bits (*Z* and *s*\ :sub:`0`)
      - flip-flops
@@ -335,7 +335,14 @@ Storage
      - flip-flops
 
 The error row buffer holds 23,040 bits at ``MAX_LINE_WIDTH`` 1920, which the
-wrapper maps onto four ``fakeregfile_128x64`` macros.
+wrapper maps onto four ``fakeregfile_128x64`` macros. The prediction ring is
+mapped onto 18 ``fakeregfile_32x46`` macros at every build.
+
+A ring row is written from the sums of stage 3 in the clock before it is
+counted, and the ring reads the address of the next clock's head in every
+clock. The registered read therefore shows each row as the head in the same
+clock in which a ring of flip-flops would, and the output stage sees no
+difference.
 
 Throughput
 ----------

@@ -307,6 +307,13 @@ flip-flops and are not counted as SRAM.
      - 32,768 (45%)
      - 7 fakeregfile_64x64
      - 28,672 (51%)
+   * - Prediction ring
+     - 12 x 784
+     - 9,408
+     - 18 fakeram_32x46
+     - 26,496 (36%)
+     - 18 fakeregfile_32x46
+     - 26,496 (36%)
    * - Error row, MAX_LINE_WIDTH 640
      - 160 x 48
      - 7,680
@@ -368,13 +375,15 @@ Only the line-buffer slots and the cache luma banks are built on
 ``tsh_ram_sp``. Every other store is a ``tsh_ram_1r1w``, and its
 ``tsh_ram_sp`` column is given for comparison. Summed over the instances of
 the default build (20 line-buffer slots, 16 luma and 8 chroma cache banks and
-one of every other store), the table gives 1,802,624 instantiated bits.
+one of every other store), the table gives 1,829,120 instantiated bits.
 
 Only the register files can be folded, because the single-port macros have
 no write mask. The 40-word line-buffer slot is tiled from 14 narrow macros,
 because every macro with a depth of 64 is either narrow or 256 bits wide. For
 the same reason the 36-word prediction store fills only about half of its
-macros.
+macros. The prediction ring of the filter is written a whole 784-bit row per
+clock, so its width sets the tiling, and its 12 rows fill about a third of
+the 32-word macros.
 
 Flip-flop queues
 ----------------

@@ -49,3 +49,17 @@ bind tsh_filter tsh_filter_chk #(
     .release_valid(release_valid),
     .release_tag(release_tag)
 );
+
+bind tsh_filter_rows tsh_filter_ring_chk #(
+    .DEPTH(RING_ROWS),
+    .WIDTH($bits(ring_entry_t))
+) u_ring_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .row_valid(r2_valid),
+    .row(ring_wdata),
+    .push(ring_push),
+    .pop(ring_pop),
+    .head_valid(ring_valid),
+    .head(ring_head)
+);

@@ -336,7 +336,7 @@ module tsh_filter_rows
   // stage 3: horizontal taps
   logic r3_valid;
   logic r3_zero;
-  ring_entry_t r3_entry;
+  pred_entry_t r3_entry;
   smooth_row_t smooth;
   signed_smooth_row_t smooth_signed;
 
@@ -365,25 +365,29 @@ module tsh_filter_rows
   always_ff @(posedge clk) begin
     if (r2_valid) begin
       r3_zero  <= r2_zero;
-      r3_entry <= '{smooth: smooth, smooth_signed: smooth_signed, pixels: r2_pixels};
+      r3_entry <= '{smooth: smooth, pixels: r2_pixels};
     end
   end
 
-  // packed ring and zero queue
-  ring_entry_t [RING_ROWS-1:0] ring;
+  // ring in a register file, zero queue in flops
   logic [RING_BITS-1:0] ring_read;
-  logic [RING_BITS-1:0] ring_write;
+  logic [RING_BITS-1:0] ring_read_next;
+  logic [RING_BITS-1:0] ring_fill;
   logic [RING_COUNT_BITS-1:0] ring_count;
   logic [RING_COUNT_BITS-1:0] ring_reserved;
+  ring_entry_t ring_wdata;
   pred_entry_t [ZERO_ROWS-1:0] zero_rows;
   logic [ZERO_BITS-1:0] zero_read;
   logic [ZERO_BITS-1:0] zero_write;
   logic [ZERO_COUNT_BITS-1:0] zero_count;
   logic [ZERO_COUNT_BITS-1:0] zero_reserved;
+  logic ring_store;
   logic ring_push;
   logic zero_push;
   logic reserve_ring;
   logic reserve_zero;
+
+  assign ring_store = r2_valid && !r2_zero;
   assign ring_push = r3_valid && !r3_zero;
   assign zero_push = r3_valid && r3_zero;
   assign reserve_ring = accept && state == ROWS_OWN && row != '0;
@@ -391,10 +395,17 @@ module tsh_filter_rows
   assign ring_room = ring_reserved < RING_COUNT_BITS'(RING_ROWS);
   assign zero_room = zero_reserved < ZERO_COUNT_BITS'(ZERO_ROWS);
 
+  always_comb begin
+    ring_read_next = ring_read;
+    if (ring_pop) begin
+      ring_read_next = (ring_read == RING_BITS'(RING_ROWS - 1)) ? '0 : ring_read + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_read     <= '0;
-      ring_write    <= '0;
+      ring_fill     <= '0;
       ring_count    <= '0;
       ring_reserved <= '0;
       zero_read     <= '0;
@@ -402,12 +413,10 @@ module tsh_filter_rows
       zero_count    <= '0;
       zero_reserved <= '0;
     end else begin
-      if (ring_push) begin
-        ring_write <= (ring_write == RING_BITS'(RING_ROWS - 1)) ? '0 : ring_write + 1'b1;
+      if (ring_store) begin
+        ring_fill <= (ring_fill == RING_BITS'(RING_ROWS - 1)) ? '0 : ring_fill + 1'b1;
       end
-      if (ring_pop) begin
-        ring_read <= (ring_read == RING_BITS'(RING_ROWS - 1)) ? '0 : ring_read + 1'b1;
-      end
+      ring_read <= ring_read_next;
       ring_count <= ring_count + RING_COUNT_BITS'(ring_push) - RING_COUNT_BITS'(ring_pop);
       ring_reserved <= ring_reserved + RING_COUNT_BITS'(reserve_ring) - RING_COUNT_BITS'(ring_pop);
       if (zero_push) begin
@@ -421,17 +430,31 @@ module tsh_filter_rows
     end
   end
 
+  // Ring rows are written from the stage 3 sums a clock before they are
+  // counted, because the read is registered. The head address is read every
+  // clock.
+  assign ring_wdata = '{smooth: smooth, smooth_signed: smooth_signed, pixels: r2_pixels};
+
+  tsh_ram_1r1w #(
+      .DEPTH(RING_ROWS),
+      .WIDTH($bits(ring_entry_t))
+  ) u_ring (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(ring_read_next),
+      .rdata(ring_head),
+      .we   (ring_store),
+      .waddr(ring_fill),
+      .wdata(ring_wdata)
+  );
+
   always_ff @(posedge clk) begin
-    if (ring_push) begin
-      ring[ring_write] <= r3_entry;
-    end
     if (zero_push) begin
-      zero_rows[zero_write] <= '{smooth: r3_entry.smooth, pixels: r3_entry.pixels};
+      zero_rows[zero_write] <= r3_entry;
     end
   end
 
   assign ring_valid = ring_count != '0;
-  assign ring_head  = ring[ring_read];
   assign zero_valid = zero_count != '0;
   assign zero_head  = zero_rows[zero_read];
 
