@@ -62,6 +62,28 @@ module tsh_perf_mon
     input logic wvalid,
     input logic wready,
 
+    input logic [2:0] prefetch_state,
+    input logic       prefetch_queued,
+    input logic [2:0] issue_state,
+    input logic       decide_full,
+    input logic       search_rsp_valid,
+    input logic       search_rsp_ready,
+    input logic [1:0] tags_stall,
+    input logic [1:0] tags_no_victim,
+    input logic [1:0] tags_want,
+    input logic [1:0] tags_grant,
+    input logic       mshr_one,
+    input logic       fill_line_free,
+    input logic       reads_queued,
+    input logic       luma_port_waits,
+    input logic       luma_port_mc,
+    input logic       chroma_port_waits,
+    input logic       cache_ar_valid,
+    input logic       cache_ar_ready,
+    input axi_len_t   cache_ar_len,
+    input logic       cache_r_valid,
+    input logic       cache_r_last,
+
     input logic       dec_room,
     input logic [3:0] client_aw_valid,
     input logic [3:0] client_aw_ready,
@@ -84,6 +106,68 @@ module tsh_perf_mon
 
   bit enabled;
   longint now;
+
+  // clocks of the matcher by cause
+  typedef enum int {
+    CAUSE_INPUT,
+    CAUSE_ROTATION,
+    CAUSE_LUMA_LOOKUP,
+    CAUSE_LUMA_FULL_SET,
+    CAUSE_CHROMA_LOOKUP,
+    CAUSE_CHROMA_FULL_SET,
+    CAUSE_GRANT,
+    CAUSE_FILL_LINES,
+    CAUSE_MSHRS,
+    CAUSE_LUMA_FILL,
+    CAUSE_LUMA_FILL_QUEUED,
+    CAUSE_CHROMA_FILL,
+    CAUSE_CHROMA_FILL_QUEUED,
+    CAUSE_BLOCK_LINES,
+    CAUSE_SEARCH,
+    CAUSE_DECISION,
+    CAUSE_MC_FETCH,
+    CAUSE_FILTER,
+    CAUSES
+  } cause_e;
+
+  localparam string CAUSE_NAMES[CAUSES] = '{
+      "input",
+      "rotation",
+      "luma lookup",
+      "luma full set",
+      "chroma lookup",
+      "chroma full set",
+      "other group allocating",
+      "no fill line",
+      "no mshr",
+      "luma fill",
+      "luma fill behind the read limit",
+      "chroma fill",
+      "chroma fill behind the read limit",
+      "block lines",
+      "search",
+      "decision",
+      "mc fetch",
+      "filter"
+  };
+
+  localparam int unsigned LUMA_GROUP = 0;
+  localparam int unsigned CHROMA_GROUP = 1;
+
+  // states of tsh_matcher_prefetch and tsh_matcher_issue
+  localparam logic [2:0] PREFETCH_IDLE = 3'd0;
+  localparam logic [2:0] PREFETCH_REFERENCE = 3'd1;
+  localparam logic [2:0] PREFETCH_ROTATE = 3'd2;
+  localparam logic [2:0] ISSUE_IDLE = 3'd0;
+
+  longint cause_clocks[FRAMES][CAUSES];
+  longint frame_blocks[FRAMES];
+  longint cache_reads;
+  longint cache_beats;
+  longint cache_reads_sum;
+  longint cache_clocks;
+  int cache_reads_max;
+  int cache_in_flight;
 
   // per line, indexed by the line count
   longint line_request[LINES];
@@ -132,6 +216,14 @@ module tsh_perf_mon
   initial begin
     enabled = $test$plusargs("PERF");
     now = 0;
+    cache_reads = 0;
+    cache_beats = 0;
+    cache_reads_sum = 0;
+    cache_clocks = 0;
+    cache_reads_max = 0;
+    cache_in_flight = 0;
+    foreach (cause_clocks[frame, cause]) cause_clocks[frame][cause] = 0;
+    foreach (frame_blocks[frame]) frame_blocks[frame] = 0;
     episodes = 0;
     stalled = 1'b0;
     stall_start = 0;
@@ -204,6 +296,66 @@ module tsh_perf_mon
     if (port_first[port][frame][row] == NONE) port_first[port][frame][row] = now;
     port_last[port][frame][row] = now;
   endfunction
+
+  function automatic cause_e lookup_cause(input int unsigned group);
+    if (tags_stall[group] && tags_no_victim[group]) begin
+      return group == LUMA_GROUP ? CAUSE_LUMA_FULL_SET : CAUSE_CHROMA_FULL_SET;
+    end
+    if (tags_stall[group] && tags_want[group] && !tags_grant[group]) return CAUSE_GRANT;
+    if (tags_stall[group] && tags_want[group] && !mshr_one) begin
+      return fill_line_free ? CAUSE_MSHRS : CAUSE_FILL_LINES;
+    end
+    return group == LUMA_GROUP ? CAUSE_LUMA_LOOKUP : CAUSE_CHROMA_LOOKUP;
+  endfunction
+
+  function automatic cause_e luma_fill_cause();
+    return reads_queued ? CAUSE_LUMA_FILL_QUEUED : CAUSE_LUMA_FILL;
+  endfunction
+
+  // the decision held by the chroma lookups or the jobs behind it
+  function automatic cause_e decision_cause();
+    if (pin_chroma_valid) return lookup_cause(CHROMA_GROUP);
+    if (match_valid && !match_ready) begin
+      if (chroma_port_waits) return reads_queued ? CAUSE_CHROMA_FILL_QUEUED : CAUSE_CHROMA_FILL;
+      if (luma_port_waits && luma_port_mc) return luma_fill_cause();
+      if ((filter_valid && !filter_ready) || (pred_valid && !pred_ready)) return CAUSE_FILTER;
+      return CAUSE_MC_FETCH;
+    end
+    return CAUSE_DECISION;
+  endfunction
+
+  // Each clock is charged to the search engine while it has no free slot, and otherwise to what
+  // the issue stage in front of it waits for, followed upstream through the prefetch queue or
+  // downstream through the decision.
+  function automatic cause_e matcher_cause();
+    if (!search_ready) begin
+      if (search_rsp_valid && !search_rsp_ready) return decision_cause();
+      if (luma_port_waits) return luma_fill_cause();
+      return CAUSE_SEARCH;
+    end
+    if (issue_state != ISSUE_IDLE) return CAUSE_BLOCK_LINES;
+    if (prefetch_queued) return decide_full ? decision_cause() : CAUSE_BLOCK_LINES;
+    if (pin_luma_valid) return lookup_cause(LUMA_GROUP);
+    if (prefetch_state == PREFETCH_REFERENCE || prefetch_state == PREFETCH_ROTATE) begin
+      return CAUSE_ROTATION;
+    end
+    if (prefetch_state != PREFETCH_IDLE) return CAUSE_LUMA_LOOKUP;
+    return CAUSE_INPUT;
+  endfunction
+
+  // the reference reads of the cache, for every test
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cache_ar_valid && cache_ar_ready) begin
+        cache_reads++;
+        cache_beats += longint'(cache_ar_len) + 1;
+      end
+      cache_reads_sum += longint'(cache_in_flight);
+      cache_clocks++;
+      if (cache_in_flight > cache_reads_max) cache_reads_max = cache_in_flight;
+      cache_in_flight += int'(cache_ar_valid && cache_ar_ready) - int'(cache_r_valid && cache_r_last);
+    end
+  end
 
   // ingress side
   int in_frame;
@@ -374,6 +526,11 @@ module tsh_perf_mon
         job_blocked[FILTER][stage_frame[FILTER]][int'(filter_record.row)]++;
       end
 
+      if (stage_frame[MATCH] < FRAMES) begin
+        cause_clocks[stage_frame[MATCH]][matcher_cause()]++;
+        if (match_valid && match_ready) frame_blocks[stage_frame[MATCH]]++;
+      end
+
       // cache lookups held off, charged to the row the matcher is on
       if ((pin_luma_valid && !pin_luma_ready) || (pin_chroma_valid && !pin_chroma_ready)) begin
         if (stage_frame[MATCH] < FRAMES && stage_row[MATCH] < ROWS) begin
@@ -401,6 +558,34 @@ module tsh_perf_mon
   endfunction
 
   final begin
+    $display(
+        "measure reference reads: %0d reads, %.2f beats per read, %.2f in flight on average, %0d at most",
+        cache_reads, cache_reads == 0 ? 0.0 : real'(cache_beats) / real'(cache_reads),
+        cache_clocks == 0 ? 0.0 : real'(cache_reads_sum) / real'(cache_clocks), cache_reads_max);
+    if (enabled) begin
+      for (int frame = 0; frame < FRAMES; frame++) begin
+        string text;
+        longint total;
+        if (frame_blocks[frame] == 0) continue;
+        text  = "";
+        total = 0;
+        for (int cause = 0; cause < CAUSES; cause++) begin
+          total += cause_clocks[frame][cause];
+          if (cause_clocks[frame][cause] == 0) continue;
+          if (text.len() != 0) text = {text, ", "};
+          text = {
+            text,
+            $sformatf(
+                "%s %.1f",
+                CAUSE_NAMES[cause],
+                real'(cause_clocks[frame][cause]) / real'(frame_blocks[frame])
+            )
+          };
+        end
+        $display("measure perf frame %0d: %0d blocks, clocks per block by cause: %s, total %.1f",
+                 frame, frame_blocks[frame], text, real'(total) / real'(frame_blocks[frame]));
+      end
+    end
     if (enabled) begin
       $display("perf columns: clocks from the row's line 8m+7 (E), m0/m1 matcher jobs out, c0/c1");
       $display("perf columns: mc fetch jobs in, f0/f1 filter jobs in, w0/w1 filter write-back,");
@@ -554,6 +739,27 @@ bind tsh_top tsh_perf_mon u_perf_mon (
     .awready         (m_axi_awready),
     .wvalid          (m_axi_wvalid),
     .wready          (m_axi_wready),
+    .prefetch_state  (u_matcher.u_prefetch.state),
+    .prefetch_queued (u_matcher.prefetch_valid),
+    .issue_state     (u_matcher.u_issue.state),
+    .decide_full     (u_matcher.decide_full),
+    .search_rsp_valid(search.rsp_valid),
+    .search_rsp_ready(search.rsp_ready),
+    .tags_stall      ({u_cache.u_chroma_tags.decide_stall, u_cache.u_luma_tags.decide_stall}),
+    .tags_no_victim  ({u_cache.u_chroma_tags.no_victim, u_cache.u_luma_tags.no_victim}),
+    .tags_want       ({u_cache.u_chroma_tags.want, u_cache.u_luma_tags.want}),
+    .tags_grant      ({u_cache.u_chroma_tags.grant, u_cache.u_luma_tags.grant}),
+    .mshr_one        (u_cache.u_mshr.mshr_one),
+    .fill_line_free  (|u_cache.u_mshr.line_free),
+    .reads_queued    (!u_cache.u_mshr.fifo_empty && !u_cache.u_mshr.fill.ar_valid),
+    .luma_port_waits (u_cache.u_luma_port.bank_valid && u_cache.u_luma_port.pending && !u_cache.u_luma_port.bank_short),
+    .luma_port_mc    (u_cache.u_luma_port.bank_mc),
+    .chroma_port_waits(u_cache.u_chroma_port.bank_valid && u_cache.u_chroma_port.pending && !u_cache.u_chroma_port.bank_short),
+    .cache_ar_valid  (rd_cache.ar_valid),
+    .cache_ar_ready  (rd_cache.ar_ready),
+    .cache_ar_len    (rd_cache.ar_len),
+    .cache_r_valid   (rd_cache.r_valid),
+    .cache_r_last    (rd_cache.r_last),
     .dec_room        (u_ingress.dec_ready),
     .client_aw_valid ({wr_spec.aw_valid, wr_dec.aw_valid, wr_vec.aw_valid, wr_tile.aw_valid}),
     .client_aw_ready ({wr_spec.aw_ready, wr_dec.aw_ready, wr_vec.aw_ready, wr_tile.aw_ready}),

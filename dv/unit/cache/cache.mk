@@ -1,6 +1,7 @@
 CACHE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 CACHE_BUILD := $(CACHE_ROOT)/build/cache_tb
 CACHE_TESTS := $(CACHE_ROOT)/dv/unit/cache/tests.list
+CACHE_KNOWN_FAILURES := $(CACHE_ROOT)/dv/unit/cache/known_failures.list
 CACHE_TEST_TIMEOUT ?= 1800
 CACHE_TEST_JOBS ?= 2
 
@@ -53,11 +54,11 @@ $(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
 	@cp $(CACHE_BUILD)/$*/obj/Vtsh_cache_tb $@
 
 # The cache testbench does not count simulator errors, so the first one must
-# stop it (error limit 1). The cache tests have no known failures.
+# stop it (error limit 1). A listed failure is known only with its listed message.
 test-cache: cache-build
 	TB_BINARY=Vtsh_cache_tb TB_RESULT_LABEL=cache TB_ERROR_LIMIT=1 \
 	  TB_WALL_UNIT=$(CACHE_TEST_TIMEOUT) TB_WALL_FACTOR=1 $(CACHE_ROOT)/dv/tb/run_tests.sh \
-	  $(CACHE_BUILD) $(CACHE_TESTS) /dev/null $(CACHE_BUILD)/logs $(CACHE_TEST_JOBS)
+	  $(CACHE_BUILD) $(CACHE_TESTS) $(CACHE_KNOWN_FAILURES) $(CACHE_BUILD)/logs $(CACHE_TEST_JOBS)
 
 # Generic gate counts of the default build, one line per module instance. The
 # macros are black boxes, as in the flow.

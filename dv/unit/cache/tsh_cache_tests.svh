@@ -983,6 +983,8 @@
 
   // full load: reads offered on every clock of both luma ports
 
+  localparam real FULL_LOAD_CLOCKS = 41.0;
+
   task automatic test_full_load();
     int first;
     longint start_cycle;
@@ -1000,6 +1002,11 @@
     blocks = planner.blocks.size();
     engine_window = 16;
     pipeline_order = 1'b1;
+
+    // other depths of the client pipeline, for measurement only
+    void'($value$plusargs("SEARCH_LAG=%d", search_lag));
+    void'($value$plusargs("MC_LAG=%d", mc_lag));
+    void'($value$plusargs("WINDOW=%d", engine_window));
     admit_gap_percent = 0;
     lookup_gap_percent = 0;
     read_gap_percent = 0;
@@ -1007,6 +1014,9 @@
     responder.latency_max = 128;
     responder.ar_ready_percent = 100;
     responder.beat_percent = 100;
+    if ($value$plusargs("LATENCY=%d", responder.latency_min)) begin
+      responder.latency_max = responder.latency_min;
+    end
     rotate_to(first);
     start_cycle  = cycle;
     beats_before = fill_beats;
@@ -1038,6 +1048,15 @@
     $display("measure full load: lookup clocks per block luma %.1f, chroma %.1f",
              real'(lookup_busy_clocks[LUMA] - busy_before[LUMA]) / real'(blocks),
              real'(lookup_busy_clocks[CHROMA] - busy_before[CHROMA]) / real'(blocks));
+    $display("measure full load: clocks per block by cause: %s", cause_breakdown(blocks));
+    $display("measure full load: %s", lead_summary());
+    $display("measure full load: %s", wait_summary());
+
+    // the 1080p480 block rate is required at 24 reads and more
+    if (MAX_OUTSTANDING_READS >= 24 && real'(clocks) > FULL_LOAD_CLOCKS * real'(blocks)) begin
+      fail($sformatf("full load at %.1f clocks per block, above %.0f", real'(clocks) / real'(blocks),
+                     FULL_LOAD_CLOCKS));
+    end
   endtask
 
   // a read held in the tag stage behind a read on a pending line, whose own lines land first
