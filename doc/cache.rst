@@ -945,7 +945,10 @@ latch, loop, undriven or multiply driven net.
 
 ``make test-cache`` runs the cache unit testbench with the checker bound on
 three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
-32). Every test of the list passes on every build, 57 runs in all.
+32). Every test of the list passed on every build before ``full_load`` was
+given its target of 41 clocks per block, which it misses on the default
+build (see below). The small and large builds were not run again with the
+target.
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
 With ``tsh_cache_mshr_chk`` bound, ``make test-cache`` passed all 64 runs of
@@ -976,18 +979,101 @@ of ``traffic``).
 
 The test ``full_load`` offers reads on every clock of both luma ports with a
 fill latency of 128 clocks, on 480 blocks of a pan with four moving objects.
-Lookup clocks per block count the clocks in which a lookup is presented on
-the pin interface, including those in which it waits for an allocation.
+Its client pipeline follows the matcher. The search of a block starts once
+the luma lookups of the PREFETCH_BLOCKS blocks after it are done, its chroma
+lookups follow its search, its MC reads start once the chroma lookups of the
+three blocks after it are done, and at most 16 blocks are in flight. The test
+fails above 41 clocks per block on the builds of 24 reads or more, because
+the 1080p480 block rate is required there, and it is a known failure of the
+cache unit tests (``dv/unit/cache/known_failures.list``) until it meets that.
 
-========================  ==============  ================  ===============
-Figure                    small (16, 8)   default (64, 24)  large (128, 32)
-========================  ==============  ================  ===============
-clocks per block          200.1           65.0              52.9
-luma lookup clocks        193.2           30.6              14.8
-chroma lookup clocks      163.7           23.0              11.1
-fill beats per clock      0.137           0.377             0.372
-traffic (frame sizes)     2.28            2.04              1.64
-========================  ==============  ================  ===============
+Clocks by cause
+~~~~~~~~~~~~~~~
+
+The cache unit testbench and the top-level performance monitor charge every
+clock to one cause, so the causes of a run add up to its clocks per block.
+
+The unit testbench follows the oldest block in flight. A clock is charged to
+the step that this block waits for. When its search or its MC reads wait for
+the lookups of a later block, the clock is charged to that block instead. A
+wait of a read in the bank stage of a port on a pending line is a fill wait,
+counted apart when reads are held in the request queue by the read limit in
+the same clock.
+
+The top-level monitor (``+PERF``, ``tsh_perf_mon``) follows the search engine.
+While the engine has no free slot, a clock is charged to a luma fill wait
+when the luma port waits on a pending line, to the decision when a result is
+not taken, and otherwise to the search itself. While a slot is free, the
+clock is charged to what the issue stage waits for: the line buffer reads of
+the current block (block lines), the prefetch queue (the luma lookup and its
+stalls, rotation or the input), or the decision and the jobs behind it
+(chroma lookups, chroma fills, the MC fetch and the filter).
+
+=================================  ===========================================================
+Cause                              Clocks in which
+=================================  ===========================================================
+luma or chroma lookup              a lookup of the group is presented and not stalled on a
+                                   resource, including the clocks of one allocation each
+luma or chroma full set            the lookup stalls with no unpinned, non-pending way
+other group allocating             the lookup waits while the other group takes the allocation
+no fill line, no MSHR              the lookup waits for a free fill line or MSHR
+luma or chroma fill                a read waits in the bank stage on a pending line
+fill behind the read limit         the same, while a request waits for a read ID
+search reads, MC reads             reads of the port are issued or answered
+block window, input                no block is admitted, or the matcher waits for the input
+=================================  ===========================================================
+
+The figures below were measured on the default build, ``full_load`` by
+``make test-cache`` and the 256-line range-limit objects by the line of
+``make test`` with ``+PERF``, run on its own.
+
+============================================  ================  =======================
+Cause                                         ``full_load``     ``traffic`` 59, frame 3
+                                              (clocks/block)    of 256 lines (clocks/block)
+============================================  ================  =======================
+luma lookup                                   0.1               0.1
+chroma lookup                                 3.1               0.0
+luma or chroma full set                       0                 0
+other group allocating                        0.0               0.1
+no fill line or MSHR                          0.0               0.3
+luma fill                                     17.5              8.6
+luma fill behind the read limit               2.7               9.4
+chroma fill                                   15.4              0
+chroma fill behind the read limit             5.1               0
+search reads (unit), search (top)             5.4               29.4
+MC reads (unit), MC fetch (top)               2.4               0
+block lines                                                     1.5
+block window (unit), input (top)              0.7               0.1
+total                                         52.5              49.6
+============================================  ================  =======================
+
+``full_load`` moves 0.465 fill beats a clock at 2.03 frame sizes, with 1.55
+lines a read and 13.64 reads in flight on average, and a line holds its fill
+line 146.8 clocks.
+
+The waits of ``full_load`` are not set by the latency that its lookups can
+cover. Its luma lookups run 11.9 blocks (about 600 clocks) ahead of the
+search, yet every read that waits on a luma line waits for a fill allocated
+130 clocks before on average. At 32 clocks of latency (``+LATENCY=32``, run by
+hand) the stream takes 44.5 clocks per block and still waits 21.4 clocks per
+block on luma fills, for lines allocated 38 clocks before. The lines that a
+read waits for were therefore allocated again after the lookup of the
+reading block, which may also account for part of the 2.03 frame sizes of
+traffic. Where they were evicted has not been found, and no checker reports
+it, because the refetched line is pinned for a later block in flight. The chroma fill waits follow from the MC reads starting
+about three blocks (157 clocks) after the chroma lookup, which is close to
+the 147 clocks that a line holds its fill line.
+
+In the loaded frames of the range-limit objects 21.1 reads are in flight at
+the memory port on average, of the 24 IDs of which the cache may hold 22, at
+4.00 beats a cache read. The read IDs therefore limit the fill rate, and half
+of the luma fill waits come with requests held by the read limit. A column of lines entering a block is read as a half tile, a
+whole tile and a half tile, because the halves above and below the band are
+not contiguous in DDR with those of the next column. Deeper prefetch does not
+raise that rate. Longer reads, such as whole tiles of one tile row joined
+across the consecutive blocks of a row in reads that stay open for a block
+time, would need more open reads than the MSHRs beside the 22 reads in
+flight allow, and a change of the read rules.
 
 ``make synth-cache`` synthesizes the default build alone into the generic
 gates of Yosys, with the macros as black boxes, and lists the cells of every

@@ -154,13 +154,13 @@ runs the same sequences on 256 active lines.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Input held off at the 1080p480 raster (2200 x 1125 samples, 480 beats per 592.6-clock line), 128-clock read latency, no output backpressure | never, four pixels per clock sustained | On 256 active lines, never in the three frames of the (+4, +2) pan of `throughput` and of `traffic` 50 to 53 and 55 to 58, and at full size never on the multi-object sequence (`traffic` 54). On `throughput` the line buffer held at most 16 of 20 slots, with 7.53 reads in flight on average and 24 at most | `make test` (tests `throughput` with `+PERF` and `traffic` 50 to 58, 256 lines, and 54) |
-| The same on 1,080 active lines | never, four pixels per clock sustained | never in the three frames of each of these sequences: the (+4, +2) pan of `throughput`, the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans (`traffic` 50 to 53), the multi-object sequence (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans (55 to 58). Missed on the range-limit objects (`traffic` 59), held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4 (see the known issues). On `throughput` the line buffer held at most 16 of 20 slots, with 8.43 reads in flight on average and 24 at most | `make test-long` (tests `throughput` with `+PERF` and `traffic` 50 to 59) |
+| The same on 1,080 active lines | never, four pixels per clock sustained | never in the three frames of each of these sequences: the (+4, +2) pan of `throughput`, the (+8, +4), (+8, +5), (+8, +6) and (+8, +7) pans (`traffic` 50 to 53), the multi-object sequence (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans (55 to 58). Missed on the range-limit objects (`traffic` 59), held off for 300,468, 286,133 and 254,824 clocks in frames 2 to 4 (see the known issues). On `throughput` the line buffer held at most 16 of 20 slots, with 8.43 reads in flight on average and 24 at most | `make test-long` (tests `throughput` with `+PERF` and `traffic` 50 to 59) |
 | Reference read traffic on global pans at the four vertical phases mod 4 | at most 1.35 frame sizes | 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8, +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920 x 1080 | `make test` (tests `traffic`, seeds 50 to 53, 256 lines) and `make test-long` (1,080 lines) |
 | Reference read traffic on vertical and diagonal pans of 24 lines | at most 1.35 frame sizes | 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232, 1.197, 1.208 and 1.283 on 1920 x 1080 | `make test` (tests `traffic`, seeds 55 to 58, 256 lines) and `make test-long` (1,080 lines) |
 | Reference read traffic on a multi-object sequence | at most 2.5 frame sizes | 1.383 frame sizes | `make test` (test `traffic`, seed 54) |
-| Reference read traffic on twelve objects moving by the vector range limits, five frames | at least 2 and at most 2.5 frame sizes | 2.290 frame sizes, 16.51 reads in flight on average and 24 at most | `make test-long` (test `traffic`, seed 59) |
+| Reference read traffic on twelve objects moving by the vector range limits, five frames | at least 2 and at most 2.5 frame sizes | 2.290 frame sizes, 16.51 reads in flight on average and 24 at most (16.15 of the cache, at 3.97 beats a read). On 256 lines 2.255 frame sizes at 4.00 beats a read, and the input held off for 47,595, 65,584 and 66,481 clocks in frames 2 to 4, missed (see the known issues) | `make test-long` (test `traffic`, seed 59) and `make test` (256 lines) |
 | Reference reads of a whole tile plane or more (six beats or more) | reported | On 1920 x 1080, 37.0%, 24.4%, 21.7% and 15.3% of the reads (54.6%, 39.5%, 35.8% and 26.7% of their beats) on `traffic` 50 to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6% (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the range-limit objects. On 1920 x 256, 36.9% (54.5%) on `traffic` 50 and 15.6% (27.3%) on 53 | `make test-long` (tests `traffic`, seeds 50 to 59) and `make test` (256 lines) |
-| Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 52.5 clocks per block, missed (see the known issues). 0.465 fill beats per clock, 2.03 frame sizes, 16.4 luma and 11.2 chroma lookup clocks per block | `make test-cache` (test `full_load`, seed 110) |
+| Cache unit testbench, full-load stream of a pan with four moving objects at 128-clock fill latency | 41 clocks per block or less | 52.5 clocks per block, missed (see the known issues). 0.465 fill beats per clock, 2.03 frame sizes, 1.55 lines a read, 13.64 reads in flight on average. By cause: luma fills 17.5, luma fills behind the read limit 2.7, chroma fills 15.4, chroma fills behind the read limit 5.1, search reads 5.4, chroma lookups 3.1, MC reads 2.4, block window 0.7 and luma lookups 0.1 clocks per block (see the Reference tile cache, section Clocks by cause) | `make test-cache` (test `full_load`, seed 110) |
 | Input held off on ten searched frames of the narrowest sustained width, 640 x 256 at the 1080p480 line period and blanking scaled to the frame | never | never, ERROR 0 | `make test` (test `narrow`, seed 70) |
 | Input held off below that width, 128 x 256 and 128 x 128 | allowed, no pixel lost, no ERROR bit from the hold-off | 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128 PEAK_LATE alone, whose one window row leaves the peaks to their own timing. Every beat matched the model | `make test` (test `narrow`, seeds 71 and 79) |
 | Noise sigma from the spread of the published histogram, static flat and 25%-contrast textured scenes at sigma 16, 32 and 48 | the input sigma within the tolerance of the test (2.57, 3.37 and 4.17 codes) | 15.81, 31.57 and 48.02 (flat), 15.70, 31.82 and 47.77 (textured), every block counted, HIST equal to the model | `make test` (test `hist_sigma`, seeds 73 to 78) |
@@ -300,12 +300,41 @@ run in every `make test` and are reported as failures without failing it.
   10,190 clocks a frame from frame 7 and no window is late, and 48 such
   frames (seed 404 of `make test-long`) pass with 442,030 clocks held off in all and no window
   late.
-- The input is held off on the range-limit objects (`traffic` seed 59 of
-  `make test-long`, a known failure) for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
-  with 16.51 reads in flight on average at 2.290 frame sizes. Every other
-  traffic sequence and the throughput pan keep the input never held off.
+- The input is held off on the range-limit objects (`traffic` seed 59, a
+  known failure) for 300,468, 286,133 and 254,824 clocks in frames 2 to 4
+  of the full-size run of `make test-long`, with 16.15 cache reads in
+  flight on average at 3.97 beats a read and 2.290 frame sizes, and for
+  47,595, 65,584 and 66,481 clocks in the 256-line run of `make test` at
+  4.00 beats a read and 2.255 frame sizes. In the loaded frames of the
+  256-line run 21.1 reads are in flight at the memory port on average, of
+  24 IDs of which the cache may hold 22, so the read IDs limit the fill
+  rate there. At 1.33
+  lines a read, 22 reads of about 135 clocks each carry about 0.22 lines a
+  clock, about 2.2 frame sizes in a frame time, which the sequence exceeds.
+  A read of a pan carries one half tile, one whole tile and one half tile
+  for the column of lines that enters a block, because the halves above
+  and below the band are not contiguous in DDR with the next column's.
+  Deeper prefetch does not raise that rate, and longer reads need a change
+  of the read rules. Every other traffic sequence and the throughput pan
+  kept the input never held off when last run, and were not run again with
+  the breakdown.
+  The matcher's clocks per block by cause in frame 3 of the 256-line run
+  (`+PERF`) are 29.4 search, 8.6 luma fill, 9.4 luma fill behind the read
+  limit, 1.5 block lines, 0.3 no MSHR and 0.4 others, 49.6 in all against
+  39.5 (see the Reference tile cache, section Clocks by cause).
+- The cache unit testbench's full-load stream waits on luma lines whose
+  fills were allocated 130 clocks before the wait on average, although the
+  lookups run about 12 blocks (600 clocks) ahead of the search, and at 32
+  clocks of fill latency (`+LATENCY=32`) it still takes 44.5 clocks per
+  block with 21.4 of them on luma fills. The lines that a read waits for
+  were therefore allocated again after the reading block's lookup. The
+  cause was not found, and no checker reports it, because the refetched
+  line is pinned for a later block in flight.
 - The cache unit testbench's full-load stream reaches 52.5 clocks per block
-  against 41 (`make test-cache`, `full_load`), after two attempts at the
+  against 41 (`make test-cache`, `full_load`, which fails above 41 on the
+  builds of 24 and 32 reads and is listed in
+  `dv/unit/cache/known_failures.list` for both, although only the default
+  build was run with the target), after two attempts at the
   read issue (56.0 with luma reads held open for 32 clocks, then 53.5 with
   8 idle or 32 open clocks and three fill lines per MSHR, 52.5 with the
   stepped lookup). Reads carry 1.53 lines on average and half of them a
@@ -449,11 +478,13 @@ run in every `make test` and are reported as failures without failing it.
 - For the same reason `.ci/run` on two cores cannot take less than about
   112 minutes, against under 100, and close to the 120 minutes that CI
   allows. A 2-core run of the final tree was not timed.
-- The range-limit objects (`traffic` 59) run in `make test-long` only, so
-  in `make test` the hold-off target between 2 and 2.5 frame sizes is
-  checked on the multi-object sequence of `traffic` 54 (1.38 frame sizes)
-  only. A 256-line frame holds too few of its objects to reach 2 frame
-  sizes.
+- The range-limit objects run at full size in `make test-long` only. The
+  256-line line of `make test` (`traffic` 59 with `+HEIGHT=256`, five
+  frames) keeps the objects that fit in 256 lines and reaches 2.255 frame
+  sizes. With three frames it reaches only 1.909, below the 2 frame sizes
+  it is built for, so it keeps five frames at 269 s of processor time
+  (measured on a loaded machine), above the 100 to 200 s of the other
+  256-line raster lines.
 
 ### Weaknesses found and left
 
