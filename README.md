@@ -482,8 +482,8 @@ run in every `make test` and are reported as failures without failing it.
   256-line line of `make test` (`traffic` 59 with `+HEIGHT=256`, five
   frames) keeps the objects that fit in 256 lines and reaches 2.255 frame
   sizes. With three frames it reaches only 1.909, below the 2 frame sizes
-  it is built for, so it keeps five frames at 269 s of processor time
-  (measured on a loaded machine), above the 100 to 200 s of the other
+  it is built for, so it keeps five frames at 181 and 269 s of processor
+  time in two runs on a loaded machine, against 100 to 200 s for the other
   256-line raster lines.
 
 ### Weaknesses found and left
