@@ -1050,7 +1050,7 @@ total                                         52.5              49.6
 The full-size run of the range-limit objects (the line of ``make test-long``
 with ``+PERF``) gives nearly the same frame 3: 29.3 search, 8.7 luma fill,
 9.8 luma fill behind the read limit, 1.4 block lines, 0.2 no MSHR and 0.2
-others, 49.8 clocks per block against the 41.2 of a 1,080-line frame.
+others, 49.8 clocks per block against the 39.5 of a block at the raster's line rate.
 
 ``full_load`` moves 0.465 fill beats a clock at 2.03 frame sizes, with 1.55
 lines a read and 13.64 reads in flight on average, and a line holds its fill

@@ -321,7 +321,7 @@ run in every `make test` and are reported as failures without failing it.
   The matcher's clocks per block by cause in frame 3 of the 256-line run
   (`+PERF`) are 29.4 search, 8.6 luma fill, 9.4 luma fill behind the read
   limit, 1.5 block lines, 0.3 no MSHR and 0.4 others, 49.6 in all against
-  39.5, and in frame 3 of the full-size run 29.3, 8.7, 9.8, 1.4, 0.2 and
+  the 39.5 of a block at the raster's line rate, and in frame 3 of the full-size run 29.3, 8.7, 9.8, 1.4, 0.2 and
   0.2, 49.8 in all (see the Reference tile cache, section Clocks by
   cause).
 - The cache unit testbench's full-load stream waits on luma lines whose
