@@ -945,10 +945,12 @@ latch, loop, undriven or multiply driven net.
 
 ``make test-cache`` runs the cache unit testbench with the checker bound on
 three builds: default (CACHE_KB 64, 24 reads), small (16, 8) and large (128,
-32). Every test of the list passed on every build before ``full_load`` was
-given its target of 41 clocks per block, which it misses on the default
-build (see below). The small and large builds were not run again with the
-target.
+32). Every test of the list passes on every build except ``full_load``,
+which misses its target of 41 clocks per block on the default build (52.5)
+and the large build (50.4) and is a listed known failure there, 62 of 64
+runs passing. The small build, which has no target, takes 176.7 clocks per
+block, of which 52.9 wait for an MSHR, 47.8 for the other group's
+allocation and 54.1 for fills behind the read limit of 6 reads.
 The tests ``held_probe`` and ``wait_error`` cover rules P6 to P8 and the
 findings of the design review on the read port.
 With ``tsh_cache_mshr_chk`` bound, ``make test-cache`` passed all 64 runs of

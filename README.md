@@ -335,8 +335,8 @@ run in every `make test` and are reported as failures without failing it.
 - The cache unit testbench's full-load stream reaches 52.5 clocks per block
   against 41 (`make test-cache`, `full_load`, which fails above 41 on the
   builds of 24 and 32 reads and is listed in
-  `dv/unit/cache/known_failures.list` for both, although only the default
-  build was run with the target), after two attempts at the
+  `dv/unit/cache/known_failures.list` for both, 50.4 on the large build),
+  after two attempts at the
   read issue (56.0 with luma reads held open for 32 clocks, then 53.5 with
   8 idle or 32 open clocks and three fill lines per MSHR, 52.5 with the
   stepped lookup). Reads carry 1.53 lines on average and half of them a
