@@ -312,9 +312,12 @@ Storage
    * - PASS map
      - ``MAX_LINE_WIDTH``/16 bits
      - flip-flops
-   * - Luma store
-     - 3 words × 9 rows × 16 samples
+   * - Luma store, column 0
+     - 3 words × 9 rows × 12 bits
      - flip-flops
+   * - Luma store, columns 1 to 15
+     - 27 rows × 180 bits
+     - ``tsh_ram_1r1w``
    * - Row above
      - 2 × 18 errors
      - flip-flops (``tsh_fifo``)
@@ -335,14 +338,19 @@ Storage
      - flip-flops
 
 The error row buffer holds 23,040 bits at ``MAX_LINE_WIDTH`` 1920, which the
-wrapper maps onto four ``fakeregfile_128x64`` macros. The prediction ring is
-mapped onto 18 ``fakeregfile_32x46`` macros at every build.
+wrapper maps onto four ``fakeregfile_128x64`` macros. At every build the
+prediction ring is mapped onto 18 ``fakeregfile_32x46`` macros and the upper
+columns of the luma store onto four.
 
 A ring row is written from the sums of stage 3 in the clock before it is
 counted, and the ring reads the address of the next clock's head in every
 clock. The registered read therefore shows each row as the head in the same
 clock in which a ring of flip-flops would, and the output stage sees no
-difference.
+difference. The luma store is read in the same way at the head word and row
+of the next clock. Column 0 stays in flip-flops because the next word's
+column 0 is read beside it. A row that is filled in the clock in which its
+address is read comes from a holding register in the next clock, because
+the register file returns the old word.
 
 Throughput
 ----------

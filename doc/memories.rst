@@ -314,6 +314,13 @@ flip-flops and are not counted as SRAM.
      - 26,496 (36%)
      - 18 fakeregfile_32x46
      - 26,496 (36%)
+   * - Filter luma store, columns 1 to 15
+     - 27 x 180
+     - 4,860
+     - 4 fakeram_32x46
+     - 5,888 (83%)
+     - 4 fakeregfile_32x46
+     - 5,888 (83%)
    * - Error row, MAX_LINE_WIDTH 640
      - 160 x 48
      - 7,680
@@ -375,7 +382,7 @@ Only the line-buffer slots and the cache luma banks are built on
 ``tsh_ram_sp``. Every other store is a ``tsh_ram_1r1w``, and its
 ``tsh_ram_sp`` column is given for comparison. Summed over the instances of
 the default build (20 line-buffer slots, 16 luma and 8 chroma cache banks and
-one of every other store), the table gives 1,829,120 instantiated bits.
+one of every other store), the table gives 1,835,008 instantiated bits, which is the whole budget.
 
 Only the register files can be folded, because the single-port macros have
 no write mask. The 40-word line-buffer slot is tiled from 14 narrow macros,

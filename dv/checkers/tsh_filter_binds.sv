@@ -63,3 +63,22 @@ bind tsh_filter_rows tsh_filter_ring_chk #(
     .head_valid(ring_valid),
     .head(ring_head)
 );
+
+bind tsh_filter_fetch tsh_filter_store_chk #(
+    .BUFFERS(WORD_BUFFERS),
+    .ROWS(PRED_ROWS),
+    .WIDTH($bits(luma_row_t)),
+    .BUFFER_BITS($bits(buffer_t)),
+    .ROW_BITS(ROW_INDEX_BITS)
+) u_store_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill(word_valid),
+    .fill_buffer(fill_buffer),
+    .fill_row(fill_row),
+    .fill_data({fill_upper, word_data[SAMPLE_BITS-1:0]}),
+    .head(head),
+    .row(store_row),
+    .filled_rows(main_rows),
+    .main(store_main)
+);

@@ -72,6 +72,7 @@ module tsh_filter
   logic word_valid;
   port_tag_t word_tag;
   logic [ROW_INDEX_BITS-1:0] store_row;
+  logic [ROW_INDEX_BITS-1:0] store_row_next;
   luma_row_t store_main;
   sample_t store_next;
   logic [ROW_INDEX_BITS-1:0] main_rows;
@@ -87,34 +88,35 @@ module tsh_filter
   tsh_filter_fetch #(
       .MAX_LINE_WIDTH(MAX_LINE_WIDTH)
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .block_valid(gate_valid),
-      .block      (gate_block),
-      .block_pop  (gate_pop),
-      .next_valid (fetch_valid),
-      .next_block (fetch_block),
-      .next_pop   (fetch_pop),
-      .read_valid (read_valid),
-      .read_slot  (read_slot),
-      .read_col   (read_col),
-      .read_tag   (read_tag),
-      .read_take  (read_take),
-      .word_valid (word_valid),
-      .word_tag   (word_tag),
-      .word_data  (lb.rsp_data),
-      .store_row  (store_row),
-      .store_main (store_main),
-      .store_next (store_next),
-      .main_rows  (main_rows),
-      .next_rows  (next_rows),
-      .store_pop  (store_pop),
-      .above_valid(above_valid),
-      .above      (above),
-      .above_pop  (above_pop),
-      .error_we   (error_we),
-      .error_waddr(error_waddr),
-      .error_wdata(error_wdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .block_valid   (gate_valid),
+      .block         (gate_block),
+      .block_pop     (gate_pop),
+      .next_valid    (fetch_valid),
+      .next_block    (fetch_block),
+      .next_pop      (fetch_pop),
+      .read_valid    (read_valid),
+      .read_slot     (read_slot),
+      .read_col      (read_col),
+      .read_tag      (read_tag),
+      .read_take     (read_take),
+      .word_valid    (word_valid),
+      .word_tag      (word_tag),
+      .word_data     (lb.rsp_data),
+      .store_row     (store_row),
+      .store_row_next(store_row_next),
+      .store_main    (store_main),
+      .store_next    (store_next),
+      .main_rows     (main_rows),
+      .next_rows     (next_rows),
+      .store_pop     (store_pop),
+      .above_valid   (above_valid),
+      .above         (above),
+      .above_pop     (above_pop),
+      .error_we      (error_we),
+      .error_waddr   (error_waddr),
+      .error_wdata   (error_wdata)
   );
 
   // unused tags and column 16 chroma
@@ -140,33 +142,34 @@ module tsh_filter
   tsh_filter_rows #(
       .ERROR_ADDR_BITS(ERROR_ADDR_BITS)
   ) u_rows (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .block_valid(fetch_valid),
-      .block      (fetch_block),
-      .block_pop  (fetch_pop),
-      .pred       (pred),
-      .store_row  (store_row),
-      .store_main (store_main),
-      .store_next (store_next),
-      .main_rows  (main_rows),
-      .next_rows  (next_rows),
-      .store_pop  (store_pop),
-      .above_valid(above_valid),
-      .above      (above),
-      .above_pop  (above_pop),
-      .error_we   (error_we),
-      .error_waddr(error_waddr),
-      .error_wdata(error_wdata),
-      .out_push   (out_push),
-      .out_block  (out_block),
-      .out_full   (out_full),
-      .ring_valid (ring_valid),
-      .ring_head  (ring_head),
-      .ring_pop   (ring_pop),
-      .zero_valid (zero_valid),
-      .zero_head  (zero_head),
-      .zero_pop   (zero_pop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .block_valid   (fetch_valid),
+      .block         (fetch_block),
+      .block_pop     (fetch_pop),
+      .pred          (pred),
+      .store_row     (store_row),
+      .store_row_next(store_row_next),
+      .store_main    (store_main),
+      .store_next    (store_next),
+      .main_rows     (main_rows),
+      .next_rows     (next_rows),
+      .store_pop     (store_pop),
+      .above_valid   (above_valid),
+      .above         (above),
+      .above_pop     (above_pop),
+      .error_we      (error_we),
+      .error_waddr   (error_waddr),
+      .error_wdata   (error_wdata),
+      .out_push      (out_push),
+      .out_block     (out_block),
+      .out_full      (out_full),
+      .ring_valid    (ring_valid),
+      .ring_head     (ring_head),
+      .ring_pop      (ring_pop),
+      .zero_valid    (zero_valid),
+      .zero_head     (zero_head),
+      .zero_pop      (zero_pop)
   );
 
   // gains, outputs and write-back

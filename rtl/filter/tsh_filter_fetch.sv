@@ -27,6 +27,7 @@ module tsh_filter_fetch
     input  lb_word_t  word_data,
 
     input  logic      [ROW_INDEX_BITS-1:0] store_row,
+    input  logic      [ROW_INDEX_BITS-1:0] store_row_next,
     output luma_row_t                      store_main,
     output sample_t                        store_next,
     output logic      [ROW_INDEX_BITS-1:0] main_rows,
@@ -56,8 +57,21 @@ module tsh_filter_fetch
     return (buffer == LAST_BUFFER) ? '0 : buffer + 1'b1;
   endfunction
 
-  // packed word store
-  luma_row_t [WORD_BUFFERS-1:0][PRED_ROWS-1:0] store;
+  localparam int unsigned STORE_WORDS = WORD_BUFFERS * PRED_ROWS;
+  localparam int unsigned STORE_ADDR_BITS = $clog2(STORE_WORDS);
+  localparam int unsigned UPPER_BITS = (BLOCK_WIDTH - 1) * SAMPLE_BITS;
+
+  typedef logic [STORE_ADDR_BITS-1:0] store_addr_t;
+  typedef logic [UPPER_BITS-1:0] upper_t;
+
+  function automatic store_addr_t store_address(input buffer_t buffer,
+                                                input logic [ROW_INDEX_BITS-1:0] row);
+    return store_addr_t'(buffer) * store_addr_t'(PRED_ROWS) + store_addr_t'(row);
+  endfunction
+
+  // word store, column 0 in flops for both read ports
+  sample_t [WORD_BUFFERS-1:0][PRED_ROWS-1:0] store_first;
+  upper_t store_upper;
   logic [ROW_INDEX_BITS-1:0] rows_done[WORD_BUFFERS];
   buffer_t head;
   buffer_t tail;
@@ -69,8 +83,8 @@ module tsh_filter_fetch
   // held word is newest
   buffer_t newest;
   assign newest = (tail == '0) ? LAST_BUFFER : tail - 1'b1;
-  assign store_main = store[head][store_row];
-  assign store_next = store[head_next][store_row][0];
+  assign store_main = luma_row_t'({store_upper, store_first[head][store_row]});
+  assign store_next = store_first[head_next][store_row];
   assign main_rows = rows_done[head];
   assign next_rows = rows_done[head_next];
 
@@ -232,13 +246,59 @@ module tsh_filter_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (word_valid) begin
-      for (int column = 0; column < BLOCK_WIDTH; column++) begin
-        store[fill_buffer][fill_row][column] <= word_data[column*PIXEL_BITS+:SAMPLE_BITS];
-      end
+  upper_t fill_upper;
+  upper_t fill_held;
+  upper_t store_rdata;
+  store_addr_t fill_addr;
+  store_addr_t read_addr_next;
+  logic fill_hit;
+
+  always_comb begin
+    for (int column = 1; column < BLOCK_WIDTH; column++) begin
+      fill_upper[(column-1)*SAMPLE_BITS+:SAMPLE_BITS] = word_data[column*PIXEL_BITS+:SAMPLE_BITS];
     end
   end
+
+  assign fill_addr = store_address(fill_buffer, fill_row);
+  assign read_addr_next = store_address(store_pop ? head_next : head, store_row_next);
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      store_first[fill_buffer][fill_row] <= word_data[SAMPLE_BITS-1:0];
+    end
+  end
+
+  // Columns 1 to 15 are read a clock ahead at the next head and row, and a
+  // word filled at that address in the same clock is taken from its holding
+  // register, because the register file returns the old word.
+  tsh_ram_1r1w #(
+      .DEPTH(STORE_WORDS),
+      .WIDTH(UPPER_BITS)
+  ) u_store (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(read_addr_next),
+      .rdata(store_rdata),
+      .we   (word_valid),
+      .waddr(fill_addr),
+      .wdata(fill_upper)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_hit <= 1'b0;
+    end else begin
+      fill_hit <= word_valid && fill_addr == read_addr_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      fill_held <= fill_upper;
+    end
+  end
+
+  assign store_upper = fill_hit ? fill_held : store_rdata;
 
   // PASS map of row above
   localparam int unsigned BLOCK_COL_INDEX_BITS = $clog2(BLOCK_COLS);

@@ -14,6 +14,7 @@ module tsh_filter_rows
     tsh_pred_if.sink pred,
 
     output logic      [ROW_INDEX_BITS-1:0] store_row,
+    output logic      [ROW_INDEX_BITS-1:0] store_row_next,
     input  luma_row_t                      store_main,
     input  sample_t                        store_next,
     input  logic      [ROW_INDEX_BITS-1:0] main_rows,
@@ -76,6 +77,7 @@ module tsh_filter_rows
   block_t current;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ROW_INDEX_BITS-1:0] row;
+  logic [ROW_INDEX_BITS-1:0] row_next;
   logic [ROW_INDEX_BITS:0] drain_left;
   logic previous_filtered;
   logic accept;
@@ -104,6 +106,18 @@ module tsh_filter_rows
   assign pred.ready = row_ready || state == ROWS_DRAIN;
   assign accept = pred.valid && row_ready;
 
+  // the word store reads a clock ahead
+  always_comb begin
+    row_next = row;
+    if (start) begin
+      row_next = '0;
+    end else if (accept) begin
+      row_next = (row == LAST_ROW) ? '0 : row + 1'b1;
+    end
+  end
+
+  assign store_row_next = row_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state             <= ROWS_IDLE;
@@ -111,10 +125,10 @@ module tsh_filter_rows
       drain_left        <= '0;
       previous_filtered <= 1'b0;
     end else begin
+      row <= row_next;
       unique case (state)
         ROWS_IDLE: begin
           if (start) begin
-            row <= '0;
             drain_left <= block.fallback ? (ROW_INDEX_BITS + 1)'(2 * PRED_ROWS)
                 : (ROW_INDEX_BITS + 1)'(PRED_ROWS);
             if (block.filterable) begin
@@ -138,7 +152,6 @@ module tsh_filter_rows
         end
         ROWS_OWN: begin
           if (accept) begin
-            row <= (row == LAST_ROW) ? '0 : row + 1'b1;
             if (row == LAST_ROW) begin
               state <= current.fallback ? ROWS_ZERO : ROWS_FINISH;
             end
@@ -146,7 +159,6 @@ module tsh_filter_rows
         end
         ROWS_ZERO: begin
           if (accept) begin
-            row <= (row == LAST_ROW) ? '0 : row + 1'b1;
             if (row == LAST_ROW) begin
               state <= ROWS_FINISH;
             end
