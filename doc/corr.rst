@@ -236,7 +236,9 @@ after two clocks of preload, and an accepted local maximum is inserted into
 the sorted list of four in the next clock, together with its four
 neighbours for the fit. The point (0, 0) is kept for the zero test. A row
 store is written again only when the rows that need it have been tested, so
-a fast phase plane is held off with ``out_ready`` rather than lost. A window
+a fast phase plane is held off with ``out_ready`` rather than lost. The
+three rows of the window always read the same column, so each store is read
+once per clock and the window rows choose among the six values. A window
 is tested in about 34 clocks per row, well inside the time the engine takes
 to produce the next window.
 

@@ -51,7 +51,6 @@ module tsh_corr_peaks
   endfunction
 
   peaks_state_e                           state;
-  plane_t                                 rows           [SLOTS][SIZE];
   logic            [         HALF_BITS:0] arrived;
   logic            [       HALF_BITS-1:0] arrival_column;
   coord_t                                 arrival_row;
@@ -63,7 +62,7 @@ module tsh_corr_peaks
   logic                                   scan_ready;
   logic            [       STEP_BITS-1:0] step;
   coord_t                                 load_column;
-  plane_t                                 window         [    3][   3];
+  plane_t                                 window         [3][3];
   logic                                   window_valid;
   coord_t                                 window_column;
   coord_t                                 window_row;
@@ -82,6 +81,10 @@ module tsh_corr_peaks
   assign slot_free = arrived < (HALF_BITS + 1)'(SLOTS) || scanned + (HALF_BITS + 1)'(3) >= arrived;
   assign in_ready = state == PEAKS_COLLECT && arrived != (HALF_BITS + 1)'(SIZE) && slot_free;
   assign in_fire = in_valid && in_ready;
+
+  // The row stores are packed so that they stay in flip-flops, because the
+  // flow refuses an inferred memory of more than 4,096 bits.
+  plane_t [SLOTS-1:0][SIZE-1:0] rows;
 
   always_ff @(posedge clk) begin
     if (in_fire) begin
@@ -149,6 +152,15 @@ module tsh_corr_peaks
     end
   end
 
+  // one column read per slot, shared by the three window rows
+  plane_t column_values[SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      column_values[slot] = rows[slot][load_column];
+    end
+  end
+
   // sliding 3 x 3 window
   always_ff @(posedge clk) begin
     if (scan_active) begin
@@ -156,9 +168,9 @@ module tsh_corr_peaks
         window[r][0] <= window[r][1];
         window[r][1] <= window[r][2];
       end
-      window[0][2] <= rows[slot_of(scan_row-1'b1)][load_column];
-      window[1][2] <= rows[slot_of(scan_row)][load_column];
-      window[2][2] <= rows[slot_of(scan_row+1'b1)][load_column];
+      window[0][2] <= column_values[slot_of(scan_row-1'b1)];
+      window[1][2] <= column_values[slot_of(scan_row)];
+      window[2][2] <= column_values[slot_of(scan_row+1'b1)];
       window_column <= coord_t'(step - STEP_BITS'(2));
       window_row <= scan_row;
     end
