@@ -189,7 +189,7 @@ Storage
        interpolate and output
      - flip-flops
    * - Response queues
-     - 2 × 3 entries of 1,201 bits
+     - 3 entries of 1,141 bits (luma) and 3 of 1,201 bits (chroma)
      - flip-flops (``tsh_fifo``)
    * - Seam and left predictions
      - 2 rows × 16 and 8 rows × 2 samples of each plane
@@ -200,6 +200,9 @@ Storage
    * - Output queue
      - 3 rows of 422 bits
      - flip-flops (``tsh_fifo``)
+
+The luma queue leaves out column 19 of every region row, which no luma tap
+reads.
 
 Throughput
 ----------

@@ -208,23 +208,42 @@ module tsh_mcfetch
   assign response_in[CHROMA] = {read_chroma.rsp_error, read_chroma.rsp_data};
 
   for (genvar port = 0; port < PORTS; port++) begin : g_response
+    // The last luma column is never interpolated, so it is not queued.
+    localparam int unsigned KEPT_COLUMNS = (port == LUMA) ? REGION_WIDTH - 1 : REGION_WIDTH;
+    localparam int unsigned KEPT_ROW_BITS = KEPT_COLUMNS * SAMPLE_BITS;
+    localparam int unsigned KEPT_BITS = REGION_HEIGHT * KEPT_ROW_BITS + 1;
+
     // credits bound occupancy
     /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(RESPONSE_DEPTH + 1)-1:0] response_count;
     logic response_full;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [KEPT_BITS-1:0] kept_in;
+    logic [KEPT_BITS-1:0] kept_head;
+
+    always_comb begin
+      kept_in[KEPT_BITS-1] = response_in[port][REGION_BITS];
+      response_head[port] = '0;
+      response_head[port][REGION_BITS] = kept_head[KEPT_BITS-1];
+      for (int row = 0; row < REGION_HEIGHT; row++) begin
+        kept_in[row*KEPT_ROW_BITS+:KEPT_ROW_BITS] =
+            response_in[port][row*REGION_ROW_BITS+:KEPT_ROW_BITS];
+        response_head[port][row*REGION_ROW_BITS+:KEPT_ROW_BITS] =
+            kept_head[row*KEPT_ROW_BITS+:KEPT_ROW_BITS];
+      end
+    end
 
     tsh_fifo #(
         .DEPTH(RESPONSE_DEPTH),
-        .WIDTH(RESPONSE_BITS)
+        .WIDTH(KEPT_BITS)
     ) u_responses (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (response_valid[port]),
-        .push_data(response_in[port]),
+        .push_data(kept_in),
         .full     (response_full),
         .pop      (response_pop[port]),
-        .pop_data (response_head[port]),
+        .pop_data (kept_head),
         .empty    (response_empty[port]),
         .count    (response_count)
     );
