@@ -11,7 +11,7 @@ module tsh_ram_tiling_tb;
   } shape_t;
 
   // the shape table of the memories document, in its order
-  localparam int unsigned SHAPE_COUNT = 30;
+  localparam int unsigned SHAPE_COUNT = 32;
   localparam shape_t SHAPES[SHAPE_COUNT] = '{
       '{120, 384, FAKERAM7_128X64, 6, FAKEREGFILE_128X64, 6},
       '{40, 384, FAKERAM7_64X28, 14, FAKEREGFILE_64X64, 6},
@@ -36,6 +36,8 @@ module tsh_ram_tiling_tb;
       '{512, 18, FAKERAM_512X8, 3, FAKEREGFILE_32X46, 8},
       '{512, 16, FAKERAM_512X8, 2, FAKEREGFILE_128X64, 1},
       '{36, 408, FAKERAM7_64X256, 2, FAKEREGFILE_64X64, 7},
+      '{12, 784, FAKERAM_32X46, 18, FAKEREGFILE_32X46, 18},
+      '{27, 180, FAKERAM_32X46, 4, FAKEREGFILE_32X46, 4},
       '{160, 48, FAKERAM7_64X25, 6, FAKEREGFILE_64X64, 3},
       '{480, 48, FAKERAM_512X8, 6, FAKEREGFILE_128X64, 4},
       '{1024, 48, FAKERAM_512X8, 12, FAKEREGFILE_128X64, 8},
