@@ -1625,10 +1625,11 @@ width by height in pixels.
        input held off are reported (``measure write stall``).
      - Longest write stall absorbed at the 1080p480 raster
    * - ``traffic``
-     - raster 50 to 53 (``+PAN_Y=4`` to ``7``) and 55 to 58 (``+PAN_X``
-       and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and (−16, +24)) on
-       1920 x 256 (``+HEIGHT=256``), 54 (``+OBJECTS``) on 1920 x 1080. On
-       the long list 50 to 53 and 55 to 58 on 1920 x 1080, and 59
+     - raster 50 and 53 (``+PAN_Y=4`` and ``7``) and 55 and 58 (``+PAN_X``
+       and ``+PAN_Y`` of (0, +24) and (−16, +24)) on 1920 x 256
+       (``+HEIGHT=256``), 54 (``+OBJECTS``) on 1920 x 1080. On the long
+       list 50 to 53 (``+PAN_Y=4`` to ``7``) and 55 to 58 (also (0, −24)
+       and (+24, −24)) on 1920 x 1080, and 59
        (``+LIMITS +FRAMES=5``), whose objects fill three rows of a
        1080-line frame
      - 1920 x 1080 or 1920 x 256 at the 1080p480 raster, three frames of a (+8, +4) to
