@@ -661,15 +661,17 @@ reports it in brackets). Their depths and engines are unchanged.
    * - ``tsh_cache_mshr.sby`` prove, cover
      - 805 (174), 166 (33)
 
-In a later run at a load average of 25 to 40, ``tsh_linebuf.sby`` prove
-(``abc bmc3`` to depth 24) had reached step 17 after 1,998 s of ABC's
-time, each step adding about 200 s, so it is the largest formal cost by
-far. ``tsh_cache_mshr.sby`` prove took 208 s of processor time alone on
-the same machine.
+In a later run at a load average of 20 to 40, ``tsh_linebuf.sby`` prove
+(``abc bmc3`` to depth 24) passed after 3,326 s of wall-clock time and
+587 s of processor time, the largest formal cost. ``tsh_cache_mshr.sby``
+prove took 208 s of processor time, run alone on the same machine.
 
-The current tree has not been measured in full. Its min and max builds
-took 528 s and 534 s of processor time at a load average of 25 to 40, with
-no run of ``pan`` 32 to scale them by. The figures below are of the tree
+The current tree has not been measured in full. At a load average of 20
+to 40, with ``pan`` 32 at 62.7 s of processor time, its min and max builds
+took 528 s and 534 s (8.4 and 8.5 times ``pan`` 32), ``elab`` 440 s for its
+three sets (7.0 times) and the 14 lines of the test list on the min and
+max builds 735 s, of which ``wide_objects`` 302 took 276 s and ``pan`` 40
+209 s. All 14 passed. The figures below are of the tree
 before the optimization levels, the elaboration sets and the traffic runs
 of this section were changed. On a clean clone with an empty HOME, pinned to six
 cores (``taskset -c 0-5``) while a layout and two syntheses ran on the other
