@@ -669,7 +669,7 @@ prove took 208 s of processor time, run alone on the same machine.
 The current tree has not been measured in full. At a load average of 20
 to 40, with ``pan`` 32 at 62.7 s of processor time, its min and max builds
 took 528 s and 534 s (8.4 and 8.5 times ``pan`` 32), ``elab`` 440 s for its
-three sets (7.0 times) and the 14 lines of the test list on the min and
+three sets (7.0 times), ``formal`` 1,298 s (20.7 times) and the 14 lines of the test list on the min and
 max builds 735 s, of which ``wide_objects`` 302 took 276 s and ``pan`` 40
 209 s. All 14 passed. The figures below are of the tree
 before the optimization levels, the elaboration sets and the traffic runs
