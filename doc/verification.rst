@@ -560,8 +560,9 @@ frame has 56, so the shorter run checks the engine's rate more tightly.
 Reads in flight fall, because the 45 blank lines, in which no block is
 searched, are a larger part of the frame. The write stall of ``write_stall``
 begins three lines into a window row at both sizes (line 131 of 256, line
-515 of 1,080). The 256-line runs of ``fft_busy`` 63 and ``pan_reads`` 403
-on the min build have not been run yet.
+515 of 1,080). On the min build at 256 lines, ``fft_busy`` 63 kept the
+engine busy for at most 88.4% of the frame (4,646 clocks per window), and
+``pan_reads`` 403 read 1.286 frame sizes per searched frame. Both passed.
 
 These runs moved to ``make test-long`` and are not run in CI:
 
@@ -663,15 +664,17 @@ reports it in brackets). Their depths and engines are unchanged.
    * - ``tsh_cache_mshr.sby`` prove, cover
      - 805 (174), 166 (33)
 
-In a later run at a load average of 25 to 40, ``tsh_linebuf.sby`` prove
-(``abc bmc3`` to depth 24) had reached step 17 after 1,998 s of ABC's
-time, each step adding about 200 s, so it is the largest formal cost by
-far. ``tsh_cache_mshr.sby`` prove took 208 s of processor time alone on
-the same machine.
+In a later run at a load average of 20 to 40, ``tsh_linebuf.sby`` prove
+(``abc bmc3`` to depth 24) passed after 3,326 s of wall-clock time and
+587 s of processor time, the largest formal cost. ``tsh_cache_mshr.sby``
+prove took 208 s of processor time, run alone on the same machine.
 
-The current tree has not been measured in full. Its min and max builds
-took 528 s and 534 s of processor time at a load average of 25 to 40, with
-no run of ``pan`` 32 to scale them by. The figures below are of the tree
+The current tree has not been measured in full. At a load average of 20
+to 40, with ``pan`` 32 at 62.7 s of processor time, its min and max builds
+took 528 s and 534 s (8.4 and 8.5 times ``pan`` 32), ``elab`` 440 s for its
+three sets (7.0 times), ``formal`` 1,298 s (20.7 times) and the 14 lines of the test list on the min and
+max builds 735 s, of which ``wide_objects`` 302 took 276 s and ``pan`` 40
+209 s. All 14 passed. The figures below are of the tree
 before the optimization levels, the elaboration sets and the traffic runs
 of this section were changed. On a clean clone with an empty HOME, pinned to six
 cores (``taskset -c 0-5``) while a layout and two syntheses ran on the other
@@ -1671,10 +1674,11 @@ width by height in pixels.
        input held off are reported (``measure write stall``).
      - Longest write stall absorbed at the 1080p480 raster
    * - ``traffic``
-     - raster 50 to 53 (``+PAN_Y=4`` to ``7``) and 55 to 58 (``+PAN_X``
-       and ``+PAN_Y`` of (0, +24), (0, −24), (+24, −24) and (−16, +24)) on
-       1920 x 256 (``+HEIGHT=256``), 54 (``+OBJECTS``) on 1920 x 1080. On
-       the long list 50 to 53 and 55 to 58 on 1920 x 1080, and 59
+     - raster 50 and 53 (``+PAN_Y=4`` and ``7``) and 55 and 58 (``+PAN_X``
+       and ``+PAN_Y`` of (0, +24) and (−16, +24)) on 1920 x 256
+       (``+HEIGHT=256``), 54 (``+OBJECTS``) on 1920 x 1080. On the long
+       list 50 to 53 (``+PAN_Y=4`` to ``7``) and 55 to 58 (also (0, −24)
+       and (+24, −24)) on 1920 x 1080, and 59
        (``+LIMITS +FRAMES=5``), whose objects fill three rows of a
        1080-line frame
      - 1920 x 1080 or 1920 x 256 at the 1080p480 raster, three frames of a (+8, +4) to
