@@ -29,7 +29,7 @@ pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(
   NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) \
   $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
 
-.PHONY: pnr pnr-min pnr-top pnr-summary
+.PHONY: pnr pnr-min pnr-sub pnr-top pnr-summary
 
 # A stage that fails leaves the earlier stages' results, which the report
 # then reads, so one unit's failure never stops the others.
@@ -61,8 +61,18 @@ pnr-min-run-%:
 pnr-min: $(addprefix pnr-min-run-,$(PNR_MIN_UNITS))
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_MIN_BUILD) $(PNR_MIN_UNITS)
 
+# The search engine, the FFT engine and the MC fetch stay past 50,000 cells at
+# every size, so their sub-modules are laid out as their own tops. The parent's
+# own logic between them is not laid out.
+PNR_SUB_UNITS ?= tsh_search_sad tsh_fft_core tsh_fft_window tsh_fft_load \
+  tsh_mcfetch_interp tsh_mcfetch_emit
+
+pnr-sub: $(addprefix pnr-run-,$(PNR_SUB_UNITS))
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_SUB_UNITS)
+
 pnr-top: pnr-run-tsh_top
 	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) tsh_top
 
 pnr-summary:
-	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS) $(wildcard $(PNR_BUILD)/tsh_top)
+	@python3 $(SYN_ROOT)/syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS) $(PNR_SUB_UNITS) \
+	  $(wildcard $(PNR_BUILD)/tsh_top)

@@ -14,11 +14,12 @@ GATE_TEST ?= pan 39 +WIDTH=640 +HEIGHT=128 +VX=7 +VY=-1 +FRAMES=4
 GATE_SECONDS ?= 10800
 
 # ASAP7 cell models of the platform. Verilator takes the flip-flops from
-# dff.v, because it cannot run the sequential tables of the SEQ file.
+# dff.v and tsh_gate_flops.v, because it cannot run the sequential tables of
+# the SEQ file.
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS_ICARUS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
 GATE_CELLS_VERILATOR = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
-  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v
+  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v $(TSH_ROOT)/dv/gate/tsh_gate_flops.v
 GATE_MACROS = $(wildcard $(TSH_ROOT)/rtl/common/macros/*.sv)
 
 GATE_TB_SRCS = $(TSH_ROOT)/rtl/pkg/tsh_pkg.sv \
@@ -48,7 +49,7 @@ gate-x: gate-check
 
 $(GATE_DIR)/Vtsh_tb_top: $(GATE_NETLIST) $(TB_MODEL_OBJS) $(TB_SRCS) $(TB_DPI_SRCS) \
 		$(TSH_ROOT)/dv/tests/tsh_tests.svh $(TSH_ROOT)/dv/checkers/tsh_top_binds.sv \
-		$(TSH_ROOT)/dv/gate/variant.sh | gate-check
+		$(TSH_ROOT)/dv/gate/variant.sh $(TSH_ROOT)/dv/gate/tsh_gate_flops.v | gate-check
 	$(TSH_ROOT)/dv/gate/variant.sh $(TSH_ROOT) $(GATE_DIR)/src $(word 1,$(GATE_PARAMS)) \
 	  $(word 3,$(GATE_PARAMS))
 	cd $(TSH_ROOT) && $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
