@@ -447,18 +447,28 @@ Gate-level simulation
 
 The gate-level runs take the netlist of ``make synth-top-min``, the whole
 design at 640 pixels, ``CACHE_KB`` 16 and 8 reads, with the unit hierarchy
-kept. The default netlist of about 1.3 million cells is not simulated.
-In a compile by hand, Icarus Verilog took 323 MB for the 30,789 cells of
-the ingress netlist (21 MB of it for the cell and macro models), about 10 KB a cell,
-which puts the whole default design at about 12 GB, more than the shared
-machine leaves free beside the layout runs. The standard cells are simulated
-from the ASAP7 models of the OpenROAD-flow-scripts platform
-(``platforms/asap7/verilog/stdcell``): every ``*RVT*.v`` file and
-``empty.v`` in Icarus, and in Verilator the same files without the
-sequential one, whose flip-flops come from ``dff.v``, because Verilator does
-not run the sequential tables. The macros are simulated from the models in
-``rtl/common/macros``. The make targets read the cell models where the flow
-installs them, and no cell model is kept in the repository.
+kept. On main at 7f34674 that netlist has 1,163,332 cells, of which 148,028
+are flip-flops, and 421 macros, nearly as many cells as the default build,
+because few units shrink with the parameters. The default netlist is not
+simulated.
+
+The standard cells are simulated from the ASAP7 models of the
+OpenROAD-flow-scripts platform (``platforms/asap7/verilog/stdcell``): every
+``*RVT*.v`` file and ``empty.v`` in Icarus. Verilator reads the same files
+without the sequential one, because it does not run the sequential tables.
+Its flip-flops come from ``dff.v`` of the platform and from
+``dv/gate/tsh_gate_flops.v``, which models ``DFFHQx4``, the one flip-flop
+that the flow maps to and that ``dff.v`` lacks. The macros are simulated from
+the models in ``rtl/common/macros``. The make targets read the cell models
+where the flow installs them, and no cell model is kept in the repository.
+
+Memory limits both runs. Measured on the 92,597 cells of the filter's row
+store (``u_filter.u_rows``) of the same netlist, the Icarus compiler takes
+about 10 KB a cell and its simulator about 3.5 KB, and a Verilator lint pass
+alone about 17 KB. The Icarus compile of the whole min netlist peaked at
+11.7 GB, and ``make gate-x`` took 6 minutes. The Verilator build of
+``make gate-test`` would need about 20 GB before its C++ compile, more than
+the shared machine leaves free, so it has not been run on this netlist.
 
 ``make gate-x`` holds the block in reset for 16 clocks from the all-X state
 of Icarus, with the stream and bus peers idle and every input known, and
