@@ -448,9 +448,10 @@ Gate-level simulation
 The gate-level runs take the netlist of ``make synth-top-min``, the whole
 design at 640 pixels, ``CACHE_KB`` 16 and 8 reads, with the unit hierarchy
 kept. On main at 7f34674 that netlist has 1,163,332 cells, of which 148,028
-are flip-flops, and 421 macros, nearly as many cells as the default build,
-because few units shrink with the parameters. The default netlist is not
-simulated.
+are flip-flops, and 421 macros, nearly as many cells as the default build
+(1,233,650). Few units shrink with the parameters, and the smaller RAMs of the
+decimator and of the matcher fall below the macro size there and are built
+from flip-flops. The default netlist is not simulated.
 
 The standard cells are simulated from the ASAP7 models of the
 OpenROAD-flow-scripts platform (``platforms/asap7/verilog/stdcell``): every
