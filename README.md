@@ -104,35 +104,37 @@ target in full.
 Every figure was measured on the default parameters unless its row says
 otherwise, by the make target in its row. The Release notes chapter of the
 reference manual gives each figure with its conditions and the tree it was
-taken on, the standard-cell area of every unit and the layout of every unit.
+taken on, the clocks of a block by cause, the standard-cell area of every
+unit and the layout of every unit.
 
 | Target | Measured | Make target |
 | --- | --- | --- |
-| Four pixels per clock sustained at the 1080p480 raster, 128-clock read latency, no output backpressure | never held off on the throughput pan and the traffic sequences, on 256 and 1,080 lines, except on the range-limit objects, missed | `make test`, `make test-long` (`throughput`, `traffic`) |
-| 41 clocks per block under full load | 52.5 on the cache unit testbench's full-load stream, missed | `make test-cache` (`full_load`) |
-| Reference read traffic on global pans, at most 1.35 frame sizes | at most 1.309 on 1920 x 256 and 1.328 on 1920 x 1080 | `make test`, `make test-long` (`traffic` 50 to 53 and 55 to 58) |
-| Reference read traffic on a multi-object sequence, at most 2.5 frame sizes | 1.383, and 2.290 on the range-limit objects | `make test` (`traffic` 54), `make test-long` (`traffic` 59) |
-| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.12 dB on integer pans. Missed on most half-pel pans (1.92 to 5.62 dB) and on the static tracked object (5.23 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`) |
-| At least 95% of vectors within half a pixel | 98.8% or more on every pan. Missed on the static tracked object (94.3%) | `make test` (the same tests) |
+| Four pixels per clock sustained at the 1080p480 raster, 128-clock read latency, no output backpressure | never held off on the throughput pan, the traffic sequences and the still object on a (+24, -12) pixel pan (`static_pan` 90), on 256 and 1,080 lines, except on the range-limit objects (`traffic` 59), missed at both sizes | `make test`, `make test-long` (`throughput`, `traffic`, `static_pan`) |
+| 41 clocks per block under full load | 52.5 on the cache unit testbench's full-load stream, missed, and 49.6 on the range-limit objects at the top level, of which 29.4 search and 18.0 luma fills | `make test-cache` (`full_load`), `make test` (`traffic` 59, 256 lines, `+PERF`) |
+| Reference read traffic on global pans, at most 1.35 frame sizes | 1.230, 1.177, 1.175 and 1.310 on the (+8, +4) to (+8, +7) pans of 1920 x 256, 1.204, 1.158, 1.153 and 1.303 on the 24-line pans, 1.224 with a still object on a (+24, -12) pixel pan | `make test` (`traffic` 50, 53, 55 and 58, `static_pan` 90), the others run by hand on 256 lines before they moved to `make test-long` |
+| Reference read traffic on a multi-object sequence, at most 2.5 frame sizes | 1.390, and 2.290 (1,080 lines) and 2.255 (256 lines) on the range-limit objects | `make test` (`traffic` 54 and 59), `make test-long` (`traffic` 59) |
+| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.12 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.62 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`) |
+| At least 95% of vectors within half a pixel | 98.8% or more on every pan, 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds | `make test` (the same tests and `static_pan`) |
 | FFT at least 60 dB SQNR against double precision | 69.4 dB forward at the lowest window, 74.9 dB inverse | `make test-numpy` |
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
-| Total SRAM at most 1.75 Mbit in the default build | 1,802,624 bits in 285 macros | `make synth-top` |
-| Standard-cell area reported per unit | 150,864.9 um^2 in all | `make synth-top` |
-| The full-size design synthesized and timed at 320 MHz | worst setup slack +1,054.5 ps at the slow corner, before placement | `make synth-top` |
-| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | only the statistics unit and the AXI arbiter routed, with 0 DRC and no negative slack, on an earlier tree. The whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
-| The netlist passes one top-level test and, started from X, leaves reset with every control output known | not run yet | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | 98.7% of the lines, 97.2% of the branches, 63 of 68 cover points | `make coverage` |
-| Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 213.8 times, missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | 41.0 minutes on 6 cores. Not timed on 2 cores, at least about 112 minutes there, missed | `.ci/run` |
+| Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits by the memories table, exactly the budget, after the filter's two register files. 1,802,624 bits in 285 macros synthesized before them | `make synth-top` (before), the Memories chapter (after) |
+| Standard-cell area reported per unit | 155,514.1 um^2 in all on main at 7f34674. The filter, the correlation unit and the MC fetch then shrank from 55,473 to 44,063 um^2 | `make synth-top`, `make synth-unit-<unit>` |
+| The full-size design synthesized and timed at 320 MHz | every unit met 320 MHz at the slow corner, before placement | `make synth-top` |
+| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | PNR_PLACEHOLDER | `make pnr`, `make pnr-top` |
+| The netlist passes one top-level test and, started from X, leaves reset with every control output known | GATE_PLACEHOLDER | `make gate-test`, `make gate-x` |
+| Coverage at least 90% of the lines and of the branches | COVERAGE_PLACEHOLDER | `make coverage` |
+| Test mutants killed or proved equivalent, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | RATIO_PLACEHOLDER | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | CIRUN_PLACEHOLDER | `.ci/run` |
 
 ## Known issues
 
 Each line is a feature not yet complete or a target not yet met or
 measured, with its reason. The Release notes chapter of the reference
 manual, section Known issues, gives each in detail. The top-level tests that
-fail for these reasons are listed in `dv/tests/known_failures.list`, so they
-run in every `make test` and are reported as failures without failing it.
+fail for these reasons are listed in `dv/tests/known_failures.list`, and the
+cache unit tests in `dv/unit/cache/known_failures.list`, so they run in
+every `make test` and are reported as failures without failing it.
 
 ### Targets missed
 
@@ -140,19 +142,33 @@ run in every `make test` and are reported as failures without failing it.
   because the bilinear half-pel prediction attenuates the texture and the
   loss builds up in the recursion (`filter_pan` 43, `band_pan` 71 to 74, 80
   and 82).
-- The tracked-player sequences miss the gain of the half-pel background
-  (5.62 dB) and the gain and vectors of the static object (5.23 dB, 94.3%),
-  which loses the zero vector (`tracked_player` 83 and 84).
+- The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
+  its half-pel background (5.62 dB, every vector right), for the same reason
+  (`tracked_player` 83).
+- An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
+  half-pel pan gains 5.79 dB on the object and 5.62 dB on the background,
+  with every vector right (`tracked_player` 85).
+- A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
+  but only 19.9% of its vectors lie within half a pixel of zero, because
+  nothing in a flat picture fixes the vector (`flat_still` 89).
 - Frames of 1920 x 256 back to back (`back_to_back` 401) are held off for
   about 9,375 clocks a frame from frame 10 and their peaks are late from
   frame 9, because the correlation runs about one frame behind the input.
-- The range-limit objects (`traffic` 59, `make test-long`) hold the input
-  off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4, because the
-  read IDs of the default build allow the cache about 2.2 frame sizes and
-  they need 2.29.
+- The range-limit objects hold the input off for 47,595, 65,584 and 66,481
+  clocks in frames 2 to 4 of 256 lines and for 300,468, 286,133 and
+  254,824 clocks at 1,080 lines (`traffic` 59), because the read IDs limit
+  the fill at about 1.33 lines a read and the sequence needs more than the
+  2.2 frame sizes that carries.
 - The cache unit testbench's full-load stream takes 52.5 clocks per block
-  against 41 (`make test-cache`, `full_load`), because its reads carry only
-  1.53 lines on average.
+  against 41 (`make test-cache`, `full_load`, a listed failure on the
+  default and large builds), of which 20.2 wait on luma fills and 20.5 on
+  chroma fills.
+- The processor time of `make ci` is RATIO_SHORT times that of `pan` seed 32
+  against at most 100, because the testbench builds, `test-top`, `mutants`
+  and `formal` each cost many times that test.
+- At that processor time `.ci/run` on two cores takes well over the 100
+  minutes asked, close to the 120 minutes that CI allows, and it was not
+  timed.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
@@ -165,20 +181,13 @@ run in every `make test` and are reported as failures without failing it.
 
 ### Not yet built or not yet measured
 
-- The whole design has not been placed (`make pnr-top`), because at about
-  1.3 million cells global placement could not end in the time left beside
-  the other layout runs.
-- At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
-  that drive macro pins directly, and the hold repair of the flow has not
-  run on the whole design.
-- No unit has been routed to the end on main at 87e3039 (`make pnr`), and
-  only the statistics unit and the AXI arbiter were routed, with 0 DRC and
-  no negative slack, on an earlier tree.
-- The ingress's detailed route has not yet finished, so the cause of the
-  violations of its earlier route is not confirmed.
-- The synthesized netlist has not yet run in `make gate-x` or
-  `make gate-test`, because the min build's synthesis (`make synth-top-min`)
-  that both take was still running when these figures were written.
+- No change to the cache's reads has been made after the breakdown of a
+  block's clocks, which shows the read IDs as the limit at the top level,
+  because longer reads need a change of the read rules with its model run
+  and review.
+PHYS_PLACEHOLDER
+- The SRAM total after the filter's register files has not been measured by
+  `make synth-top`, and it leaves no room in the budget.
 - The cache's rotation is proved at `CACHE_KB` 16 only, and the MSHR, line
   buffer and raster proofs are bounded (8, 24 and 20 clocks), because
   induction did not finish in 10 minutes and the raster order grows
@@ -186,22 +195,19 @@ run in every `make test` and are reported as failures without failing it.
 - The cache's pipeline model (`make model-tsh_cache_pipe`) leaves out the
   sweep, the error table and a second read ID, because it already takes
   264 s of its 300-s limit.
-- Five of the 68 listed cover points are not hit, and each is marked as
+- Five of the 69 listed cover points are not hit, and each is marked as
   missed with its reason in `dv/coverage/cover_points.list`.
-- Coverage leaves out eight functions whose arms end in `return`, which
-  Verilator 5.052 does not count, and four constant functions of the RAM
-  wrappers (`dv/coverage/exclusions.list`).
-- The processor time of `make ci` is 213.8 times that of `pan` seed 32
-  against at most 100, because `test-top`, the testbench builds and
-  `mutants` take most of it.
-- At that processor time `.ci/run` on two cores cannot take less than about
-  112 minutes, against under 100, and close to the 120 minutes that CI
-  allows.
-- The range-limit objects (`traffic` 59) run in `make test-long` only,
-  because a 256-line frame holds too few of them to reach 2 frame sizes.
+- Coverage leaves out four constant functions of the RAM wrappers
+  (`dv/coverage/exclusions.list`), which run only at elaboration.
+- The (+8, +5), (+8, +6), (0, -24) and (+24, -24) pans (`traffic` 51, 52,
+  56 and 57) run in `make test-long` only, to save processor time in
+  `make ci`, so `make test` checks the pan traffic at two vertical phases.
 
 ### Weaknesses found and left
 
 The weaknesses found and left, each with its reason, are given in the
 Release notes chapter of the reference manual, section Weaknesses found and
-left.
+left. Among them: the cache's full-load stream waits on lines allocated
+again after the reading block's lookup, for a cause not yet found, and a
+still object whose records still carry the pan gets the zero vector only
+once its search comes within two half pixels of zero.
