@@ -36,10 +36,13 @@ Units
        four-point integer refinement and two half-pel steps, with a
        smoothness penalty to the median of the vectors above. The
        candidates are the zero vector where the window admits the static
-       fallback or has only a weak first peak, the previous frame's vector
-       once two searched frames precede, the window's phase-correlation
-       peaks and the best peaks of the nearest windows. Two blocks are
-       searched interleaved, 64 absolute differences per clock.
+       fallback or has only a weak first peak and for every block at rest,
+       the previous frame's vector once two searched frames precede, the
+       window's phase-correlation peaks and the best peaks of the nearest
+       windows. A block is at rest when its record in the previous vector
+       field is not usable or holds a vector within two half pixels of
+       zero. Two blocks are searched interleaved, 64 absolute differences
+       per clock.
    * - Reference tile cache
      - ``tsh_cache``
      - Holds 640 half-tile lines in SRAM macros (``CACHE_KB`` 64, 60 KiB of
@@ -134,8 +137,8 @@ register header for software. ``.ci/run`` installs what CI needs and calls
 The min build has 640 pixels, ``CACHE_KB`` 16 and 8 reads, and the max
 build 4096 pixels, ``CACHE_KB`` 128 and 32 reads. The raster build has the
 default parameters without the coverage instrumentation, which makes a run
-about three times slower, so the 1080p480 runs and the known failures use
-it.
+about three times slower, so the 1080p480 runs and most known failures use
+it. ``flat_still`` 89 and ``tracked_player`` 85 run on the default build.
 
 Make targets
 ------------
@@ -212,12 +215,12 @@ Verification plan, section Watchdog).
      - no
      - Top-level tests too long for ``make ci`` (``dv/tests/long.list``).
        These are the 1080-line frames of the 1080p480 raster tests, whose
-       CI lines run 256 active lines (``throughput``, ``traffic`` 50 to 53
-       and 55 to 58, ``write_stall``, ``fft_busy`` 61 and 63,
-       ``pan_reads``), the range-limit objects (``traffic`` 59), 30 frames
-       of ``back_to_back`` 401, which CI runs for 12, 1920 x 1080 back to
-       back for 12 and 48 frames (402 and 404) and the 2160p120 engine load
-       (``fft_busy`` 62).
+       CI lines run 256 active lines (``throughput``, ``traffic`` 50, 53,
+       55, 58 and 59, ``write_stall``, ``fft_busy`` 61 and 63,
+       ``pan_reads``), the 256-line pans ``traffic`` 51, 52, 56 and 57, 30
+       frames of ``back_to_back`` 401, which CI runs for 12, 1920 x 1080
+       back to back for 12 and 48 frames (402 and 404) and the 2160p120
+       engine load (``fft_busy`` 62).
    * - ``model``
      - no
      - The Murphi models of the cache protocol (``model-<name>``) and the
@@ -287,11 +290,15 @@ Measured results
 
 Every figure was measured on the default parameters (1920 pixels,
 ``CACHE_KB`` 64, 24 reads) unless its row says otherwise, by the make target
-named in its row. The 1080p480 runs use the raster build. Their 1,080-line
-figures were measured when those lines were part of ``make test``. They now
-run unchanged in ``make test-long`` and were not run again, and
-``make test`` runs the same sequences on 256 active lines. A missed target
-is described under Known issues.
+named in its row. The 1080p480 runs use the raster build. Unless its row
+names another tree, a figure was measured on this tree. The 1,080-line
+figures other than those of ``traffic`` 59 were measured on an earlier tree,
+when those lines were part of ``make test``. They now run unchanged in
+``make test-long`` and were not run again, and ``make test`` runs the same
+sequences on 256 active lines. The figures of ``make ci`` (coverage,
+mutants, the processor time ratio and the time of ``.ci/run``) are the last
+measured ones, of main at 7f34674, and the run of this tree is given in the
+README. A missed target is described under Known issues.
 
 Rate
 ~~~~
@@ -309,11 +316,24 @@ Rate
      - never, four pixels per clock sustained
      - On 256 active lines, never in the three frames of the (+4, +2)
        pan of ``throughput`` and of ``traffic`` 50 to 53 and 55 to 58,
-       and at full size never on the multi-object sequence (``traffic``
-       54). On ``throughput`` the line buffer held at most 16 of 20
-       slots, with 7.53 reads in flight on average and 24 at most
-     - ``make test`` (tests ``throughput`` with ``+PERF`` and
-       ``traffic`` 50 to 58, 256 lines, and 54)
+       nor in the three frames of the still object on a (+24, -12) pixel
+       pan (``static_pan`` 90), and at full size never on the
+       multi-object sequence (``traffic`` 54). On ``throughput`` the line
+       buffer held at most 16 of 20 slots, with 7.53 reads in flight on
+       average and 24 at most (an earlier tree)
+     - ``make test`` (tests ``throughput`` with ``+PERF``, ``traffic``
+       50, 53, 55 and 58 on 256 lines, ``traffic`` 54 and ``static_pan``
+       90). ``traffic`` 51, 52, 56 and 57 were run by hand on 256 lines
+       before they moved to ``make test-long``
+   * - The same on the range-limit objects, 256 active lines, five
+       frames
+     - never, four pixels per clock sustained
+     - held off for 47,595, 65,584 and 66,481 clocks in frames 2 to 4,
+       missed (see the known issues). 49.6 clocks per block in frame 3
+       against 39.5, of which 29.4 search, 8.6 luma fill and 9.4 luma
+       fill behind the read limit (Reference tile cache document, section
+       Clocks by cause)
+     - ``make test`` (test ``traffic``, seed 59, ``+PERF``)
    * - The same on 1,080 active lines
      - never, four pixels per clock sustained
      - never in the three frames of each of these sequences, the (+4,
@@ -321,10 +341,11 @@ Rate
        (+8, +7) pans (``traffic`` 50 to 53), the multi-object sequence
        (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans
        (55 to 58). Missed on the range-limit objects (``traffic`` 59),
-       held off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4
-       (see the known issues). On ``throughput`` the line buffer held at
-       most 16 of 20 slots, with 8.43 reads in flight on average and 24
-       at most
+       held off on this tree for 300,468, 286,133 and 254,824 clocks in
+       frames 2 to 4, at 49.8 clocks per block in frame 3, 16.15 cache
+       reads in flight on average and 3.97 beats a read (see the known
+       issues). On ``throughput`` the line buffer held at most 16 of 20
+       slots, with 8.43 reads in flight on average and 24 at most
      - ``make test-long`` (tests ``throughput`` with ``+PERF`` and
        ``traffic`` 50 to 59)
    * - Input held off on ten searched frames of the narrowest sustained
@@ -342,10 +363,14 @@ Rate
    * - Cache unit testbench, full-load stream of a pan with four moving
        objects at 128-clock fill latency
      - 41 clocks per block or less
-     - 52.5 clocks per block, missed (see the known issues). 0.465 fill
-       beats per clock, 2.03 frame sizes, 16.4 luma and 11.2 chroma
-       lookup clocks per block
-     - ``make test-cache`` (test ``full_load``, seed 110)
+     - 52.5 clocks per block, missed (see the known issues), of which
+       20.2 wait on luma fills, 20.5 on chroma fills, 5.4 on search reads,
+       3.1 on chroma lookups, 2.4 on MC reads and 0.8 on others. 0.465
+       fill beats per clock, 2.03 frame sizes, 1.55 lines a read and
+       13.64 reads in flight on average. 50.4 clocks per block on the
+       large build, missed, and 176.7 on the small build, which has no
+       target
+     - ``make test-cache`` (test ``full_load``, seeds 110 to 112)
    * - FFT engine busy share at the 1080p480 raster (30 windows a frame
        of 1920 x 256, 120 of 1920 x 1080)
      - fits the frame time
@@ -384,28 +409,37 @@ Reference read traffic
    * - Reference read traffic on global pans at the four vertical phases
        mod 4
      - at most 1.35 frame sizes
-     - 1.230, 1.175, 1.174 and 1.309 frame sizes on the (+8, +4) to (+8,
+     - 1.230, 1.177, 1.175 and 1.310 frame sizes on the (+8, +4) to (+8,
        +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920
-       x 1080
-     - ``make test`` (tests ``traffic``, seeds 50 to 53, 256 lines) and
-       ``make test-long`` (1,080 lines)
+       x 1080 (an earlier tree)
+     - ``make test`` (tests ``traffic``, seeds 50 and 53, 256 lines, 51
+       and 52 run by hand) and ``make test-long`` (1,080 lines)
    * - Reference read traffic on vertical and diagonal pans of 24 lines
      - at most 1.35 frame sizes
-     - 1.185, 1.157, 1.152 and 1.298 frame sizes on the (0, +24), (0,
+     - 1.204, 1.158, 1.153 and 1.303 frame sizes on the (0, +24), (0,
        -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232,
-       1.197, 1.208 and 1.283 on 1920 x 1080
-     - ``make test`` (tests ``traffic``, seeds 55 to 58, 256 lines) and
-       ``make test-long`` (1,080 lines)
+       1.197, 1.208 and 1.283 on 1920 x 1080 (an earlier tree)
+     - ``make test`` (tests ``traffic``, seeds 55 and 58, 256 lines, 56
+       and 57 run by hand) and ``make test-long`` (1,080 lines)
+   * - Reference read traffic of a 96 x 64 still object on a (+24, -12)
+       pixel pan of 1920 x 256 at the 1080p480 raster, three frames
+     - at most 1.35 frame sizes
+     - 1.224 frame sizes
+     - ``make test`` (test ``static_pan``, seed 90)
    * - Reference read traffic on a multi-object sequence
      - at most 2.5 frame sizes
-     - 1.383 frame sizes
+     - 1.390 frame sizes
      - ``make test`` (test ``traffic``, seed 54)
    * - Reference read traffic on twelve objects moving by the vector
        range limits, five frames
      - at least 2 and at most 2.5 frame sizes
-     - 2.290 frame sizes, 16.51 reads in flight on average and 24 at
-       most
-     - ``make test-long`` (test ``traffic``, seed 59)
+     - 2.255 frame sizes and 4.00 beats a read on 1920 x 256. On 1920 x
+       1080, 3.97 beats a read and 16.15 cache reads in flight on
+       average, and 2.290 frame sizes with 16.51 reads in flight and 24
+       at most on an earlier tree. With three frames the 256-line run
+       reaches only 1.909 frame sizes
+     - ``make test`` (test ``traffic``, seed 59, 256 lines) and
+       ``make test-long`` (1,080 lines)
    * - Reference reads of a whole tile plane or more (six beats or more)
      - reported
      - On 1920 x 1080, 37.0%, 24.4%, 21.7% and 15.3% of the reads
@@ -454,12 +488,44 @@ Filter, vectors and statistics
        and for the band-limited background panned by (3.5, 1.5) or (4,
        2) pixels a frame
      - at least 6 dB and 95% in each region
-     - On the (3.5, 1.5) pan the object 6.99 dB and 100%, the background
-       5.62 dB and 100%. On the (4, 2) pan the object 5.23 dB and 94.3%,
-       the background 6.73 dB and 100%. Both missed (see the known
-       issues). Without the half-pel correction the (3.5, 1.5) background
-       gained 3.13 dB
-     - ``make test`` (test ``tracked_player``, seeds 83 and 84)
+     - On the (4, 2) pan the object 7.52 dB and 100%, the background
+       6.73 dB and 100%, met (5.23 dB and 94.3% on the object before the
+       zero vector of blocks at rest). On the (3.5, 1.5) pan the object
+       6.99 dB and 100%, the background 5.62 dB and 100%, missed on the
+       background (see the known issues). Without the half-pel correction
+       the (3.5, 1.5) background gained 3.13 dB (an earlier tree)
+     - ``make test`` (test ``tracked_player``, seeds 84 and 83, raster
+       build)
+   * - The same with the object moving by (+3, +1) pixels a frame
+       against a (2.5, 1.5) pixel pan
+     - at least 6 dB and 95% in each region
+     - the object 5.79 dB and the background 5.62 dB, every vector
+       right, missed (see the known issues)
+     - ``make test`` (test ``tracked_player``, seed 85)
+   * - A 96 x 64 still object on a (+24, -12) pixel pan of 1920 x 256,
+       three frames, frame 0 restarted
+     - at least 95% of vectors in each region
+     - the object 100% in frames 1 and 2, the background 100% in frame
+       2. The 300 background blocks whose source leaves the frame are
+       reported (58.0%) and not judged
+     - ``make test`` (test ``static_pan``, seed 90, raster build)
+   * - Vectors within half a pixel on a (1, -1) pixel pan
+     - at least 95%
+     - 99.8%, run by hand and not in the test list
+     - the testbench of ``make test`` (test ``pan``, seed 91)
+   * - Gain and vectors of a flat, still, noisy picture at sigma 32
+     - at least 6 dB and 95%
+     - 10.72 dB with 83.2% of the blocks corrected, but only 19.9% of
+       the vectors within half a pixel of zero, missed (see the known
+       issues)
+     - ``make test`` (test ``flat_still``, seed 89)
+   * - STRENGTH at the ends of its fields on a half-pel pan (K_MIN,
+       K_MAX and CHROMA_GAIN)
+     - no output sample changed where every gain is 128, 95% of the
+       vectors within half a pixel, no PSNR target
+     - passed. A gain of 3.72 dB at K_MIN = K_MAX = 0, no sample changed
+       at 128/128, and a gain of 4.96 dB at 0/255/255
+     - ``make test`` (test ``strength_pan``, seeds 86 to 88)
    * - The same, pan with peaks taken after a restart and after a cut
      - at least 6 dB
      - 6.52 and 6.53 dB
@@ -520,19 +586,28 @@ Implementation
      - Make target
    * - SRAM macro capacity
      - at most 1.75 Mbit, read as 1,835,008 bits (1.75 x 2\ :sup:`20`)
-     - 1,802,624 bits in 285 macros
-     - ``make synth-top``
+     - 1,835,008 bits by the table of the Memories document on this
+       tree, with the filter's prediction ring and luma columns in 22
+       register-file macros, exactly the budget and not yet synthesized.
+       1,802,624 bits in 285 macros on main at 7f34674, before those
+       register files
+     - the Memories document, and ``make synth-top`` (main at 7f34674)
    * - Worst setup slack of the whole design at the slow corner, before
        placement, 320 MHz, data pins only
      - at least 0
-     - +1,054.5 ps over 43 logic levels, from the cache's frame width
-       register (``u_cache/width``) to the luma port's error flag
-       (``u_cache/u_luma_port/u_wait.errored``), no negative path. The
-       worst path between two units, from the cache's luma tags
+     - +1,171.0 ps over 39 logic levels on main at 7f34674, from the
+       cache's frame height register (``u_cache/height``) to the luma
+       port's error flag (``u_cache/u_luma_port/u_wait.errored``), with
+       every unit met. On main at 87e3039 the worst path between two
+       units, from the cache's luma tags
        (``u_cache/u_luma_tags/decide_base``) to the matcher's prefetch
-       queue, has +1,114.3 ps. Mapped with the ABC speed script, on main
-       at 87e3039
+       queue, had +1,114.3 ps. Mapped with the ABC speed script
      - ``make synth-top``
+   * - Worst setup slack of the filter with its register files, slow
+       corner, before placement
+     - at least 0
+     - +1,648.1 ps (+1,616.8 ps before the register files)
+     - ``make synth-unit-tsh_filter``
    * - Layout of the whole design, 320 MHz, WC and BC corners
      - no negative setup or hold slack at either corner
      - floorplan only, not placed. Without wires and with only the
@@ -564,42 +639,48 @@ Verification and CI
    * - Line and branch coverage of ``rtl/``
      - at least 90% each
      - 98.7% of 1,054 line points and 97.2% of 1,994 branch points,
-       every unit at 91.6% or more. 63 of 68 cover points hit (see the
-       known issues)
+       every unit at 91.6% or more, 63 of the 68 cover points then listed
+       hit, on main at 7f34674 (see the known issues). The run of this
+       tree is given in the README
      - ``make coverage``
    * - Test mutants of ``dv/mutants/mutants.tsv`` killed or proved
        equivalent
      - every mutant, at most two waived
      - 33 killed, 3 proved equivalent, 2 waived, 0 survived and 0 not
-       run of 38
+       run of 38, on main at 7f34674. The run of this tree is given in
+       the README
      - ``make mutants``
    * - Processor time of ``make ci`` against ``pan`` seed 32 of the same
        run
      - at most 100 times
-     - 213.8 times, missed. 13,427.3 s against 62.8 s for ``pan`` 32, of
-       which the testbench builds 2,588.7 s, ``test-top`` 5,609.8 s,
-       ``mutants`` 2,397.2 s, ``formal`` 974.4 s and ``elab`` 891.9 s
-       (see the known issues)
+     - 213.8 times on main at 7f34674, missed. 13,427.3 s against 62.8 s
+       for ``pan`` 32, of which the testbench builds 2,588.7 s,
+       ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s, ``formal`` 974.4 s
+       and ``elab`` 891.9 s (see the known issues). The run of this tree
+       is given in the README
      - ``make ci``
    * - ``.ci/run`` on a clean clone, empty HOME
      - at most 35 minutes on 8 cores, and under 100 minutes on 2
-     - Passed in 41.0 minutes on 6 cores (``taskset -c 0-5``), with a
-       layout and two syntheses running on the other two cores. Not timed
-       on 2 cores, and at 13,427 s of processor time it cannot take less
-       than about 112 minutes, missed (see the known issues)
+     - Passed in 41.0 minutes on 6 cores (``taskset -c 0-5``) on main at
+       7f34674, with a layout and two syntheses running on the other two
+       cores. Not timed on 2 cores, and at 13,427 s of processor time it
+       cannot take less than about 112 minutes, missed (see the known
+       issues). The run of this tree is given in the README
      - ``.ci/run``
 
 Synthesis
 ---------
 
 The table gives the standard-cell area per unit at the slow corner, before
-placement, from one run of ``make synth-top`` on main at 87e3039. That run
-synthesizes the whole design with the unit hierarchy kept and maps it with
-the ABC speed script (93 minutes on two cores). The flow flattens a unit
-whose own logic is below its keep size into the top, so the rows of the
-filter, the matcher, the ingress, control, the writer and the arbiter add up
-the rows of their sub-units in the report
-(``syn/summary.py --instances``).
+placement, from one run of ``make synth-top`` on main at 7f34674, the tree
+before the area changes of the filter, the correlation unit and the MC
+fetch. That run synthesizes the whole design with the unit hierarchy kept
+and maps it with the ABC speed script. Every unit met 320 MHz. The flow
+flattens a unit whose own logic is below its keep size into the top, so the
+rows of the filter, the matcher, the ingress, control, the writer and the
+arbiter add up the rows of their sub-units in the report
+(``syn/summary.py --instances``). The total is the report's own, which the
+rounded rows miss by 0.2 um\ :sup:`2`.
 
 .. list-table::
    :header-rows: 1
@@ -611,80 +692,80 @@ the rows of their sub-units in the report
      - Macros
      - Macro bits
    * - tsh_cache
-     - 52,490.2
-     - 443,005
+     - 52,242.9
+     - 443,519
      - 37,704
      - 78
      - 500,352
    * - tsh_filter
-     - 22,915.3
-     - 164,941
-     - 27,755
+     - 27,501.1
+     - 199,983
+     - 32,560
      - 4
      - 32,768
    * - tsh_corr
-     - 15,386.8
-     - 118,945
-     - 14,140
+     - 15,409.4
+     - 119,234
+     - 14,141
      - 34
      - 155,648
    * - tsh_mcfetch
-     - 12,401.5
-     - 91,426
+     - 12,478.6
+     - 92,021
      - 13,528
      - 7
      - 28,672
    * - tsh_matcher
-     - 10,740.7
-     - 76,814
+     - 10,806.9
+     - 77,307
      - 13,052
      - 4
      - 5,888
    * - tsh_linebuf
-     - 8,514.7
-     - 85,711
+     - 8,450.2
+     - 84,528
      - 2,961
      - 120
      - 983,040
    * - tsh_search
-     - 7,180.1
-     - 55,529
+     - 7,286.5
+     - 56,288
      - 5,561
      - 0
      - 0
    * - tsh_fft
-     - 6,587.4
-     - 52,836
+     - 6,579.7
+     - 52,736
      - 4,023
      - 32
      - 47,104
    * - tsh_ingress
      - 4,318.7
-     - 30,649
+     - 30,644
      - 5,738
      - 5
      - 40,960
    * - tsh_ctrl
-     - 3,642.1
-     - 26,952
+     - 3,753.9
+     - 27,081
      - 4,279
      - 0
      - 0
    * - tsh_writer
-     - 3,498.2
-     - 26,343
+     - 3,496.2
+     - 26,278
      - 4,044
      - 0
      - 0
    * - tsh_stats
-     - 1,689.0
-     - 12,840
+     - 1,688.7
+     - 12,804
      - 1,733
      - 1
      - 8,192
    * - tsh_axi_arb
-     - 1,215.5
-     - 9,441
+     - 1,216.8
+     - 9,438
      - 1,375
      - 0
      - 0
@@ -695,11 +776,60 @@ the rows of their sub-units in the report
      - 0
      - 0
    * - Total
-     - 150,864.9
-     - 1,197,221
-     - 136,334
+     - 155,514.1
+     - 1,233,650
+     - 141,140
      - 285
      - 1,802,624
+
+The filter's prediction ring (12 x 784) and columns 1 to 15 of its luma
+store (27 x 180) have since moved into register-file macros (18 and 4
+``fakeregfile_32x46``). The correlation unit's three peak row stores share
+one column read each, and the MC fetch's luma response queue no longer
+holds column 19. Each unit synthesized alone (``make synth-unit-<unit>``),
+with the ABC speed script at the slow corner, gives the figures below
+before and after these changes.
+The whole design has not been synthesized again since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area (um\ :sup:`2`)
+     - Cells
+     - Flip-flops
+   * - tsh_filter, before
+     - 27,651.8
+     - 200,148
+     - 32,982
+   * - tsh_filter, after
+     - 17,374.1
+     - 127,276
+     - 18,681
+   * - tsh_corr, before
+     - 15,412.4
+     - 119,480
+     - 14,140
+   * - tsh_corr, after
+     - 14,395.0
+     - 109,644
+     - 14,140
+   * - tsh_mcfetch, before
+     - 12,408.8
+     - 91,373
+     - 13,528
+   * - tsh_mcfetch, after
+     - 12,293.8
+     - 90,395
+     - 13,348
+
+The filter has 4 macros of 32,768 bits in all before and 26 of 65,152 bits
+after, and its worst setup slack is +1,616.8 ps before and +1,648.1 ps after
+(``make synth-unit-tsh_filter``). The correlation unit's DEC staging buffer
+(16 x 256, exactly 4,096 bits) stays in flip-flops, about 21,800 cells,
+because the RAM wrapper keeps arrays of at most 4,096 bits in flip-flops
+and the SRAM budget has no room left. The tiling run of ``make test-ram``
+checks the two new shapes of the filter, and 168 checks passed.
 
 Layout
 ------
