@@ -217,10 +217,10 @@ Verification plan, section Watchdog).
        These are the 1080-line frames of the 1080p480 raster tests, whose
        CI lines run 256 active lines (``throughput``, ``traffic`` 50, 53,
        55, 58 and 59, ``write_stall``, ``fft_busy`` 61 and 63,
-       ``pan_reads``), the 256-line pans ``traffic`` 51, 52, 56 and 57, 30
-       frames of ``back_to_back`` 401, which CI runs for 12, 1920 x 1080
-       back to back for 12 and 48 frames (402 and 404) and the 2160p120
-       engine load (``fft_busy`` 62).
+       ``pan_reads``), the pans ``traffic`` 51, 52, 56 and 57, which have
+       no 256-line line in CI, 30 frames of ``back_to_back`` 401, which CI
+       runs for 12, 1920 x 1080 back to back for 12 and 48 frames (402 and
+       404) and the 2160p120 engine load (``fft_busy`` 62).
    * - ``model``
      - no
      - The Murphi models of the cache protocol (``model-<name>``) and the
@@ -1004,8 +1004,9 @@ Known issues
 
 Each entry is a feature not yet complete, a target not yet met or measured,
 or a weakness found and left, with its reason. The top-level tests that fail
-for these reasons are listed in ``dv/tests/known_failures.list``, so they run
-in every ``make test`` and are reported as failures without failing it.
+for these reasons are listed in ``dv/tests/known_failures.list``, and the
+cache unit tests in ``dv/unit/cache/known_failures.list``, so they run in
+every ``make test`` and are reported as failures without failing it.
 
 Targets missed
 ~~~~~~~~~~~~~~
@@ -1026,11 +1027,12 @@ Targets missed
   the luma prediction of half-pel blocks by the smoothed signed error, cored
   by half of sigma (see the interface specification, section Filter).
   Without the correction the same pans gained 2.57, 2.47, 3.14, 2.41, 3.36,
-  4.55, 2.54 and 1.55 dB. The correction costs a flat, static, noisy picture
-  whose blocks take half-pel vectors about 1.8 dB (10.8 against 12.6 dB in a
-  prototype of the reference model, with no such test in the suite). Coring
-  by a quarter of sigma gave up to 0.4 dB more on the pans and 2.2 dB less
-  on the flat picture. Taking the gain from the error that the correction
+  4.55, 2.54 and 1.55 dB. On a flat, still, noisy picture whose blocks take
+  half-pel vectors the correction passes part of the noise into the
+  prediction, and ``flat_still`` 89 gains 10.72 dB with 83.2% of its blocks
+  corrected (see below). In a prototype of the reference model, coring by a
+  quarter of sigma gave up to 0.4 dB more on the pans and 2.2 dB less on
+  the flat picture. Taking the gain from the error that the correction
   leaves gave about 0.4 dB more on the pans but let an object moving against
   the pan smear. With bilinear interpolation a band limit of about 1/16 of
   the sampling rate is needed for the (2.5, 1.5) pan to reach 6 dB. The
@@ -1038,16 +1040,33 @@ Targets missed
   which has the same parameters. ``pan_restart`` and the half-pel lines of
   ``pan`` were not run again with the correction.
 
-* The tracked-player sequences miss the gain of the half-pel background
-  (5.62 dB) and the gain and vectors of the static object (5.23 dB, 94.3%),
-  which loses the zero vector (``tracked_player`` 83 and 84). Both are known
-  failures, and each misses a target in one region. On the (3.5, 1.5) pixel
-  pan the background, whose blocks take half-pel vectors, gains 5.62 dB with
-  the half-pel correction (3.13 dB without it) and 100% of its vectors
-  right, while the object gains 6.99 dB with 100%. On the (4, 2) pan the
-  background gains 6.73 dB. Why the object loses the zero vector is given in
-  Weaknesses found and left. The 28 blocks on the object's edge are reported
-  and not judged.
+* The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
+  its half-pel background (5.62 dB, every vector right), for the same reason
+  (``tracked_player`` 83). It is a known failure on the raster build. The
+  background gained 3.13 dB without the half-pel correction, and the still
+  object gains 6.99 dB with 100% of its vectors right. On the (4, 2) pixel
+  pan (``tracked_player`` 84) both regions now meet both targets, the object
+  with 7.52 dB and the background with 6.73 dB, 100% of the vectors right in
+  each. Its object blocks are at rest and keep the zero vector (see the
+  interface specification, section Search), where they gained 5.23 dB with
+  94.3% before. The 28 blocks on the object's edge are reported and not
+  judged.
+
+* An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
+  half-pel pan gains 5.79 dB on the object and 5.62 dB on the background,
+  with every vector right (``tracked_player`` 85). It is a known failure on
+  the default build. The background misses for the reason of the half-pel
+  pans, and the loss on the object has not been examined apart from it. The
+  test covers the gain of the half-pel correction at the edges of an object
+  moving against the pan (see the design review, section Half-pel
+  correction).
+
+* A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
+  but only 19.9% of its vectors lie within half a pixel of zero, because
+  nothing in a flat picture fixes the vector (``flat_still`` 89). It is a
+  known failure on the default build. The bilinear prediction averages the
+  reference noise, so most blocks take half-pel vectors, and 83.2% of the
+  blocks are corrected.
 
 * Frames of 1920 x 256 back to back (``back_to_back`` 401) are held off for
   about 9,375 clocks a frame from frame 10 and their peaks are late from
@@ -1064,17 +1083,37 @@ Targets missed
   ``make test-long``) pass with 442,030 clocks held off in all and no window
   late.
 
-* The range-limit objects (``traffic`` 59, ``make test-long``) hold the
-  input off for 300,306, 287,346 and 253,674 clocks in frames 2 to 4,
-  because the read IDs of the default build allow the cache about 2.2 frame
-  sizes and they need 2.29. This is a known failure. The run has 16.51 reads
-  in flight on average at 2.290 frame sizes. The bound that the read IDs set
-  is given in Weaknesses found and left. No other traffic sequence holds the
-  input off, and neither does the throughput pan.
+* The range-limit objects hold the input off for 47,595, 65,584 and 66,481
+  clocks in frames 2 to 4 of 256 lines and for 300,468, 286,133 and 254,824
+  clocks at 1,080 lines (``traffic`` 59), because the read IDs limit the
+  fill at about 1.33 lines a read and the sequence needs more than the 2.2
+  frame sizes that carries. It is a known failure in ``make test`` (256
+  lines, five frames, ``+PERF``) and in ``make test-long``. The 256-line run
+  reads 2.255 frame sizes at 4.00 beats a read, and its frame 3 takes 49.6
+  clocks per block against 39.5, of which 29.4 go to the search, 8.6 to luma
+  fills and 9.4 to luma fills behind the read limit. The full-size run takes
+  49.8 clocks per block in frame 3, at 3.97 beats a read and 16.15 cache
+  reads in flight on average (2.290 frame sizes on an earlier tree). In
+  loaded frames 21.1 reads are in flight at the memory port, of the 22 IDs
+  that the cache may take. With three frames the 256-line run reaches only
+  1.909 frame sizes, so it keeps five, which took 181 and 269 s of
+  processor time in two runs on a loaded machine. The clocks by cause are
+  given in the Reference tile cache document, section Clocks by cause. No
+  other traffic sequence holds the input off, and neither do the throughput
+  pan and ``static_pan`` 90.
 
 * The cache unit testbench's full-load stream takes 52.5 clocks per block
-  against 41 (``make test-cache``, ``full_load``), because its reads carry
-  only 1.53 lines on average. This is after two attempts at the read issue.
+  against 41 (``make test-cache``, ``full_load``, a listed failure on the
+  default and large builds), of which 20.2 wait on luma fills and 20.5 on
+  chroma fills. The test fails above 41 clocks per block. The large build
+  takes 50.4, and the small build 176.7, for which no target is set. On the
+  default build 17.5 clocks per block wait on luma fills, 2.7 on luma fills
+  behind the read limit, 15.4 on chroma fills, 5.1 on chroma fills behind
+  the read limit, 5.4 on search reads, 3.1 on chroma lookups, 2.4 on MC
+  reads and 0.8 on others, at 0.465 fill beats a clock, 2.03 frame sizes,
+  1.55 lines a read and 13.64 reads in flight on average (Reference tile
+  cache document, section Clocks by cause). This is after two attempts at
+  the read issue.
   Luma reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks
   with three fill lines per MSHR gave 53.5, and the stepped lookup 52.5.
   Half of the reads carry a whole tile, but few more than one, because
@@ -1117,11 +1156,20 @@ Targets missed
   the SRAM budget has no room for the other 4 KiB. It holds 61,440 bytes in
   512 luma and 128 chroma lines of 96 bytes, and every size holds 960 x
   ``CACHE_KB`` bytes. The set counts are powers of two for the class banks,
-  and the 32,384 bits left in the SRAM budget are less than the 32,768 of
-  the missing 4 KiB.
+  and the filter's register files have taken the 32,384 bits that the SRAM
+  budget had left, which were already less than the 32,768 of the missing
+  4 KiB.
 
 Not yet built or not yet measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* No change to the cache's reads has been made after the breakdown of a
+  block's clocks, which shows the read IDs as the limit at the top level,
+  because longer reads need a change of the read rules with its model run
+  and review. On the range-limit objects the cache holds 21.1 reads in
+  flight at the memory port in loaded frames, of the 22 of 24 IDs that it
+  may take, at about 1.33 lines a read, which carries about 2.2 frame sizes
+  in a frame time.
 
 * The whole design has not been placed (``make pnr-top``), because at about
   1.3 million cells global placement could not end in the time left beside
@@ -1172,13 +1220,17 @@ Not yet built or not yet measured
   these figures were written. The writer and control take the same pin
   spacing.
 
-* The synthesized netlist has not yet run in ``make gate-x`` or
-  ``make gate-test``, because the min build's synthesis
-  (``make synth-top-min``) that both take was still running when these
-  figures were written. The testbench variant of ``make gate-test`` was
-  built by Verilator against a port-compatible stub of ``tsh_top`` only. The
-  default netlist is not simulated at the gate level at all (see the
-  Verification plan, section Gate-level simulation).
+* ``make gate-x`` passed in Icarus on the min netlist
+  (``make synth-top-min`` of main at 7f34674), in 6 minutes and 11.7 GB.
+  ``make gate-test`` on the same netlist had not completed when these
+  figures were written. The default netlist is not simulated at the gate
+  level at all (see the Verification plan, section Gate-level simulation).
+
+* The SRAM total after the filter's register files has not been measured by
+  ``make synth-top``, and it leaves no room in the budget. The table of the
+  Memories document gives 1,835,008 bits, exactly the budget, against the
+  1,802,624 bits that ``make synth-top`` found on main at 7f34674 before
+  them.
 
 * The cache's rotation is proved at ``CACHE_KB`` 16 only, and the MSHR, line
   buffer and raster proofs are bounded (8, 24 and 20 clocks), because
@@ -1203,11 +1255,14 @@ Not yet built or not yet measured
   The fallback path of an oversized footprint is not exercised by any cache
   unit test.
 
-* Five of the 68 listed cover points are not hit, and each is marked as
-  missed with its reason in ``dv/coverage/cover_points.list``. The last two
-  of the table were hit before the run reads and the new search rules, and
-  the multi-object sequence run on the instrumented build by hand reaches
-  neither.
+* Five of the 69 listed cover points are not hit, and each is marked as
+  missed with its reason in ``dv/coverage/cover_points.list``. In the last
+  coverage run (main at 7f34674) 63 of the 68 points then listed were hit.
+  The cover of a block at rest whose zero vector is kept
+  (``tsh_matcher_chk.c_rest_zero``) was added since and is hit 48 times in
+  ``scene_cut`` 13. The last two of the table were hit before the run reads
+  and the new search rules, and the multi-object sequence run on the
+  instrumented build by hand reaches neither.
 
   .. list-table::
      :header-rows: 1
@@ -1230,35 +1285,49 @@ Not yet built or not yet measured
          of the frame before, so no top-level run requests a rotation with
          a fill outstanding.
 
-* Coverage leaves out eight functions whose arms end in ``return``, which
-  Verilator 5.052 does not count, and four constant functions of the RAM
-  wrappers (``dv/coverage/exclusions.list``). Seven of the eight are in the
-  reference tile cache, and the eighth is ``divide_step`` of the recursive
-  filter. Coverage instrumentation makes a run about three times slower,
-  which is why the 1080p480 runs and the known failures use the raster
-  build.
+* Coverage leaves out four constant functions of the RAM wrappers
+  (``dv/coverage/exclusions.list``), which run only at elaboration. The
+  seven functions of the reference tile cache and ``divide_step`` of the
+  recursive filter, which Verilator 5.052 did not count because their arms
+  ended in ``return``, now have one result per arm and are counted.
+  Coverage instrumentation makes a run about three times slower, which is
+  why the 1080p480 runs and most known failures use the raster build.
 
-* The processor time of ``make ci`` is 213.8 times that of ``pan`` seed 32
-  against at most 100, because ``test-top``, the testbench builds and
-  ``mutants`` take most of it. It was 13,427.3 s against 62.8 s in the same
-  run, which was ``.ci/run`` on six cores of a machine that ran a layout and
-  two syntheses on its other two. ``make ci`` prints the figures and reports
+* The processor time of ``make ci`` was 213.8 times that of ``pan`` seed 32
+  on main at 7f34674 against at most 100, because the testbench builds,
+  ``test-top``, ``mutants`` and ``formal`` each cost many times that test.
+  The run of this tree is given in the README. The 7f34674 run took
+  13,427.3 s against 62.8 s, as ``.ci/run`` on six cores of a machine that
+  ran a layout and two syntheses on its other two. ``make ci`` prints the figures and reports
   the ratio as missed without failing. The testbench builds took 2,588.7 s,
   ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s (about 530 s of it
   ``wide_objects`` 302 on the max build), ``formal`` 974.4 s and ``elab``
   891.9 s on its seven builds. The instrumented runs of the default build
   are the next candidates, because many of them may add nothing to the
   coverage merge and could run on the raster build, but that was not
-  measured.
+  measured. Since that run the testbench builds take their optimization
+  levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and ``-O0`` for
+  the min, max and mutant top builds), ``elab`` reads the default, min and
+  max sets only, and ``traffic`` 51, 52, 56 and 57 run in
+  ``make test-long``. On this tree, under load and with ``pan`` 32 at
+  62.7 s, the min build took 528.3 s, the max build 533.6 s, ``elab``
+  440.1 s and ``formal`` 1,298.4 s (587 s of it the line buffer proof, in
+  3,326 s of wall time). The lines added since (``tracked_player`` 85,
+  ``flat_still`` 89, ``strength_pan`` 86 to 88 and ``static_pan`` 90) cost
+  about 743 s together on the instrumented build (Verification plan,
+  section CI time).
 
-* At that processor time ``.ci/run`` on two cores cannot take less than
-  about 112 minutes, against under 100, and close to the 120 minutes that CI
-  allows. A 2-core run of the final tree was not timed.
+* At that processor time ``.ci/run`` on two cores takes well over the 100
+  minutes asked, close to the 120 minutes that CI allows, and it was not
+  timed. At the 13,427 s of main at 7f34674 it cannot take less than about
+  112 minutes. The run of this tree is given in the README.
 
-* The range-limit objects (``traffic`` 59) run in ``make test-long`` only,
-  because a 256-line frame holds too few of them to reach 2 frame sizes.
-  ``make test`` therefore checks the traffic target of 2 to 2.5 frame sizes
-  on the multi-object sequence of ``traffic`` 54 (1.38 frame sizes) only.
+* The (+8, +5), (+8, +6), (0, -24) and (+24, -24) pans (``traffic`` 51,
+  52, 56 and 57) run in ``make test-long`` only, to save processor time in
+  ``make ci``, so ``make test`` checks the pan traffic at two vertical
+  phases. They read the least of their groups on 256 lines (1.177, 1.175,
+  1.158 and 1.153 frame sizes, run by hand on this tree), and
+  ``make test-long`` runs them on 1,080 lines.
 
 Weaknesses found and left
 ~~~~~~~~~~~~~~~~~~~~~~~~~
