@@ -1334,22 +1334,40 @@ Weaknesses found and left
 
 * The SRAM budget of 1.75 Mbit is read as 1.75 x 2\ :sup:`20` bits
   (1,835,008), the binary megabit of memory sizes. Against 1,750,000 bits
-  the default build's 1,802,624 bits would be 52,624 over.
+  the default build's 1,835,008 bits of the Memories document would be
+  85,008 over, and the 1,802,624 bits that ``make synth-top`` found on main
+  at 7f34674 52,624 over.
 
-* A window whose first peak is at or above 8,192 gives its blocks no
-  zero-vector candidate, although the requirements list the zero vector
-  among every block's candidates. A static object inside a strongly panning
-  window then gets only the pan, temporal and neighbour vectors, each
-  refined by at most three half pixels. On the (4, 2) pixel pan of
-  ``tracked_player`` seed 84 the 35 blocks of the object lose the zero
-  vector in the second searched frame, where every window of the object has
-  a first peak of 14,700 to 19,100 and fails the zero test and the frame has
-  no temporal candidates. Three of the four windows never pass the zero
-  test, so their blocks only walk their own vector towards zero by about two
-  half pixels a frame, and two blocks never reach it (94.3% of the object's
-  vectors and 5.23 dB after eight frames, a known failure). On the (3.5,
-  1.5) pan of seed 83 every window passes the zero test and the object keeps
-  its vectors.
+* A still object whose records still carry the pan gets the zero vector
+  only once its search comes within two half pixels of zero. A window whose
+  first peak is at or above 8,192 admits no zero vector, and a block there
+  takes it only when it is at rest. A block whose previous vector still
+  holds the pan is not at rest, so it walks towards zero by the refinement
+  steps, about two half pixels a frame, until a vector within two half
+  pixels of zero puts it at rest in the next frame.
+
+* A flat static block whose search ends at (3, ±1) by noise is not at rest
+  in the next frame, so it loses the zero vector, and with it ZERO_SAD and
+  the histogram. The bound stays at two half pixels, because three would
+  put 1.5-pixel motion at rest.
+
+* No test pans by (±1, ±1) pixels, the motion for which the merge now
+  keeps a later candidate at exactly (±2, ±2) from an earlier one. A (1, -1)
+  pixel pan run by hand
+  (``pan`` seed 91, not in the test list) had 99.8% of its vectors within
+  half a pixel. No test injects a vector-field read error under a still
+  object, where a record that is not usable puts the block at rest.
+
+* The second searched frame after a restart or a cut now reads the vector
+  field of the first searched frame for the rest test, so an AUX_READ error
+  can arise in that frame, where none could before.
+
+* The cache's full-load stream waits on lines allocated again after the
+  reading block's lookup, for a cause not yet found. Its luma lookups run
+  about 600 clocks ahead of the search, yet a read that waits on a luma line
+  waits for a fill allocated about 130 clocks before. No checker reports
+  it, because the refetched line is pinned for a later block in flight (see
+  the Reference tile cache document, section Clocks by cause).
 
 * A window whose first peak is below 8,192 admits the zero vector. On a pan
   across flat content those windows pin the zero-vector band as well, and no
@@ -1392,7 +1410,9 @@ Weaknesses found and left
   lines, and at the measured 1.4 to 1.5 lines a read the 22 reads of the
   default build allow about 2.2 frame sizes of 1920 x 1080 at 39.5 clocks
   per block, and the 8 reads of the min build (6 for the cache) about 0.6.
-  The range-limit objects need 2.29 (``traffic`` 59, a known failure). With
+  The range-limit objects need more (``traffic`` 59, a known failure), and
+  at the top level they keep 21.1 reads in flight at the memory port at
+  about 1.33 lines a read. With
   8 outstanding reads a (+8, +4) pan of 640 x 1080 at the 1080p480 line
   period and blanking scaled to the width holds the input off for 454,713
   and 276,103 clocks in its two searched frames of 213,233 clocks, at 1.294
@@ -1407,8 +1427,12 @@ Weaknesses found and left
   length is not measured, and the clocks the raster loses to the ingress on
   a shared bank are not counted.
 
-* The SRAM estimate is 1,802,624 bits of the 1,835,008-bit budget (98.2%),
-  which leaves 32,384 bits. The peak table holds 32 window rows of every
+* The SRAM is 1,835,008 bits by the table of the Memories document, the
+  whole budget, after the filter's register files took the 32,384 bits that
+  the 1,802,624 bits of ``make synth-top`` (main at 7f34674) left. The
+  correlation unit's DEC staging buffer (16 x 256, exactly 4,096 bits)
+  therefore stays in flip-flops, about 21,800 cells, because the RAM wrapper
+  keeps arrays of at most 4,096 bits in flip-flops. The peak table holds 32 window rows of every
   window column (122,880 bits at 1920 pixels), more than the plan's 46,080,
   and the MC fetch's prediction store (28,672 bits) and the 12-bit error row
   (32,768 bits) are not in the plan's table.
@@ -1421,7 +1445,8 @@ Weaknesses found and left
 * The RAM wrapper testbench runs random traffic on the shapes 1024x36,
   1024x32, 256x48, 1920x10 and 4096x10, not on every shape of the Memories
   document (section Shapes). The ``tiling`` run checks the macros of every
-  shape of the table but sends no traffic.
+  shape of the table, the two new shapes of the filter among them, but sends
+  no traffic.
 
 * The top's checker of the OR-merged event buses holds its own table of
   which unit owns which field, and nothing checks it against the unit
@@ -1434,14 +1459,6 @@ Weaknesses found and left
   the top level on frames of one window row (``peak_late``, ``stats_pan``
   seed 62) and on frames of two window rows back to back (``back_to_back``
   seed 401).
-
-* ZERO_SAD holds 65,535 when the zero vector was neither a candidate nor the
-  final vector, as the interface specification gives it, although a block's
-  SAD reaches 524,160. A block whose zero-vector SAD is exactly 65,535 is
-  therefore never counted as still in the histogram. A valid bit in place of
-  the value would change the search, the matcher's decision stage, the block
-  record, the statistics, the C model and the specification together, and
-  has not been made.
 
 * The end of a short frame is only known when the next frame starts, so a
   short frame that is the last input is never counted in FRAME_OUT and its
