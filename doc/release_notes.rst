@@ -1222,8 +1222,9 @@ Not yet built or not yet measured
 
 * ``make gate-x`` passed in Icarus on the min netlist
   (``make synth-top-min`` of main at 7f34674), in 6 minutes and 11.7 GB.
-  ``make gate-test`` on the same netlist had not completed when these
-  figures were written. The default netlist is not simulated at the gate
+  ``make gate-test`` has not been run to its end on the same netlist,
+  because its Verilator build needs about 20 GB, more than the shared
+  machine leaves free. The default netlist is not simulated at the gate
   level at all (see the Verification plan, section Gate-level simulation).
 
 * The SRAM total after the filter's register files has not been measured by

@@ -526,8 +526,9 @@ cache is invalidated at every rotation, so every frame starts cold at both
 sizes, but the first and last block rows weigh about four times as much in
 a 256-line frame. The table gives the figures of both sizes. The 256-line
 figures were taken on this tree with one job per test on the shared
-machine, and the 1,080-line figures when those lines were part of
-``make test``.
+machine, and the 1,080-line figures on an earlier tree, when those lines
+were part of ``make test``, except those of ``traffic`` 59, which were taken
+on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -543,11 +544,16 @@ machine, and the 1,080-line figures when those lines were part of
      - never held off, at most 16 of 20 slots, 8.43 reads in flight on
        average and 24 at most
    * - ``traffic`` 50 to 53
-     - 1.230, 1.175, 1.174 and 1.309 frame sizes, never held off
+     - 1.230, 1.177, 1.175 and 1.310 frame sizes, never held off
      - 1.240, 1.188, 1.187 and 1.328 frame sizes, never held off
    * - ``traffic`` 55 to 58
-     - 1.185, 1.157, 1.152 and 1.298 frame sizes, never held off
+     - 1.204, 1.158, 1.153 and 1.303 frame sizes, never held off
      - 1.232, 1.197, 1.208 and 1.283 frame sizes, never held off
+   * - ``traffic`` 59, five frames
+     - held off for 47,595, 65,584 and 66,481 clocks in frames 2 to 4,
+       2.255 frame sizes, 4.00 beats a read
+     - held off for 300,468, 286,133 and 254,824 clocks in frames 2 to 4,
+       3.97 beats a read, 16.15 cache reads in flight on average
    * - ``write_stall`` 60 and 61
      - 4,480 and 4,520 clocks from line 131 pass, at 4,480 at most 69 of
        128 decimated luma beats queued
@@ -563,8 +569,9 @@ machine, and the 1,080-line figures when those lines were part of
        746 in all, the input held off for about 9,375 clocks a frame from
        frame 10, ERROR reads PEAK_LATE alone
 
-The reference traffic is lower on 256 lines on every pan but (−16, +24),
-by at most 0.056 frame sizes, and 0.015 higher on that one. The FFT
+Against the 1,080-line figures of the earlier tree, the reference traffic
+is lower on 256 lines on every pan but (−16, +24), by at most 0.055 frame
+sizes, and 0.020 higher on that one. The FFT
 engine's share rises, because its windows need the same clocks each and
 a 256-line frame has no lines below its last window row, where a 1080-line
 frame has 56, so the shorter run checks the engine's rate more tightly.
@@ -575,15 +582,18 @@ begins three lines into a window row at both sizes (line 131 of 256, line
 engine busy for at most 88.4% of the frame (4,646 clocks per window), and
 ``pan_reads`` 403 read 1.286 frame sizes per searched frame. Both passed.
 
+``traffic`` 59, the range-limit objects, is a known failure at both sizes.
+Its twelve objects stand in three rows of a 1080-line frame, and CI runs it
+on 256 lines for five frames with ``+PERF``, which read 2.255 frame sizes.
+With three frames the 256-line run reaches only 1.909 frame sizes, below
+the 2 that the sequence is built to reach, so it keeps five. Its 256-line
+line took 181 and 269 s of processor time in two runs on the loaded
+machine, and the full-size run (about 940 s on the slower CI host) stays in
+``make test-long``. The multi-object sequence of ``traffic`` 54 runs at full
+size in CI, because its objects reach line 980.
+
 These runs moved to ``make test-long`` and are not run in CI:
 
-* ``traffic`` 59, the range-limit objects, a known failure. Its twelve
-  objects stand in three rows of a 1080-line frame, and a 256-line frame
-  would hold only part of the first row, far below the 2 frame sizes that
-  the sequence is built to reach. It is also the longest raster run (about
-  940 s of processor time on the slower CI host). The 2.5-frame-size target
-  stays measured in CI by the multi-object sequence of ``traffic`` 54,
-  which runs at full size because its objects reach line 980.
 * ``back_to_back`` 402, twelve frames of 1920 x 1080 back to back, the
   sequence of 404 with another seed and a quarter of its frames, and 401
   for its full 30 frames. CI keeps ``back_to_back`` 401 on 1920 x 256 for
@@ -593,16 +603,17 @@ These runs moved to ``make test-long`` and are not run in CI:
   wall-clock limit.
 * ``traffic`` 51 and 52, the (+8, +5) and (+8, +6) pans, and ``traffic``
   56 and 57, the (0, −24) and (+24, −24) pans, at 256 lines. They read the
-  least of their groups (1.175 and 1.174 frame sizes of the four vertical
-  phases, 1.157 and 1.152 of the 24-line pans, on 256 lines). CI keeps the
+  least of their groups (1.177 and 1.175 frame sizes of the four vertical
+  phases, 1.158 and 1.153 of the 24-line pans, on 256 lines). CI keeps the
   two of each group that read the most, ``traffic`` 50 and 53 (1.230 and
-  1.309) and 55 and 58 (1.185 and 1.298), so the 1.35-frame-size target
+  1.310) and 55 and 58 (1.204 and 1.303), so the 1.35-frame-size target
   stays measured at two vertical phases and on a vertical and a diagonal
   24-line pan. ``make test-long`` runs all eight at 1,080 lines.
 
 The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82,
-and ``tracked_player`` 83 and 84) run on the raster build, because a failed
-run is left out of the coverage merge. The
+and ``tracked_player`` 83) run on the raster build, because a failed run
+is left out of the coverage merge. ``tracked_player`` 84, which
+now passes, stays on the raster build beside 83. The
 half-pel correction lines ``flat_still``, ``strength_pan`` and
 ``tracked_player`` 85 run on the default build, also the known failures
 among them (``flat_still`` 89 and ``tracked_player`` 85).
