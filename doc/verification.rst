@@ -839,20 +839,27 @@ reach (see Results) and a failed run is left out of the merge.
 Results
 ~~~~~~~
 
-The figures below were taken by ``make coverage-report`` on the runs of
-``make test`` of the released tree, in which the 1080p480 lines run on the
-raster build and so add nothing. 62 runs of the instrumented default build
-passed and were merged, and the known failures ``filter_pan`` 43 and
-``band_pan`` 71 to 74 are left out. Verilator counts a line point for each
-block of statements and a branch point for each arm of an ``if``, ``case``
-or ``?:``.
+The last full run of ``make coverage``, in ``make ci`` on main at 7f34674,
+reached 98.7% of 1,054 line points and 97.2% of 1,994 branch points of
+rtl/, with every unit at 91.6% or more and 63 of the 68 cover points then
+listed hit. The run of this tree is given in the README. The unit figures
+below were taken by ``make coverage-report`` on the runs of ``make test`` of
+the tree at ed7f1f4, in which the 1080p480 lines run on the raster build and
+so add nothing. 62 runs of the instrumented default build passed and were
+merged, and the known failures ``filter_pan`` 43 and ``band_pan`` 71 to 74
+are left out. Verilator counts a line point for each block of statements
+and a branch point for each arm of an ``if``, ``case`` or ``?:``.
 
-Every unit reaches 90% of its lines and of its branches, and all of rtl/
-reaches 98.7% of 1,007 line points and 97.2% of 1,986 branch points. The
-exclusion list leaves out 27 functions: 23 whose arms end in ``return``,
-which Verilator 5.052 never counts however often they run (shown on a small
-example), and the four constant functions with which the RAM wrappers
-choose their macro shape at elaboration. The lowest units are the branches
+The exclusion list now leaves out only the four constant functions with
+which the RAM wrappers choose their macro shape at elaboration. Verilator
+5.052 never counts a function arm that ends in ``return``, however often it
+runs (shown on a small example), so every function of the RTL returns once,
+at its end. The seven cache functions and the filter's ``divide_step``,
+the last functions excluded for that reason, are now counted.
+
+In the run at ed7f1f4 every unit reached 90% of its lines and of its
+branches, and all of rtl/ reached 98.7% of 1,007 line points and 97.2% of
+1,986 branch points. The lowest units are the branches
 of rtl/corr (91.7%), whose pipeline stages are never held in these runs
 (the ``else`` arms of ``if (move)``), and of rtl/cache (93.6%). The worst
 files are ``tsh_cache_walk`` and ``tsh_cache`` (92.9% of 14 and 93.3% of 15
@@ -917,9 +924,11 @@ the RTL before the stepped cache lookup and the run reads.
      - 98.7% of 1,007
      - 97.2% of 1,986
 
-Of the 68 listed cover points, 63 are hit in these runs. The five below are
+Of the 68 cover points listed at 7f34674, 63 were hit. The five below are
 missed and marked so in ``dv/coverage/cover_points.list``, so the target
-passes with them.
+passes with them. The cover of a block at rest whose zero vector is kept
+(``tsh_matcher_chk.c_rest_zero``), listed since, is hit 48 times in
+``scene_cut`` 13.
 
 .. list-table::
    :header-rows: 1
@@ -2292,9 +2301,10 @@ The rows follow the tables of the Design review document.
        multi-object sequence (see Targets)
    * - Fills and tag lookups collide at 2.5 times the frame size
      - Cache unit tests ``full_load``, ``p3`` and ``p4``
-     - Not met. ``full_load`` passes its checks but reaches 61.8 clocks per
-       block against 39.5 at 0.40 fill beats per clock in the default
-       build (see Cache unit testbench, Results).
+     - Not met. ``full_load`` takes 52.5 clocks per block at 0.465 fill
+       beats per clock in the default build and fails above 41, a listed
+       known failure of the cache unit tests on the default and large
+       builds (see Cache unit testbench, Results).
    * - Three-beat fills need more reads in flight than there are IDs
      - ``tsh_axi_arb_chk.pixel_within_limit`` and the formal proof of the
        same property. Reads in flight in ``throughput``, six-beat share in
@@ -2549,11 +2559,14 @@ the figures of their 256-line runs in ``make test``.
      - ``throughput`` (``+PERF``), ``traffic`` 50 to 59
      - Met on the (+4, +2) pan of ``throughput`` and on every sequence of
        ``traffic`` 50 to 58, where the input was never held off in three
-       frames at the 1080p480 raster. On ``throughput`` 8.43 reads were in
+       frames at the 1080p480 raster, and on the still object of
+       ``static_pan`` 90 on 256 lines. On ``throughput`` 8.43 reads were in
        flight on average and 24 at most. Missed on the range-limit objects
-       of ``traffic`` 59, a known failure, held off for 300,306, 287,346
-       and 253,674 clocks in frames 2 to 4. Between 11.6% and 37.0% of the
-       reference reads of a sequence cover a whole tile plane or more.
+       of ``traffic`` 59, a known failure, held off on this tree for
+       300,468, 286,133 and 254,824 clocks in frames 2 to 4, and for
+       47,595, 65,584 and 66,481 on 256 lines. Between 11.6% and 37.0% of
+       the reference reads of a sequence cover a whole tile plane or
+       more.
    * - Reference read traffic of at most 1.35 times the frame size on
        global pans and at most 2.5 times on a multi-object sequence
      - ``traffic`` 50 to 53 (pans at the four vertical phases mod 4), 55 to
@@ -2563,37 +2576,49 @@ the figures of their 256-line runs in ``make test``.
      - Met on the pans at the four vertical phases with 1.240, 1.188, 1.187
        and 1.328 frame sizes (``traffic`` 50 to 53), on the vertical and
        diagonal pans of 24 lines with 1.232, 1.197, 1.208 and 1.283
-       (``traffic`` 55 to 58), on the multi-object sequence with 1.383
-       (``traffic`` 54) and on the range-limit objects with 2.290
-       (``traffic`` 59). The trace model's figures are in the Reference
-       tile cache document, section Replacement trace.
+       (``traffic`` 55 to 58, both on an earlier tree), on the still object
+       of ``static_pan`` 90 with 1.224, on the multi-object sequence with
+       1.390 (``traffic`` 54) and on the range-limit objects with 2.255 on
+       256 lines (``traffic`` 59, and 2.290 at full size on an earlier
+       tree). The trace model's figures are in the Reference tile cache
+       document, section Replacement trace.
    * - Output PSNR at least 6 dB above the input after eight frames of a
        textured pan with Gaussian noise of sigma 32 codes
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
-       ``tracked_player`` 83 and 84, ``pan_restart`` (from reset and after a
-       cut)
+       ``tracked_player`` 83 to 85, ``flat_still`` 89, ``pan_restart``
+       (from reset and after a cut)
      - Met on integer pans, where ``filter_pan`` 4 gains 7.07 dB,
        ``band_pan`` 70 7.12 dB and ``pan_restart`` 6.46 dB from reset and
        6.47 dB after the cut (the last two measured before the half-pel
        correction). With the correction ``band_pan`` 81 meets it at 6.27 dB.
        Missed on the other half-pel pans, known failures: ``filter_pan`` 43
        at 1.92 dB, ``band_pan`` 71 to 74 at 4.90, 4.36, 5.59 and 4.62 dB and 80
-       and 82 at 5.20 and 4.80 dB. Missed in one region of each tracked-player
-       sequence: the half-pel background of 83 at 5.62 dB and the object of
-       84 at 5.23 dB.
+       and 82 at 5.20 and 4.80 dB. On ``tracked_player`` 84 the still
+       object gains 7.52 dB and the background 6.73 dB. Missed on the
+       half-pel background of ``tracked_player`` 83 at 5.62 dB and on both
+       regions of 85 (object 5.79 dB, background 5.62 dB), known failures.
+       ``flat_still`` 89 gains 10.72 dB but misses its vector target.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
-       ``tracked_player`` 83 and 84, ``pan_restart``
+       ``tracked_player`` 83 to 85, ``static_pan`` 90, ``flat_still`` 89,
+       ``pan_restart``
      - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73
        and 80 to 82 reach 100%, ``band_pan`` 74 99.9%, and ``pan_restart``
        99.2% from reset and 98.8% after the cut. Both regions of
-       ``tracked_player`` 83 and the background of 84 reach 100%. Missed on
-       the object of 84 with 94.3%, which loses the zero vector.
+       ``tracked_player`` 83 to 85 reach 100%, and on ``static_pan`` 90 the
+       still object reaches 100% in frames 1 and 2 and the background 100%
+       in frame 2. Missed on the flat, still picture of ``flat_still`` 89,
+       a known failure, where only 19.9% of the vectors lie within half a
+       pixel of zero.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
-     - Met, 1,802,624 macro bits in the whole design on main at 87e3039.
-       Standard-cell area is reported per unit from the same run.
+     - Met, 1,802,624 macro bits in the whole design on main at 7f34674,
+       and 1,835,008 bits, exactly the budget, by the table of the Memories
+       document after the filter's register files, not yet measured by
+       ``make synth-top``. Standard-cell area is reported per unit from the
+       7f34674 run, and by ``make synth-unit-<unit>`` for the units changed
+       since.
    * - FFT at least 60 dB SQNR against double precision, checked with NumPy
      - ``make test-numpy`` (``check_fft``)
      - Met. The lowest window of any class reaches 69.4 dB forward and
@@ -2602,13 +2627,19 @@ the figures of their 256-line runs in ``make test``.
 Not verified yet
 ----------------
 
-* Ten lines of the test list are known failures, each with its reason in
-  the Release notes, section Known issues. ``filter_pan`` default 43 gains
-  1.92 dB on a half-pel pan against 6 dB, ``band_pan`` default 71 to 74, 80 and 82
-  gain 4.36 to 5.59 dB on half-pel pans of the band-limited texture,
-  ``tracked_player`` default 83 and 84 miss the gain of the half-pel
-  background and the gain and vectors of the static object, and
-  ``traffic`` raster 59 holds the input off on the range-limit objects.
+* Eleven lines of the test list are known failures, each with its reason
+  in the Release notes, section Known issues. ``filter_pan`` raster 43
+  gains 1.92 dB on a half-pel pan against 6 dB, ``band_pan`` raster 71 to
+  74, 80 and 82 gain 4.36 to 5.59 dB on half-pel pans of the band-limited
+  texture, ``tracked_player`` raster 83 misses the gain of the half-pel
+  background, ``tracked_player`` default 85 the gain of the object moving
+  against the pan and of the background, ``flat_still`` default 89 the
+  vectors of a flat, still picture, and ``traffic`` raster 59 holds the
+  input off on the range-limit objects. ``full_load`` is a known failure of
+  the cache unit tests on the default and large builds.
+* No test pans by (±1, ±1) pixels, and none injects a vector-field read
+  error under a still object. A still object whose records still carry the
+  pan is not tested.
 * Whether a window's peaks were in time depends on the timing of the RTL.
   The blanking that the tests give the correlation is estimated from the
   Correlation and peak unit document at 5,000 clocks per window, and a
@@ -2629,22 +2660,17 @@ Not verified yet
   are not reached by any top-level test (see Coverage, Results). The time
   that the instrumented default build adds to ``make ci`` has not been
   measured on the whole run.
-* Only the read half of the arbiter has a formal proof. The write half and
-  every other unit have none.
-* ``make coverage`` is not part of ``make ci``, and its target fails. Its
-  figures, its missed cover points and the untested state of its build
-  half are given in Coverage.
-* Only the rotation of the reference tile cache has a formal proof, and the
+* The cache's rotation is proved at ``CACHE_KB`` 16 only, and the MSHR,
   line buffer and raster proofs are bounded (see Formal proofs, section Not
   proved).
 * Each mutant of the test mutants document runs against one test only, so
   the table shows which test catches it, not which other tests would. Of
-  the 38 mutants, 33 are killed, 3 proved equivalent and 2 waived (see
-  Test mutants, section Results).
-* ``make gate-x`` and ``make gate-test`` had not yet run on a netlist when
-  these figures were written, because the min build's synthesis was still
-  running, and ``make pnr`` has not routed any unit of main at 87e3039 to
-  the end (see the Release notes, section Known issues).
+  the 38 mutants, 33 were killed, 3 proved equivalent and 2 waived on main
+  at 7f34674 (see Test mutants, section Results).
+* ``make gate-x`` passed on the min netlist of main at 7f34674, and
+  ``make gate-test`` has not been run on it (see Gate-level simulation).
+  ``make pnr`` has not routed any unit of main at 87e3039 to the end (see
+  the Release notes, section Known issues).
 
 Correlation path checks
 -----------------------
@@ -3190,7 +3216,9 @@ Results
 ~~~~~~~
 
 ``make test-cache`` was run on the three builds with the seeds of the test
-list. Every one of the 49 runs passed. Building the three takes about
+list. Every run passed except ``full_load`` on the default and large
+builds, which fails above 41 clocks per block and is listed in
+``dv/unit/cache/known_failures.list``. Building the three takes about
 3.5 minutes each with ``--build-jobs 2``, and the runs take 71 seconds in
 all.
 
@@ -3204,11 +3232,14 @@ all.
      - large
    * - ``edges``, ``edges_wide``, ``set_full``, ``mshr_full``, ``rotation``,
        ``m1``, ``m2``, ``m3``, ``m4``, ``m5``, ``p1``, ``p2``, ``p3``, ``p4``,
-       ``error_table``,
-       ``full_load``, ``block_numbers``, ``reset_traffic``
+       ``error_table``, ``block_numbers``, ``reset_traffic``
      - pass
      - pass
      - pass
+   * - ``full_load``
+     - fails, 52.5 clocks per block (known failure)
+     - pass, 176.7 clocks per block (no target)
+     - fails, 50.4 clocks per block (known failure)
    * - ``random``
      - pass (seeds 1 and 2)
      - pass
@@ -3221,7 +3252,12 @@ With every fill held, the cache takes ``MAX_OUTSTANDING_READS`` − 2 read IDs
 and no more, and holds a further request back itself rather than presenting
 it. ``p4`` held reads off for 121 to 329 clocks per burst.
 
-The full-load measurements are the following.
+On this tree the default build's full-load stream moves 0.465 fill beats a
+clock at 2.03 frame sizes, with 1.55 lines a read and 13.64 reads in flight
+on average. Its clocks by cause are given in the Reference tile cache
+document, section Clocks by cause. The measurements below were taken
+before the stepped lookup, when the default build took 53.5 clocks per
+block, and have not been taken again in full.
 
 .. list-table::
    :header-rows: 1
@@ -3267,7 +3303,7 @@ The full-load measurements are the following.
 No build reaches the 39.5 clocks per block that four pixels per clock needs,
 nor the 41 clocks per block set for this stream.
 The fill rate stays below the 0.76 beats per clock of the 2.5-frame case,
-because reads carry 1.53 lines (4.6 beats) on average in the default build,
+because reads carry about 1.5 lines (4.6 beats) on average in the default build,
 so ``MAX_OUTSTANDING_READS`` − 2 read IDs at 128 clocks of latency carry at
 most about 0.7 beats per clock, and less at the peaks of the stream. The stream is the testbench's own and not the trace model's
 sequence, so these figures do not measure the traffic target.
