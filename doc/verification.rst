@@ -3215,10 +3215,12 @@ the key is 2\ :sup:`28` × group (0 for luma) + 2\ :sup:`12` × *hr* + *tc*.
 Results
 ~~~~~~~
 
-``make test-cache`` was run on the three builds with the seeds of the test
-list. Every run passed except ``full_load`` on the default and large
-builds, which fails above 41 clocks per block and is listed in
-``dv/unit/cache/known_failures.list``. Building the three takes about
+``make test-cache`` runs the three builds with the seeds of the test list.
+In its last full run, when ``full_load`` still only reported its clocks per
+block, every one of the 49 runs passed. ``full_load`` now fails above 41
+clocks per block, and its runs on the default and large builds are listed
+in ``dv/unit/cache/known_failures.list``. The table gives the results of
+the last full run with the ``full_load`` results of this tree. Building the three takes about
 3.5 minutes each with ``--build-jobs 2``, and the runs take 71 seconds in
 all.
 
