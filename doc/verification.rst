@@ -281,7 +281,9 @@ Unit checkers are bound by module name to every unit (``tsh_ingress`` and its
 ``tsh_cache``, ``tsh_mcfetch``, ``tsh_filter``, ``tsh_stats``, ``tsh_fft``,
 ``tsh_corr``, ``tsh_writer``, ``tsh_ctrl`` and ``tsh_axi_arb``) and to
 ``tsh_fifo`` and ``tsh_skid``. The control checker keeps its own copy of the
-restart rule and the buffer rotation and checks every commit against it. A
+restart rule and the buffer rotation and checks every commit against it.
+The matcher checker asserts that a block whose window admits the fallback
+is searched and keeps the zero vector (``a_fallback_zero_kept``). A
 failed assertion raises a simulator error, and the watchdog ends the test on
 the first one.
 
@@ -2047,6 +2049,10 @@ depend on the cache's tags or MSHRs.
    * - ``tsh_matcher_cover``
      - ``vector_at_range_limit``
      - A final vector has a component at ±96 (x) or ±48 (y) half pixels
+   * - ``tsh_matcher_chk``
+     - ``c_rest_zero``
+     - A searched block keeps the zero vector although its window does not
+       admit the fallback, so it is at rest
    * - ``tsh_mcfetch_cover``
      - ``clamp_left``
      - A luma region starts left of column 0
@@ -2405,6 +2411,32 @@ The rows follow the tables of the Design review document.
        for up to 7,521 clocks a frame without a lost pixel or an ERROR
        bit. On 128 x 128 frames ``narrow`` 79 sets PEAK_LATE alone, which
        the specification allows for frames of one window row.
+   * - A still object inside windows whose first peak is the pan gets no
+       zero vector
+     - ``tracked_player`` 83 and 84, ``static_pan`` 90, bit-exact against
+       the model, and ``tsh_matcher_chk.c_rest_zero``
+     - Covered. The object of ``tracked_player`` 84 reaches 100% of its
+       vectors and 7.52 dB, and that of ``static_pan`` 90 100% in frames 1
+       and 2. ``c_rest_zero`` is hit 48 times in ``scene_cut`` 13
+   * - Every block of a frame without temporal candidates at rest raises
+       the pan traffic
+     - ``traffic`` 50 to 58
+     - Covered. The pans read 1.153 to 1.310 frame sizes on 256 lines,
+       against 1.480 on ``traffic`` 57 with the first rule
+   * - A candidate at (±2, ±2) from an earlier one is dropped
+     - None in the suite
+     - Not covered. No test pans by (±1, ±1) pixels. A (1, −1) pixel pan
+       run by hand (``pan`` 91, not in the test list) had 99.8% of its
+       vectors within half a pixel
+   * - A still object whose records were read with an error gets no zero
+       vector
+     - None
+     - Not covered. No test injects a vector-field read error under a
+       still object
+   * - The store entry with a confidence bit exceeds the flip-flop limit
+       of the RAM wrapper
+     - ``make lint`` on every build
+     - Covered by the lint builds
 
 Specification errors and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
