@@ -1113,8 +1113,7 @@ Targets missed
   reads and 0.8 on others, at 0.465 fill beats a clock, 2.03 frame sizes,
   1.55 lines a read and 13.64 reads in flight on average (Reference tile
   cache document, section Clocks by cause). This is after two attempts at
-  the read issue.
-  Luma reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks
+  the read issue. Luma reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks
   with three fill lines per MSHR gave 53.5, and the stepped lookup 52.5.
   Half of the reads carry a whole tile, but few more than one, because
   adjacent tile columns of a region are allocated in different lookup steps,
@@ -1125,6 +1124,36 @@ Targets missed
   right of a missed line. Under full load a set rarely has the invalid or
   dead way that read-ahead may take, and its reads carried 1.21 lines. It
   was not run at the top level and is not in the design.
+
+* The processor time of ``make ci`` was 213.8 times that of ``pan`` seed 32
+  on main at 7f34674 against at most 100, because the testbench builds,
+  ``test-top``, ``mutants`` and ``formal`` each cost many times that test.
+  The run of this tree is given in the README. The 7f34674 run took
+  13,427.3 s against 62.8 s, as ``.ci/run`` on six cores of a machine that
+  ran a layout and two syntheses on its other two. ``make ci`` prints the
+  figures and reports the ratio as missed without failing. The testbench
+  builds took 2,588.7 s,
+  ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s (about 530 s of it
+  ``wide_objects`` 302 on the max build), ``formal`` 974.4 s and ``elab``
+  891.9 s on its seven builds. The instrumented runs of the default build
+  are the next candidates, because many of them may add nothing to the
+  coverage merge and could run on the raster build, but that was not
+  measured. Since that run the testbench builds take their optimization
+  levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and ``-O0`` for
+  the min, max and mutant top builds), ``elab`` reads the default, min and
+  max sets only, and ``traffic`` 51, 52, 56 and 57 run in
+  ``make test-long``. On this tree, under load and with ``pan`` 32 at
+  62.7 s, the min build took 528.3 s, the max build 533.6 s, ``elab``
+  440.1 s and ``formal`` 1,298.4 s (587 s of it the line buffer proof, in
+  3,326 s of wall time). The lines added since (``tracked_player`` 85,
+  ``flat_still`` 89, ``strength_pan`` 86 to 88 and ``static_pan`` 90) cost
+  about 743 s together on the instrumented build (Verification plan,
+  section CI time).
+
+* At that processor time ``.ci/run`` on two cores takes well over the 100
+  minutes asked, close to the 120 minutes that CI allows, and it was not
+  timed. At the 13,427 s of main at 7f34674 it cannot take less than about
+  112 minutes. The run of this tree is given in the README.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
@@ -1293,35 +1322,6 @@ Not yet built or not yet measured
   ended in ``return``, now have one result per arm and are counted.
   Coverage instrumentation makes a run about three times slower, which is
   why the 1080p480 runs and most known failures use the raster build.
-
-* The processor time of ``make ci`` was 213.8 times that of ``pan`` seed 32
-  on main at 7f34674 against at most 100, because the testbench builds,
-  ``test-top``, ``mutants`` and ``formal`` each cost many times that test.
-  The run of this tree is given in the README. The 7f34674 run took
-  13,427.3 s against 62.8 s, as ``.ci/run`` on six cores of a machine that
-  ran a layout and two syntheses on its other two. ``make ci`` prints the figures and reports
-  the ratio as missed without failing. The testbench builds took 2,588.7 s,
-  ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s (about 530 s of it
-  ``wide_objects`` 302 on the max build), ``formal`` 974.4 s and ``elab``
-  891.9 s on its seven builds. The instrumented runs of the default build
-  are the next candidates, because many of them may add nothing to the
-  coverage merge and could run on the raster build, but that was not
-  measured. Since that run the testbench builds take their optimization
-  levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and ``-O0`` for
-  the min, max and mutant top builds), ``elab`` reads the default, min and
-  max sets only, and ``traffic`` 51, 52, 56 and 57 run in
-  ``make test-long``. On this tree, under load and with ``pan`` 32 at
-  62.7 s, the min build took 528.3 s, the max build 533.6 s, ``elab``
-  440.1 s and ``formal`` 1,298.4 s (587 s of it the line buffer proof, in
-  3,326 s of wall time). The lines added since (``tracked_player`` 85,
-  ``flat_still`` 89, ``strength_pan`` 86 to 88 and ``static_pan`` 90) cost
-  about 743 s together on the instrumented build (Verification plan,
-  section CI time).
-
-* At that processor time ``.ci/run`` on two cores takes well over the 100
-  minutes asked, close to the 120 minutes that CI allows, and it was not
-  timed. At the 13,427 s of main at 7f34674 it cannot take less than about
-  112 minutes. The run of this tree is given in the README.
 
 * The (+8, +5), (+8, +6), (0, -24) and (+24, -24) pans (``traffic`` 51,
   52, 56 and 57) run in ``make test-long`` only, to save processor time in
