@@ -1108,22 +1108,22 @@ Targets missed
   chroma fills. The test fails above 41 clocks per block. The large build
   takes 50.4, and the small build 176.7, for which no target is set. On the
   default build 17.5 clocks per block wait on luma fills, 2.7 on luma fills
-  behind the read limit, 15.4 on chroma fills, 5.1 on chroma fills behind
-  the read limit, 5.4 on search reads, 3.1 on chroma lookups, 2.4 on MC
-  reads and 0.8 on others, at 0.465 fill beats a clock, 2.03 frame sizes,
-  1.55 lines a read and 13.64 reads in flight on average (Reference tile
-  cache document, section Clocks by cause). This is after two attempts at
-  the read issue. Luma reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks
-  with three fill lines per MSHR gave 53.5, and the stepped lookup 52.5.
-  Half of the reads carry a whole tile, but few more than one, because
-  adjacent tile columns of a region are allocated in different lookup steps,
-  and a run of lower and upper halves of two tile rows is not contiguous in
-  the page layout. A third attempt reached 58.7 clocks per block. It used a
-  page order with the upper halves of a page's tiles before their lower
-  halves, a run builder with four open reads per group and read-ahead to the
-  right of a missed line. Under full load a set rarely has the invalid or
-  dead way that read-ahead may take, and its reads carried 1.21 lines. It
-  was not run at the top level and is not in the design.
+  behind the read limit, 15.4 on chroma fills, 5.1 on chroma fills behind the
+  read limit, 5.4 on search reads, 3.1 on chroma lookups, 2.4 on MC reads and
+  0.8 on others, at 0.465 fill beats a clock, 2.03 frame sizes, 1.55 lines a
+  read and 13.64 reads in flight on average (Reference tile cache document,
+  section Clocks by cause). This is after two attempts at the read issue. Luma
+  reads held open for 32 clocks gave 56.0, 8 idle or 32 open clocks with three
+  fill lines per MSHR gave 53.5, and the stepped lookup 52.5. Half of the
+  reads carry a whole tile, but few more than one, because adjacent tile
+  columns of a region are allocated in different lookup steps, and a run of
+  lower and upper halves of two tile rows is not contiguous in the page
+  layout. A third attempt reached 58.7 clocks per block. It used a page order
+  with the upper halves of a page's tiles before their lower halves, a run
+  builder with four open reads per group and read-ahead to the right of a
+  missed line. Under full load a set rarely has the invalid or dead way that
+  read-ahead may take, and its reads carried 1.21 lines. It was not run at the
+  top level and is not in the design.
 
 * The processor time of ``make ci`` was 213.8 times that of ``pan`` seed 32
   on main at 7f34674 against at most 100, because the testbench builds,
@@ -1428,12 +1428,12 @@ Weaknesses found and left
   length is not measured, and the clocks the raster loses to the ingress on
   a shared bank are not counted.
 
-* The SRAM is 1,835,008 bits by the table of the Memories document, the
-  whole budget, after the filter's register files took the 32,384 bits that
-  the 1,802,624 bits of ``make synth-top`` (main at 7f34674) left. The
-  correlation unit's DEC staging buffer (16 x 256, exactly 4,096 bits)
-  therefore stays in flip-flops, about 21,800 cells, because the RAM wrapper
-  keeps arrays of at most 4,096 bits in flip-flops. The peak table holds 32 window rows of every
+* The SRAM is 1,835,008 bits by the table of the Memories document, the whole
+  budget, after the filter's register files took the 32,384 bits that the
+  1,802,624 bits of ``make synth-top`` (main at 7f34674) left. The correlation
+  unit's DEC staging buffer (16 x 256, exactly 4,096 bits) therefore stays in
+  flip-flops, about 21,800 cells, because the RAM wrapper keeps arrays of at
+  most 4,096 bits in flip-flops. The peak table holds 32 window rows of every
   window column (122,880 bits at 1920 pixels), more than the plan's 46,080,
   and the MC fetch's prediction store (28,672 bits) and the 12-bit error row
   (32,768 bits) are not in the plan's table.
