@@ -649,7 +649,7 @@ where a row says otherwise.
        integer motion, in every frame.
      - medium
      - The merge keeps a later candidate at a difference of (±2, ±2).
-     - None in the suite. No test pans by (±1, ±1) pixels
+     - ``pan`` seed 91, a (1, −1) pixel pan of 512 × 256
    * - A static object in a frame with temporal candidates whose records
        were read with an error, or carry ERROR from a read error of the
        frame before. The blocks have no temporal candidate and no zero

@@ -511,8 +511,8 @@ Filter, vectors and statistics
      - ``make test`` (test ``static_pan``, seed 90, raster build)
    * - Vectors within half a pixel on a (1, -1) pixel pan
      - at least 95%
-     - 99.8%, run by hand and not in the test list
-     - the testbench of ``make test`` (test ``pan``, seed 91)
+     - 100% of the blocks of the fifth frame
+     - ``make test`` (test ``pan``, seed 91)
    * - Gain and vectors of a flat, still, noisy picture at sigma 32
      - at least 6 dB and 95%
      - 10.72 dB with 83.2% of the blocks corrected, but only 19.9% of
@@ -1352,11 +1352,7 @@ Weaknesses found and left
   the histogram. The bound stays at two half pixels, because three would
   put 1.5-pixel motion at rest.
 
-* No test pans by (±1, ±1) pixels, the motion for which the merge now
-  keeps a later candidate at exactly (±2, ±2) from an earlier one. A (1, -1)
-  pixel pan run by hand
-  (``pan`` seed 91, not in the test list) had 99.8% of its vectors within
-  half a pixel. No test injects a vector-field read error under a still
+* No test injects a vector-field read error under a still
   object, where a record that is not usable puts the block at rest.
 
 * The second searched frame after a restart or a cut now reads the vector

@@ -2424,10 +2424,9 @@ The rows follow the tables of the Design review document.
      - Covered. The pans read 1.153 to 1.310 frame sizes on 256 lines,
        against 1.480 on ``traffic`` 57 with the first rule
    * - A candidate at (±2, ±2) from an earlier one is dropped
-     - None in the suite
-     - Not covered. No test pans by (±1, ±1) pixels. A (1, −1) pixel pan
-       run by hand (``pan`` 91, not in the test list) had 99.8% of its
-       vectors within half a pixel
+     - ``pan`` default 91
+     - Covered. A (1, −1) pixel pan of 512 × 256 keeps 100% of its
+       vectors within half a pixel in its fifth frame
    * - A still object whose records were read with an error gets no zero
        vector
      - None
