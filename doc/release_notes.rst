@@ -859,20 +859,24 @@ one whose RTL was laid out.
      - DRC
    * - tsh_ingress
      - whole, default
-     - main at 87e3039
-     - global route with the pins two tracks apart
-       (``PNR_UNIT_STAGE=grt``). The detailed route with the pins four
-       tracks apart had not finished
-     - +875.7 / 0.0
-     - +1,651.2 / 0.0
-     - +96.4 / 0.0
-     - 14,248.5
-     - 42.5%
+     - main at 7f34674
+     - detailed route running (0 violations at 20% of the first
+       iteration), after a global route without overflow with the pins
+       four tracks apart. Slacks after the clock tree (setup) and the
+       global route (hold); BC and the core area not yet reported. On
+       87e3039, with the pins two tracks apart, the global route gave
+       +875.7 / 0.0 (WC), +1,651.2 / 0.0 (BC) and hold +96.4 / 0.0 on a
+       14,248.5 um\ :sup:`2` core
+     - +873.0 / 0.0
+     - not yet reported
+     - +0.15 / not yet reported
+     - not yet reported
+     - 42%
      - not routed yet
    * - tsh_writer
      - whole, default
      - an earlier tree
-     - global route, detailed routing not run. Not yet run on 87e3039
+     - global route, detailed routing not run. Not yet run on 7f34674
      - +1,287.2 / 0.0
      - +1,989.4 / 0.0
      - +74.0 / +33.0
@@ -882,7 +886,7 @@ one whose RTL was laid out.
    * - tsh_ctrl
      - whole, default
      - an earlier tree
-     - global route, detailed routing not run. Not yet run on 87e3039
+     - global route, detailed routing not run. Not yet run on 7f34674
      - +1,193.0 / 0.0
      - +1,667.7 / 0.0
      - +89.4 / +38.4
@@ -892,7 +896,7 @@ one whose RTL was laid out.
    * - tsh_stats
      - whole, default
      - an earlier tree
-     - routed to the end. Not yet run on 87e3039
+     - routed to the end. Not yet run on 7f34674
      - +1,184.2 / 0.0
      - +1,750.9 / 0.0
      - +63.7 / +11.4
@@ -902,7 +906,7 @@ one whose RTL was laid out.
    * - tsh_axi_arb
      - whole, default
      - an earlier tree
-     - routed to the end. Not yet run on 87e3039
+     - routed to the end. Not yet run on 7f34674
      - +1,245.5 / 0.0
      - +1,540.8 / 0.0
      - +95.9 / +44.7
@@ -1224,37 +1228,53 @@ Not yet built or not yet measured
   matcher's ``u_above/final_col`` drives the 72 write-mask pins of one
   macro. The placement steps buffer such nets.
 
-* No unit has been routed to the end on main at 87e3039 (``make pnr``), and
-  only the statistics unit and the AXI arbiter were routed, with 0 DRC and
-  no negative slack, on an earlier tree. The writer and control reached
-  global routing on an earlier tree only. The units past 50,000 cells at the
-  default parameters have not been laid out at the min build or by
-  sub-modules, and the search engine's earlier run (75,478 cells) ended
-  unfinished in detailed routing.
+* No unit has been routed to the end on main at 7f34674 (``make pnr``), and
+  the ingress's detailed route with its pins four tracks apart had not
+  finished, so the fix of its earlier violations is not confirmed. The
+  statistics unit and the AXI arbiter were routed, with 0 DRC and no
+  negative slack, on an earlier tree, and the writer and control reached
+  global routing on an earlier tree only. On main at 7f34674 the ingress
+  (``make pnr-run-tsh_ingress``, whole, default parameters) had +873.0 ps of
+  setup slack at WC after the clock tree, and its global route had no
+  overflow with 16.3% of the routing resource used, +843.7 ps of clock
+  slack and hold repaired to +0.15 ps with 204 buffers, at 42% utilization.
+  Its detailed route had reached 20% of the first iteration with no
+  violation when these figures were written, at 8.5 GB and growing, as the
+  earlier run did. The earlier route on 87e3039, with the pins two tracks
+  apart, had 7,691 violations after the first iteration and 5,802 at 40% of
+  the second, at 10.9 GB when a memory guard stopped it. Its global route
+  had no overflow on any layer, with 14.5% of the routing resource used, so
+  neither congestion nor utilization explains it. The pin placer had put
+  995 of its 1,322 pins on the bottom edge of the 121.4 um die at its
+  minimum of two tracks (105 pins in 10 um), the edge on which the macro
+  placer also put three of its five macros. The layout now places the pins
+  four tracks apart (``PLACE_PINS_ARGS`` in ``syn/pnr.mk``), which puts 625,
+  355, 284 and 58 pins on the four edges with at most 53 in 10 um. The
+  writer and control take the same pin spacing. The writer, control, the
+  statistics unit and the arbiter have not been laid out on 7f34674.
 
-* The ingress's detailed route has not yet finished, so the cause of the
-  violations of its earlier route is not confirmed. The earlier route had
-  7,691 violations after the first iteration and 5,802 at 40% of the second,
-  at 10.9 GB when a memory guard stopped it. Its global route on 87e3039
-  (``make pnr-run-tsh_ingress``) has no overflow on any layer, with 14.5% of
-  the routing resource used and 42.5% core utilization, so neither
-  congestion nor utilization explains it. The pin placer had put 995 of its
-  1,322 pins on the bottom edge of the 121.4 um die at its minimum of two
-  tracks (105 pins in 10 um), the edge on which the macro placer also put
-  three of its five macros. The layout now places the pins four tracks apart
-  (``PLACE_PINS_ARGS`` in ``syn/pnr.mk``), which puts 625, 355, 284 and 58
-  pins on the four edges with at most 53 in 10 um, and the global route
-  again has no overflow (15.6%). Its detailed route with these pins had
-  reached 10% of its first iteration with no violation, at 3.1 GB, when
-  these figures were written. The writer and control take the same pin
-  spacing.
+* At the min build the line buffer, the correlation unit, the filter, the
+  cache and the matcher stay above 50,000 cells, so they have no layout, and
+  the sub-module layouts of the search, the FFT engine and the MC fetch
+  (``make pnr-sub``) have not run. ``make synth-top-min`` of main at 7f34674
+  gives 84,705 cells for the line buffer, which has no sub-modules, 112,900
+  for the correlation unit, 197,402 for the filter (92,600 of them in its
+  row stage), 379,150 for the cache and 69,882 for the matcher. The
+  sub-modules that ``make pnr-sub`` lays out are each below 50,000 cells at
+  the default parameters (``tsh_search_sad`` 38,300, ``tsh_fft_core``
+  34,000, ``tsh_mcfetch_interp`` 40,600, with ``tsh_fft_window``,
+  ``tsh_fft_load`` and ``tsh_mcfetch_emit``).
 
-* ``make gate-x`` passed in Icarus on the min netlist
+* ``make gate-test`` has not run, because the Verilator build of the
+  1.16-million-cell min netlist needs about 20 GB, more than this machine
+  leaves free. Verilator took about 17 KB a cell on one module of 92,597
+  cells (lint only). ``make gate-x`` passed in Icarus on the min netlist
   (``make synth-top-min`` of main at 7f34674), in 6 minutes and 11.7 GB.
-  ``make gate-test`` has not been run to its end on the same netlist,
-  because its Verilator build needs about 20 GB, more than the shared
-  machine leaves free. The default netlist is not simulated at the gate
-  level at all (see the Verification plan, section Gate-level simulation).
+  Every flip-flop of that netlist is ``DFFHQx4_ASAP7_75t_R``, which the
+  platform's ``dff.v`` does not model, so the Verilator build takes its
+  model from ``dv/gate/tsh_gate_flops.v``. The default netlist is not
+  simulated at the gate level at all (see the Verification plan, section
+  Gate-level simulation).
 
 * The SRAM total after the filter's register files has not been measured by
   ``make synth-top``, and it leaves no room in the budget. The table of the

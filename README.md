@@ -119,9 +119,9 @@ unit and the layout of every unit.
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
 | Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits by the memories table, exactly the budget, after the filter's two register files. 1,802,624 bits in 285 macros synthesized before them | `make synth-top` (before), the Memories chapter (after) |
 | Standard-cell area reported per unit | 155,514.1 um^2 in all on main at 7f34674. The filter, the correlation unit and the MC fetch then shrank from 55,473 to 44,063 um^2 | `make synth-top`, `make synth-unit-<unit>` |
-| The full-size design synthesized and timed at 320 MHz | every unit met 320 MHz at the slow corner, before placement | `make synth-top` |
-| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | PNR_PLACEHOLDER | `make pnr`, `make pnr-top` |
-| The netlist passes one top-level test and, started from X, leaves reset with every control output known | GATE_PLACEHOLDER | `make gate-test`, `make gate-x` |
+| The full-size design synthesized and timed at 320 MHz | worst setup slack +1,171.0 ps at the slow corner before placement, no negative path, on main at 7f34674 | `make synth-top` |
+| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no unit routed to the end on main at 7f34674. The ingress reached its detailed route (0 violations at 20% of the first iteration, still running) after a global route without overflow, +873.0 ps of setup slack at WC after the clock tree and hold repaired to +0.15 ps. The statistics unit and the AXI arbiter were routed with 0 DRC and no negative slack on an earlier tree, and the whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
+| The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
 | Coverage at least 90% of the lines and of the branches | COVERAGE_PLACEHOLDER | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
 | Processor time of `make ci` at most 100 times that of `pan` seed 32 | RATIO_PLACEHOLDER | `make ci` |
@@ -185,7 +185,22 @@ every `make test` and are reported as failures without failing it.
   block's clocks, which shows the read IDs as the limit at the top level,
   because longer reads need a change of the read rules with its model run
   and review.
-PHYS_PLACEHOLDER
+- The whole design has not been placed (`make pnr-top`), because at about
+  1.3 million cells global placement could not end in the time left beside
+  the other layout runs.
+- At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
+  that drive macro pins directly, and the hold repair of the flow has not
+  run on the whole design.
+- No unit has been routed to the end on main at 7f34674 (`make pnr`), and
+  the ingress's detailed route with its pins four tracks apart had not
+  finished, so the fix of its earlier violations is not confirmed.
+- At the min build the line buffer, the correlation unit, the filter, the
+  cache and the matcher stay above 50,000 cells, so they have no layout, and
+  the sub-module layouts of the search, the FFT engine and the MC fetch
+  (`make pnr-sub`) have not run.
+- `make gate-test` has not run, because the Verilator build of the
+  1.16-million-cell min netlist needs about 20 GB, more than this machine
+  leaves free.
 - The SRAM total after the filter's register files has not been measured by
   `make synth-top`, and it leaves no room in the budget.
 - The cache's rotation is proved at `CACHE_KB` 16 only, and the MSHR, line
