@@ -620,10 +620,11 @@ Implementation
        or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners
      - routed, no DRC, no negative setup or hold slack
      - the statistics unit and the AXI arbiter routed to the end with 0
-       DRC and no negative slack on an earlier tree. The ingress reached
-       global routing on main at 87e3039 with no negative slack at
-       either corner, and the other units are not routed (see Layout and
-       Known issues)
+       DRC and no negative slack on an earlier tree. On main at 7f34674
+       the ingress reached its detailed route (0 violations at 20% of the
+       first iteration) with +873.0 ps of setup slack at WC after the
+       clock tree and hold repaired to +0.15 ps, and the other units are
+       not routed (see Layout and Known issues)
      - ``make pnr``
 
 Verification and CI
