@@ -283,7 +283,11 @@ Unit checkers are bound by module name to every unit (``tsh_ingress`` and its
 ``tsh_fifo`` and ``tsh_skid``. The control checker keeps its own copy of the
 restart rule and the buffer rotation and checks every commit against it.
 The matcher checker asserts that a block whose window admits the fallback
-is searched and keeps the zero vector (``a_fallback_zero_kept``). A
+is searched and keeps the zero vector (``a_fallback_zero_kept``). The
+checker of the matcher's vector reader (``tsh_matcher_vec_chk``) keeps its
+own count of the beats of each burst and asserts that every record beat is
+stored at its word of the row, which a burst after reset that starts at the
+wrong word would break (``beat_word_in_order``). A
 failed assertion raises a simulator error, and the watchdog ends the test on
 the first one.
 

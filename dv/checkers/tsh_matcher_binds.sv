@@ -24,3 +24,16 @@ bind tsh_matcher tsh_matcher_chk #(
     .gather_zero_kept   (gather_candidates.keep[0]),
     .gather_window_admit(gather_candidates.zero_admit)
 );
+
+bind tsh_matcher_vec tsh_matcher_vec_chk #(
+    .WORD_BITS (WORD_BITS),
+    .COUNT_BITS(BURST_BEAT_BITS)
+) u_vec_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .beat_valid(vec_rd.r_valid),
+    .beat_last(vec_rd.r_last),
+    .beat_slot(beat_slot),
+    .beat_second(beat_second),
+    .beat_word(beat_word)
+);
