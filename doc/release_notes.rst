@@ -621,8 +621,8 @@ Implementation
      - routed, no DRC, no negative setup or hold slack
      - the statistics unit and the AXI arbiter routed to the end with 0
        DRC and no negative slack on an earlier tree. On main at 7f34674
-       the ingress reached its detailed route (0 violations at 20% of the
-       first iteration) with +873.0 ps of setup slack at WC after the
+       the ingress's detailed route left 8,108 violations after its first
+       iteration, with +873.0 ps of setup slack at WC after the
        clock tree and hold repaired to +0.15 ps, and the other units are
        not routed (see Layout and Known issues)
      - ``make pnr``
@@ -861,9 +861,9 @@ one whose RTL was laid out.
    * - tsh_ingress
      - whole, default
      - main at 7f34674
-     - detailed route running (0 violations at 20% of the first
-       iteration), after a global route without overflow with the pins
-       four tracks apart. Slacks after the clock tree (setup) and the
+     - detailed route running (8,108 violations after the first
+       iteration, 5,998 at 30% of the second), after a global route
+       without overflow with the pins four tracks apart. Slacks after the clock tree (setup) and the
        global route (hold); BC and the core area not yet reported. On
        87e3039, with the pins two tracks apart, the global route gave
        +875.7 / 0.0 (WC), +1,651.2 / 0.0 (BC) and hold +96.4 / 0.0 on a
@@ -873,7 +873,7 @@ one whose RTL was laid out.
      - +0.15 / not yet reported
      - not yet reported
      - 42%
-     - not routed yet
+     - 8,108 after the first iteration, still routing
    * - tsh_writer
      - whole, default
      - an earlier tree
@@ -1230,8 +1230,9 @@ Not yet built or not yet measured
   macro. The placement steps buffer such nets.
 
 * No unit has been routed to the end on main at 7f34674 (``make pnr``), and
-  the ingress's detailed route with its pins four tracks apart had not
-  finished, so the fix of its earlier violations is not confirmed. The
+  the ingress's detailed route with its pins four tracks apart again left
+  8,108 violations after its first iteration, so the pin spacing is not
+  their cause. The
   statistics unit and the AXI arbiter were routed, with 0 DRC and no
   negative slack, on an earlier tree, and the writer and control reached
   global routing on an earlier tree only. On main at 7f34674 the ingress
@@ -1239,9 +1240,10 @@ Not yet built or not yet measured
   setup slack at WC after the clock tree, and its global route had no
   overflow with 16.3% of the routing resource used, +843.7 ps of clock
   slack and hold repaired to +0.15 ps with 204 buffers, at 42% utilization.
-  Its detailed route had reached 20% of the first iteration with no
-  violation when these figures were written, at 8.5 GB and growing, as the
-  earlier run did. The earlier route on 87e3039, with the pins two tracks
+  Its detailed route had no violation at 20% of the first iteration, 1,538
+  at 30% and 8,108 at its end, and 5,998 at 30% of the second iteration,
+  at 10.6 GB, when these figures were written. The run goes on to 64
+  iterations. The earlier route on 87e3039, with the pins two tracks
   apart, had 7,691 violations after the first iteration and 5,802 at 40% of
   the second, at 10.9 GB when a memory guard stopped it. Its global route
   had no overflow on any layer, with 14.5% of the routing resource used, so

@@ -120,7 +120,7 @@ unit and the layout of every unit.
 | Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits by the memories table, exactly the budget, after the filter's two register files. 1,802,624 bits in 285 macros synthesized before them | `make synth-top` (before), the Memories chapter (after) |
 | Standard-cell area reported per unit | 155,514.1 um^2 in all on main at 7f34674. The filter, the correlation unit and the MC fetch then shrank from 55,473 to 44,063 um^2 | `make synth-top`, `make synth-unit-<unit>` |
 | The full-size design synthesized and timed at 320 MHz | worst setup slack +1,171.0 ps at the slow corner before placement, no negative path, on main at 7f34674 | `make synth-top` |
-| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no unit routed to the end on main at 7f34674. The ingress reached its detailed route (0 violations at 20% of the first iteration, still running) after a global route without overflow, +873.0 ps of setup slack at WC after the clock tree and hold repaired to +0.15 ps. The statistics unit and the AXI arbiter were routed with 0 DRC and no negative slack on an earlier tree, and the whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
+| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no unit routed to the end on main at 7f34674. The ingress's detailed route left 8,108 violations after its first iteration (5,998 at 30% of the second, still running) after a global route without overflow, +873.0 ps of setup slack at WC after the clock tree and hold repaired to +0.15 ps. The statistics unit and the AXI arbiter were routed with 0 DRC and no negative slack on an earlier tree, and the whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
 | Coverage at least 90% of the lines and of the branches | COVERAGE_PLACEHOLDER | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
@@ -192,8 +192,9 @@ every `make test` and are reported as failures without failing it.
   that drive macro pins directly, and the hold repair of the flow has not
   run on the whole design.
 - No unit has been routed to the end on main at 7f34674 (`make pnr`), and
-  the ingress's detailed route with its pins four tracks apart had not
-  finished, so the fix of its earlier violations is not confirmed.
+  the ingress's detailed route with its pins four tracks apart again left
+  8,108 violations after its first iteration, so the pin spacing is not
+  their cause.
 - At the min build the line buffer, the correlation unit, the filter, the
   cache and the matcher stay above 50,000 cells, so they have no layout, and
   the sub-module layouts of the search, the FFT engine and the MC fetch
