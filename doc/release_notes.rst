@@ -1130,35 +1130,37 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` was 213.8 times that of ``pan`` seed 32
-  on main at 7f34674 against at most 100, because the testbench builds,
-  ``test-top``, ``mutants`` and ``formal`` each cost many times that test.
-  The run of this tree is given in the README. The 7f34674 run took
-  13,427.3 s against 62.8 s, as ``.ci/run`` on six cores of a machine that
-  ran a layout and two syntheses on its other two. ``make ci`` prints the
-  figures and reports the ratio as missed without failing. The testbench
-  builds took 2,588.7 s,
-  ``test-top`` 5,609.8 s, ``mutants`` 2,397.2 s (about 530 s of it
-  ``wide_objects`` 302 on the max build), ``formal`` 974.4 s and ``elab``
-  891.9 s on its seven builds. The instrumented runs of the default build
-  are the next candidates, because many of them may add nothing to the
-  coverage merge and could run on the raster build, but that was not
-  measured. Since that run the testbench builds take their optimization
-  levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and ``-O0`` for
-  the min, max and mutant top builds), ``elab`` reads the default, min and
-  max sets only, and ``traffic`` 51, 52, 56 and 57 run in
-  ``make test-long``. On this tree, under load and with ``pan`` 32 at
-  62.7 s, the min build took 528.3 s, the max build 533.6 s, ``elab``
-  440.1 s and ``formal`` 1,298.4 s (587 s of it the line buffer proof, in
-  3,326 s of wall time). The lines added since (``tracked_player`` 85,
-  ``flat_still`` 89, ``strength_pan`` 86 to 88 and ``static_pan`` 90) cost
-  about 743 s together on the instrumented build (Verification plan,
-  section CI time).
+* The processor time of ``make ci`` is 195.7 times that of ``pan`` seed 32
+  against at most 100, because the testbench builds, ``test-top``,
+  ``mutants`` and ``formal`` each cost many times that test. The figure is
+  from ``.ci/run`` on a clean clone of the merged tree with an empty HOME,
+  pinned to six cores (``taskset -c 0-5``) while a layout and other
+  simulations ran beside it: 16,462.2 s of processor time against 84.1 s
+  for ``pan`` 32 (84.4 s of wall time). The parts took: testbench builds
+  2,580.2 s, ``test-top`` 7,589.0 s, ``mutants`` 3,345.5 s, ``formal``
+  1,276.3 s, the cache testbench builds 753.9 s and its tests 192.8 s,
+  ``elab`` 328.0 s on its three sets, ``test-ram`` 201.7 s, ``lint``
+  107.2 s, ``test-numpy`` 35.4 s, the FFT testbench 40.0 s, ``test-model``
+  8.3 s and ``coverage`` 3.4 s. Processor time grows with the load of the
+  machine, and ``pan`` 32 took 41.2 s on an idle host, so the ratio is only
+  a rough guide to another machine. ``make ci`` prints the figures and
+  reports the ratio as missed without failing. Since main at 7f34674
+  (13,427.3 s against 62.8 s, 213.8 times) the testbench builds take their
+  optimization levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
+  ``-O0`` for the min, max and mutant top builds), ``elab`` reads the
+  default, min and max sets only, and ``traffic`` 51, 52, 56 and 57 run in
+  ``make test-long``, while the lines added since (``tracked_player`` 85,
+  ``flat_still`` 89, ``strength_pan`` 86 to 88, ``static_pan`` 90, the
+  256-line ``traffic`` 59 and ``pan`` 91) cost about 1,100 s together. The
+  instrumented runs of the default build are the next candidates, because
+  many of them may add nothing to the coverage merge and could run on the
+  raster build, but that was not measured. The line buffer proof takes
+  587 s of processor time and ``wide_objects`` 302 on the max build 276 s.
 
-* At that processor time ``.ci/run`` on two cores takes well over the 100
-  minutes asked, close to the 120 minutes that CI allows, and it was not
-  timed. At the 13,427 s of main at 7f34674 it cannot take less than about
-  112 minutes. The run of this tree is given in the README.
+* At that processor time ``.ci/run`` on two cores would take about 137
+  minutes or more, against under 100 and past the 120 minutes that CI
+  allows, and it was not timed. 137 minutes is the processor time of the
+  six-core run divided by two, on cores of the same speed and load.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells

@@ -122,10 +122,10 @@ unit and the layout of every unit.
 | The full-size design synthesized and timed at 320 MHz | worst setup slack +1,171.0 ps at the slow corner before placement, no negative path, on main at 7f34674 | `make synth-top` |
 | Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no unit routed to the end on main at 7f34674. The ingress's detailed route left 8,108 violations after its first iteration (5,998 at 30% of the second, still running) after a global route without overflow, +873.0 ps of setup slack at WC after the clock tree and hold repaired to +0.15 ps. The statistics unit and the AXI arbiter were routed with 0 DRC and no negative slack on an earlier tree, and the whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | COVERAGE_PLACEHOLDER | `make coverage` |
-| Test mutants killed or proved equivalent, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | RATIO_PLACEHOLDER | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | CIRUN_PLACEHOLDER | `.ci/run` |
+| Coverage at least 90% of the lines and of the branches | 98.7% of 1,057 lines, 97.2% of 1,994 branches, 64 of 69 cover points | `make coverage` |
+| Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 195.7 times (16,462.2 s against 84.1 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | CIRUN_TEXT | `.ci/run` |
 
 ## Known issues
 
@@ -163,12 +163,12 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is RATIO_SHORT times that of `pan` seed 32
+- The processor time of `make ci` is 195.7 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time `.ci/run` on two cores takes well over the 100
-  minutes asked, close to the 120 minutes that CI allows, and it was not
-  timed.
+- At that processor time `.ci/run` on two cores would take about 137
+  minutes or more, against under 100 and past the 120 minutes that CI
+  allows, and it was not timed.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
