@@ -448,6 +448,16 @@ four entries of its limit, because its entries come only from filtered
 blocks, which arrive at most about one in ten clocks, so only the unit
 proof with free inputs reaches it.
 
+Row 9 resets the beat counter of the second burst of a vector row to its
+last value, so the first second burst after reset stores every record one
+word too early. Only rows wider than 2,048 pixels have a second burst. Since
+blocks at rest are decided from the previous records, the first frame that
+reads them is the second searched frame, which takes them for the rest test
+alone, and ``wide_objects`` 302 passed with the shifted records. The
+vector reader's checker (``tsh_matcher_vec_chk``) keeps its own beat count
+of each burst and asserts the word of every beat, and kills the row in
+``wide_objects`` 302 at the first beat of that burst.
+
 Of rows 31 to 35, four are killed. Row 32 loads the window fields of the
 decimated-luma writer at every write response instead of at the pop of
 each row event. A ``frame_end`` pops in a clock without a response, and it
