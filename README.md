@@ -125,7 +125,7 @@ unit and the layout of every unit.
 | Coverage at least 90% of the lines and of the branches | 98.7% of 1,057 lines, 97.2% of 1,994 branches, 64 of 69 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
 | Processor time of `make ci` at most 100 times that of `pan` seed 32 | 195.7 times (16,462.2 s against 84.1 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | CIRUN_TEXT | `.ci/run` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | 57.7 minutes on 6 cores (`taskset -c 0-5`, a layout and other simulations beside it), where mutant 9 alone failed, which a new checker now kills. Not timed on 2 cores, at least about 137 minutes there, missed | `.ci/run` |
 
 ## Known issues
 
