@@ -1130,23 +1130,25 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 195.7 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 226.2 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
-  from ``.ci/run`` on a clean clone of the merged tree with an empty HOME,
-  pinned to six cores (``taskset -c 0-5``) while a layout and other
-  simulations ran beside it: 16,462.2 s of processor time against 84.1 s
-  for ``pan`` 32 (84.4 s of wall time). The parts took: testbench builds
-  2,580.2 s, ``test-top`` 7,589.0 s, ``mutants`` 3,345.5 s, ``formal``
-  1,276.3 s, the cache testbench builds 753.9 s and its tests 192.8 s,
-  ``elab`` 328.0 s on its three sets, ``test-ram`` 201.7 s, ``lint``
-  107.2 s, ``test-numpy`` 35.4 s, the FFT testbench 40.0 s, ``test-model``
-  8.3 s and ``coverage`` 3.4 s. Processor time grows with the load of the
-  machine, and ``pan`` 32 took 41.2 s on an idle host, so the ratio is only
-  a rough guide to another machine. ``make ci`` prints the figures and
-  reports the ratio as missed without failing. Since main at 7f34674
-  (13,427.3 s against 62.8 s, 213.8 times) the testbench builds take their
-  optimization levels from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
+  from ``.ci/run`` on a clean clone of the tree with an empty HOME, pinned
+  to seven cores (``taskset -c 0-6``) while a layout ran on the eighth,
+  which passed in 47.0 minutes: 16,062.3 s of processor time against
+  71.0 s for ``pan`` 32. The parts took: testbench builds 2,482.6 s,
+  ``test-top`` 7,410.9 s, ``mutants`` 3,220.3 s, ``formal`` 1,273.2 s, the
+  cache testbench builds 808.3 s and its tests 131.1 s, ``elab`` 366.6 s on
+  its three sets, ``test-ram`` 166.7 s, ``lint`` 110.9 s, ``test-numpy``
+  38.9 s, the FFT testbench 41.3 s, ``test-model`` 7.0 s and ``coverage``
+  4.2 s. An earlier run of the same tree before the vector reader's checker,
+  on six cores beside more load, took 16,462.2 s against 84.1 s (195.7
+  times), so processor time grows with the load of the machine, and
+  ``pan`` 32 took 41.2 s on an idle host. The ratio is only a rough guide
+  to another machine. ``make ci`` prints the figures and reports the ratio
+  as missed without failing. Since main at 7f34674 (13,427.3 s against
+  62.8 s, 213.8 times) the testbench builds take their optimization levels
+  from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
   ``-O0`` for the min, max and mutant top builds), ``elab`` reads the
   default, min and max sets only, and ``traffic`` 51, 52, 56 and 57 run in
   ``make test-long``, while the lines added since (``tracked_player`` 85,
@@ -1157,10 +1159,10 @@ Targets missed
   raster build, but that was not measured. The line buffer proof takes
   587 s of processor time and ``wide_objects`` 302 on the max build 276 s.
 
-* At that processor time ``.ci/run`` on two cores would take about 137
+* At that processor time ``.ci/run`` on two cores would take about 134
   minutes or more, against under 100 and past the 120 minutes that CI
-  allows, and it was not timed. 137 minutes is the processor time of the
-  six-core run divided by two, on cores of the same speed and load.
+  allows, and it was not timed. 134 minutes is the processor time of the
+  seven-core run divided by two, on cores of the same speed and load.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells

@@ -124,8 +124,8 @@ unit and the layout of every unit.
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
 | Coverage at least 90% of the lines and of the branches | 98.7% of 1,057 lines, 97.2% of 1,994 branches, 64 of 69 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 195.7 times (16,462.2 s against 84.1 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | 57.7 minutes on 6 cores (`taskset -c 0-5`, a layout and other simulations beside it), where mutant 9 alone failed, which a new checker now kills. Not timed on 2 cores, at least about 137 minutes there, missed | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 226.2 times (16,062.3 s against 71.0 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 47.0 minutes on 7 cores (`taskset -c 0-6`, a layout on the eighth). Not timed on 2 cores, at least about 134 minutes there, missed | `.ci/run` |
 
 ## Known issues
 
@@ -163,10 +163,10 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 195.7 times that of `pan` seed 32
+- The processor time of `make ci` is 226.2 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time `.ci/run` on two cores would take about 137
+- At that processor time `.ci/run` on two cores would take about 134
   minutes or more, against under 100 and past the 120 minutes that CI
   allows, and it was not timed.
 - The stepped lookup made the cache larger after mapping, because its tags
