@@ -82,6 +82,7 @@ package tsh_tb_pkg;
   string test_name = "none";
   bit test_failed = 1'b0;
   bit test_passed = 1'b0;
+  bit target_missed = 1'b0;
   longint unsigned cycle = 0;
 
   // FFT engine windows at its interface, from the first sample to the last phase-plane point
@@ -102,10 +103,18 @@ package tsh_tb_pkg;
     $finish;
   endfunction
 
+  // A missed target is reported and the run goes on, so that every later target
+  // of the same run is judged as well. The run then ends without a PASS line.
+  function automatic void tb_miss(input string reason);
+    if (test_failed || test_passed) return;
+    target_missed = 1'b1;
+    $display("FAIL %s: %s", test_name, reason);
+  endfunction
+
   function automatic void tb_pass();
     if (test_failed || test_passed) return;
     test_passed = 1'b1;
-    $display("PASS %s", test_name);
+    if (!target_missed) $display("PASS %s", test_name);
     $finish;
   endfunction
 
