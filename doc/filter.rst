@@ -283,17 +283,9 @@ only with very short lines or frames.
 Decisions
 ---------
 
-The specification leaves a few cases open. The filter resolves them as
+The specification leaves one case open, which the filter resolves as
 follows.
 
-* Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768 in a FALLBACK block, *k* = 128 and
-  the prediction is still chosen by *s*\ :sub:`0` < *s*, so the chroma blend
-  uses that prediction with *k*\ :sub:`c` = min(128, (128 × CHROMA_GAIN) >> 6).
-  It matters only when CHROMA_GAIN is below 64.
-* *e*\ :sub:`0` at column 16 of the last block of a row, and at row 8 of a
-  block row without line 8\ *m* + 8, is taken from column 15 and row 7, as
-  for *e*, because there is no current pixel there.
-* A block of a row with fewer than eight lines passes, whatever its mode.
 * A frame in bypass is not written back, because *k* = 128 leaves every
   pixel unchanged.
 

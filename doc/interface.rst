@@ -192,7 +192,8 @@ frame when the input ends it early:
    * - ``tuser`` on a beat while a line is incomplete
      - The incomplete line is padded as a short line, the frame ends, and
        the beat with ``tuser`` starts the next frame
-     - SHORT_LINE, and SHORT_FRAME if fewer than *H* lines were received
+     - SHORT_LINE, and SHORT_FRAME if fewer than *H* lines were received, a
+       padded line counting as received
    * - ``tuser`` before line *H* − 1 is complete (short frame)
      - The frame ends after its last received line, which is its last
        line at the output. The new frame is accepted at once.
@@ -347,7 +348,8 @@ a power of two and ``>>`` are floors of signed values (arithmetic shifts).
 
 A frame with BYPASS set is searched in the same way and its vector field is
 written, but every pixel leaves unchanged (*k* = 1 below). A restarted frame
-is neither searched nor filtered and writes a zero vector field.
+is neither searched nor filtered and writes a zero vector field. The lines of
+a block row that a short frame leaves incomplete leave unchanged.
 
 Vectors
 ~~~~~~~
@@ -574,7 +576,8 @@ row 8 the error of column 15, row 8 of the block on the left. Where a
 neighbour's value is needed:
 
 * beyond an edge of the frame, the nearest position inside the frame in
-  this block is used instead (column 0 for column −1, row 0 for row −1,
+  this block is used instead, and each coordinate beyond an edge is replaced
+  on its own (column 0 for column −1, row 0 for row −1,
   column 15 for column 16 when the block is the last in its row, and row 7
   for row 8 in the frame's last block row or when the frame ends after the
   block row);
@@ -594,11 +597,13 @@ For a FILTER block the luma gain is *k* = *k*\ (*t*) + (((128 − *k*\ (*t*)) ×
 (255 − confidence)) >> 8) and the prediction is *M*. For a FALLBACK block
 the zero-vector error *e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same
 way into *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside
-the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside.
-Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128. Otherwise, where
+the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside,
+and column 16 or row 8 outside the frame takes column 15 or row 7.
+Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128, and the prediction is
+chosen by *s*\ :sub:`0` < *s* as below. Otherwise, where
 *s*\ :sub:`0` < *s* the prediction is *Z* and *k* = *k*\ (*t*\ :sub:`0`), and
 elsewhere the prediction is *M* and *k* = *k*\ (*t*). A PASS block, and
-every block of a frame with BYPASS set, has *k* = 128.
+every block of a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
 
 A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
 half-pel block, and its luma prediction is corrected. The bilinear
@@ -640,8 +645,9 @@ Correlation peaks
 Each window of the frame pair (*N* − 1, *N*) gives up to four peaks, each a
 vector with a height, in descending order of height, and a zero test. Frame
 *N* + 1 uses them. A peak is a candidate when it is valid and its height is
-at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, where *h*\ :sub:`1` is the
-height of the window's first peak. A window has no valid peak for a frame
+at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with the PEAK_FRAC of the
+searched frame, where *h*\ :sub:`1` is the height of the window's first
+peak. A window has no valid peak for a frame
 when its predecessor was restarted, when a DEC or SPEC read of the window
 returned an error, or when the window is late.
 

@@ -324,26 +324,6 @@ choice shown, and each one is also noted beside the code.
    * - Read base of the first frame with EN set after reset
      - Buffer 2 and slot 1 at address 0. The frame is restarted, so nothing
        is read.
-   * - The partial last block row of a short frame that is searched
-     - Its blocks are not searched and its lines leave unchanged. It writes
-       no tiles and no records, like any incomplete block row.
-   * - An error position beyond a frame edge whose other coordinate is not
-       beyond one, such as row −1, column −1 in block row 0
-     - Each coordinate is replaced on its own, so that position takes
-       row 0, column −1, which is column 15 of the block on the left.
-   * - *e*\ :sub:`0` and the signed error *d* of a half-pel block at column
-       16 of the last block of a row, or at row 8 of the last block row
-     - Column 15 or row 7 is used, as for *e*, because the current pixel
-       does not exist there.
-   * - The prediction of a FALLBACK pixel with *t* ≥ 768 and
-       *t*\ :sub:`0` ≥ 768, which matters for chroma when CHROMA_GAIN is
-       below 64
-     - The prediction is chosen by *s*\ :sub:`0` < *s* as elsewhere, and only
-       *k* is forced to 128.
-   * - Chroma of a PASS block or of a frame with BYPASS set when
-       CHROMA_GAIN is below 64
-     - It leaves unchanged like the luma, because such a block has no
-       prediction.
    * - Reads of a frame with BYPASS set
      - The same as in a filtered frame, MC, seam and fallback reads
        included, so a read error gives the same records.
@@ -387,9 +367,6 @@ choice shown, and each one is also noted beside the code.
      - It saturates, like a histogram count.
    * - CONFIDENCE of a searched frame without a complete block row
      - Zero
-   * - PEAK_FRAC of the candidate height rule
-     - That of the frame being searched. The zero test uses that of the frame
-       that correlated, as specified.
    * - The SPEC read of a previous spectrum that is marked
      - It is made, so an error response sets AUX_READ, but its data is not
        used and the entry holds no valid peak.
