@@ -82,7 +82,7 @@ package tsh_tb_pkg;
   string test_name = "none";
   bit test_failed = 1'b0;
   bit test_passed = 1'b0;
-  bit target_missed = 1'b0;
+  int targets_missed = 0;
   longint unsigned cycle = 0;
 
   // FFT engine windows at its interface, from the first sample to the last phase-plane point
@@ -104,17 +104,19 @@ package tsh_tb_pkg;
   endfunction
 
   // A missed target is reported and the run goes on, so that every later target
-  // of the same run is judged as well. The run then ends without a PASS line.
+  // of the same run is judged as well. A run that missed one ends on a MISSED line
+  // in place of its PASS line, which tells the runner that no fatal fault stopped it.
   function automatic void tb_miss(input string reason);
     if (test_failed || test_passed) return;
-    target_missed = 1'b1;
+    targets_missed++;
     $display("FAIL %s: %s", test_name, reason);
   endfunction
 
   function automatic void tb_pass();
     if (test_failed || test_passed) return;
     test_passed = 1'b1;
-    if (!target_missed) $display("PASS %s", test_name);
+    if (targets_missed == 0) $display("PASS %s", test_name);
+    else $display("MISSED %s: %0d targets", test_name, targets_missed);
     $finish;
   endfunction
 
