@@ -79,8 +79,8 @@ task automatic check_filter_pan();
       pan_vx, pan_vy, pan_frames - 1, input_db, output_db, output_db - input_db);
   $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
            share, pan_vx, pan_vy);
-  if (output_db - input_db < 6.0) tb_fail($sformatf("PSNR gain %0.2f dB", output_db - input_db));
-  if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
+  if (output_db - input_db < 6.0) tb_miss($sformatf("PSNR gain %0.2f dB", output_db - input_db));
+  if (share < 95.0) tb_miss($sformatf("vector share %0.1f%% within half a pixel", share));
 endtask
 
 // The band-limited texture moves by (vx2, vy2) half pixels a frame. Every frame, at an
@@ -123,8 +123,8 @@ task automatic check_band_pan();
       pan_vx, pan_vy, pan_frames - 1, input_db, output_db, output_db - input_db);
   $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
            share, pan_vx, pan_vy);
-  if (output_db - input_db < 6.0) tb_fail($sformatf("PSNR gain %0.2f dB", output_db - input_db));
-  if (share < 95.0) tb_fail($sformatf("%0.1f%% of the vectors within half a pixel", share));
+  if (output_db - input_db < 6.0) tb_miss($sformatf("PSNR gain %0.2f dB", output_db - input_db));
+  if (share < 95.0) tb_miss($sformatf("vector share %0.1f%% within half a pixel", share));
 endtask
 
 // A camera tracking a player: a textured object stands in the middle of the frame, still or
@@ -331,7 +331,6 @@ endtask
 task automatic check_tracked_player();
   real input_db[3];
   real output_db[3];
-  string failures;
   string names[3] = '{"object", "background", "edge"};
   take_region_vectors(pan_frames - 1);
   for (int k = 1; k < pan_frames; k++) begin
@@ -349,7 +348,6 @@ task automatic check_tracked_player();
         region_share[k][REGION_BACKGROUND], output_db[REGION_EDGE] - input_db[REGION_EDGE],
         region_share[k][REGION_EDGE]);
   end
-  failures = "";
   for (int region = 0; region < 2; region++) begin
     real gain;
     real share;
@@ -359,12 +357,10 @@ task automatic check_tracked_player();
         "measure tracked %s: %0d blocks, pan (%0d, %0d) and object (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB, %0.1f%% of the vectors within half a pixel against 95%%",
         names[region], region_blocks[pan_frames-1][region], pan_vx, pan_vy, tracked_vx, tracked_vy,
         pan_frames - 1, input_db[region], output_db[region], gain, share);
-    if (gain < 6.0) failures = {failures, $sformatf(", %s PSNR gain %0.2f dB", names[region], gain)};
-    if (share < 95.0)
-      failures = {failures, $sformatf(", %s %0.1f%% of the vectors", names[region], share)};
+    if (gain < 6.0) tb_miss($sformatf("%s PSNR gain %0.2f dB", names[region], gain));
+    if (share < 95.0) tb_miss($sformatf("%s vector share %0.1f%%", names[region], share));
   end
   $display("measure tracked edge: %0d blocks, not judged", region_blocks[pan_frames-1][REGION_EDGE]);
-  if (failures != "") tb_fail({"tracked player", failures});
 endtask
 
 // A still 96 x 64 object over a textured background panned by (+24, -12) pixels a frame, at the
@@ -398,9 +394,11 @@ task automatic test_static_pan();
 endtask
 
 task automatic check_static_pan();
-  string failures;
+  string object_misses;
+  string background_misses;
   real traffic;
-  failures = "";
+  object_misses = "";
+  background_misses = "";
   take_region_vectors(static_frames - 1);
   for (int k = 1; k < static_frames; k++) begin
     $display(
@@ -410,15 +408,12 @@ task automatic check_static_pan();
         region_blocks[k][REGION_OUTSIDE], region_share[k][REGION_OUTSIDE],
         region_blocks[k][REGION_EDGE], region_share[k][REGION_EDGE]);
     if (region_share[k][REGION_OBJECT] < 95.0) begin
-      failures = {
-        failures, $sformatf(", object %0.1f%% of the vectors in frame %0d", region_share[k][REGION_OBJECT], k)
-      };
+      object_misses = add_item(object_misses, $sformatf(
+                               "%0.1f%% in frame %0d", region_share[k][REGION_OBJECT], k));
     end
     if (k >= 2 && region_share[k][REGION_BACKGROUND] < 95.0) begin
-      failures = {
-        failures,
-        $sformatf(", background %0.1f%% of the vectors in frame %0d", region_share[k][REGION_BACKGROUND], k)
-      };
+      background_misses = add_item(background_misses, $sformatf(
+                                   "%0.1f%% in frame %0d", region_share[k][REGION_BACKGROUND], k));
     end
   end
   traffic = reference_traffic(static_frames - 1);
@@ -427,10 +422,11 @@ task automatic check_static_pan();
       pan_vx, pan_vy, traffic, tsh_tb_top.u_ddr.reads_accepted,
       tsh_tb_top.u_ddr.reads_in_flight_max,
       real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
+  if (object_misses != "") tb_miss({"object vector share ", object_misses});
+  if (background_misses != "") tb_miss({"background vector share ", background_misses});
   check_input_never_held();
-  if (traffic == 0.0) failures = {failures, ", no reference read was measured"};
-  if (traffic > 1.35) failures = {failures, $sformatf(", reference traffic %0.3f above 1.35", traffic)};
-  if (failures != "") tb_fail({"static object", failures});
+  if (traffic == 0.0) tb_fail("no reference read was measured");
+  if (traffic > 1.35) tb_miss($sformatf("read traffic %0.3f frame sizes, above 1.35", traffic));
 endtask
 
 // A still flat picture with noise, whose blocks take half-pel vectors because the bilinear
@@ -472,7 +468,6 @@ task automatic check_flat_still();
   real output_db;
   real share;
   real corrected;
-  string failures;
   for (int k = 1; k < pan_frames; k++) begin
     measure_psnr(flat_frame(k, pan_noise), flat_frame(k, 0), input_db, output_db, k);
     $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
@@ -486,14 +481,12 @@ task automatic check_flat_still();
   $display(
       "measure vectors: %0.1f%% of the blocks within half a pixel of (0, 0) against 95%%, %0.1f%% corrected half-pel blocks",
       share, corrected);
-  failures = "";
-  if (output_db - input_db < 6.0)
-    failures = {failures, $sformatf(", PSNR gain %0.2f dB", output_db - input_db)};
-  if (share < 95.0) failures = {failures, $sformatf(", %0.1f%% of the vectors", share)};
-  // the test is built for the correction, so a picture that hardly takes it fails
+  if (output_db - input_db < 6.0) tb_miss($sformatf("PSNR gain %0.2f dB", output_db - input_db));
+  if (share < 95.0) tb_miss($sformatf("vector share %0.1f%% within half a pixel", share));
+
+  // the test is built for the correction, so a picture that hardly takes it cannot judge it
   if (corrected < 50.0)
-    failures = {failures, $sformatf(", only %0.1f%% of the blocks corrected", corrected)};
-  if (failures != "") tb_fail({"flat still", failures});
+    tb_fail($sformatf("only %0.1f%% of the blocks corrected, below 50%%", corrected));
 endtask
 
 // The band-limited half-pel pan with STRENGTH at the ends of its fields. With K_MIN at 128 or
@@ -566,7 +559,7 @@ task automatic check_strength_pan();
       "measure strength: K_MIN %0d, K_MAX %0d, CHROMA_GAIN %0d, pan (%0d, %0d) half pixels, frame %0d, gain %0.2f dB, %0.1f%% of the vectors within half a pixel against 95%%, %0.1f%% corrected half-pel blocks",
       strength_k_min, strength_k_max, strength_chroma, pan_vx, pan_vy, pan_frames - 1,
       output_db - input_db, share, corrected);
-  if (share < 95.0) failures = {failures, $sformatf(", %0.1f%% of the vectors", share)};
+  if (share < 95.0) tb_miss($sformatf("vector share %0.1f%% within half a pixel", share));
   if (corrected < 50.0)
     failures = {failures, $sformatf(", only %0.1f%% of the blocks corrected", corrected)};
   if (failures != "") tb_fail({"strength", failures});
@@ -833,6 +826,8 @@ task automatic check_throughput();
   longint in_length;
   longint out_length;
   real line_period;
+  string slow;
+  slow = "";
   frames = tsh_tb_top.u_src.frame_start_cycle.size();
   line_period = real'(tsh_tb_top.u_src.line_period_num) / real'(tsh_tb_top.u_src.line_period_den);
   for (int k = 0; k < frames; k++) begin
@@ -843,28 +838,13 @@ task automatic check_throughput();
         k, in_length, out_length, tsh_tb_top.u_sink.frame_beats[k],
         tsh_tb_top.u_sink.frame_first_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k],
         tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
-
-    if (tsh_tb_top.u_src.frame_stall[k] != 0) begin
-      tb_fail($sformatf(
-              "s_axis_tready low for %0d clocks with a beat offered in frame %0d",
-              tsh_tb_top.u_src.frame_stall[k],
-              k
-              ));
-    end
-    if (tsh_tb_top.u_src.frame_ready_low[k] != 0) begin
-      tb_fail(
-          $sformatf(
-          "s_axis_tready low for %0d clocks in frame %0d", tsh_tb_top.u_src.frame_ready_low[k], k));
-    end
     if (real'(out_length) > real'(in_length) + 16.0 * line_period) begin
-      tb_fail($sformatf(
-              "frame %0d took %0d clocks at the output against %0d at the input",
-              k,
-              out_length,
-              in_length
-              ));
+      slow = add_item(slow, $sformatf(
+                      "%0d clocks in frame %0d against %0d at the input", out_length, k, in_length));
     end
   end
+  judge_input_held();
+  if (slow != "") tb_miss({"output frame time ", slow});
   $display(
       "measure line buffer: at most %0d of %0d slots held, minimum slack %0d lines (%0.0f clocks)",
       tsh_tb_top.lb_held_max, lb_capacity(), lb_capacity() - tsh_tb_top.lb_held_max,
@@ -943,24 +923,39 @@ task automatic test_traffic();
   end
 endtask
 
+function automatic string add_item(input string list, input string item);
+  return (list == "") ? item : {list, ", ", item};
+endfunction
+
+// the throughput target at the input, judged over every frame
+task automatic judge_input_held();
+  string held;
+  string ready_low;
+  held = "";
+  ready_low = "";
+  foreach (tsh_tb_top.u_src.frame_stall[k]) begin
+    if (tsh_tb_top.u_src.frame_stall[k] != 0) begin
+      held = add_item(held, $sformatf(
+                      "%0d clocks in frame %0d", tsh_tb_top.u_src.frame_stall[k], k));
+    end
+  end
+  foreach (tsh_tb_top.u_src.frame_ready_low[k]) begin
+    if (tsh_tb_top.u_src.frame_ready_low[k] != 0) begin
+      ready_low = add_item(ready_low, $sformatf(
+                           "%0d clocks in frame %0d", tsh_tb_top.u_src.frame_ready_low[k], k));
+    end
+  end
+  if (held != "") tb_miss({"input held off with a beat offered for ", held});
+  if (ready_low != "") tb_miss({"tready low for ", ready_low});
+endtask
+
 // the input check of the throughput test, for the traffic runs at the same raster
 task automatic check_input_never_held();
   for (int k = 0; k < tsh_tb_top.u_src.frame_stall.size(); k++) begin
     $display("measure frame %0d: %0d clocks held off, tready low %0d clocks", k,
              tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
-    if (tsh_tb_top.u_src.frame_stall[k] != 0) begin
-      tb_fail($sformatf(
-              "s_axis_tready low for %0d clocks with a beat offered in frame %0d",
-              tsh_tb_top.u_src.frame_stall[k],
-              k
-              ));
-    end
-    if (tsh_tb_top.u_src.frame_ready_low[k] != 0) begin
-      tb_fail(
-          $sformatf(
-          "s_axis_tready low for %0d clocks in frame %0d", tsh_tb_top.u_src.frame_ready_low[k], k));
-    end
   end
+  judge_input_held();
 endtask
 
 task automatic check_traffic();
@@ -994,7 +989,7 @@ task automatic check_traffic();
       name, reference_reads, tile_share, tile_byte_share, reference_half_reads);
   check_input_never_held();
   if (traffic == 0.0) tb_fail("no reference read was measured");
-  if (traffic > target) tb_fail($sformatf("reference traffic %0.3f above %0.2f", traffic, target));
+  if (traffic > target) tb_miss($sformatf("read traffic %0.3f frame sizes, above %0.2f", traffic, target));
   if (traffic_limits && traffic < 2.0) begin
     tb_fail($sformatf(
             "reference traffic %0.3f, so the sequence does not reach the 2 frame sizes it is built for",
@@ -1209,9 +1204,8 @@ task automatic check_restart_run(input int first, input string name);
       "measure vectors: %s, %0.1f%% of the blocks of frame %0d within half a pixel against 95%%",
       name, share, first + 7);
   if (output_db - input_db < 6.0)
-    tb_fail($sformatf("PSNR gain %0.2f dB %s", output_db - input_db, name));
-  if (share < 95.0)
-    tb_fail($sformatf("%0.1f%% of the vectors within half a pixel %s", share, name));
+    tb_miss($sformatf("PSNR gain %s %0.2f dB", name, output_db - input_db));
+  if (share < 95.0) tb_miss($sformatf("vector share %s %0.1f%% within half a pixel", name, share));
 endtask
 
 task automatic check_pan_restart();
@@ -1506,16 +1500,8 @@ task automatic check_narrow();
         "measure frame %0d: input %0d clocks, %0d clocks held off with a beat offered, tready low %0d clocks",
         k, tsh_tb_top.u_src.frame_end_cycle[k] - tsh_tb_top.u_src.frame_start_cycle[k],
         tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_ready_low[k]);
-    if (!narrow_below &&
-        (tsh_tb_top.u_src.frame_stall[k] != 0 || tsh_tb_top.u_src.frame_ready_low[k] != 0)) begin
-      tb_fail($sformatf(
-              "s_axis_tready low for %0d clocks in frame %0d of %0d-pixel lines",
-              tsh_tb_top.u_src.frame_ready_low[k],
-              k,
-              frame_width
-              ));
-    end
   end
+  if (!narrow_below) judge_input_held();
   read(REG_ERROR, seen);
   $display("measure narrow: %0d x %0d, %0d searched frames, input held off %0d clocks, ERROR 0x%03h",
            frame_width, frame_height, searched, held, seen);
