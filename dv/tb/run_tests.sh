@@ -19,6 +19,10 @@ error_limit=${TB_ERROR_LIMIT:-100}
 wall_factor=${TB_WALL_FACTOR:-40}
 wall_unit=${TB_WALL_UNIT:-60}
 reference=${TB_REFERENCE:-}
+# A run that missed a target prints a FAIL line for each and then this closing
+# line, and a run without it was stopped by the fault of its last FAIL line. A
+# testbench that ends every fault with a non-zero exit code sets it empty.
+closing=${TB_CLOSING_LINE-MISSED}
 
 untexted=$(awk '!/^[[:space:]]*(#|$)/ && NF < 4' "$known_list" 2>/dev/null)
 if [ -n "$untexted" ]; then
@@ -51,15 +55,33 @@ run_one() {
     +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+"$error_limit" \
     +verilator+coverage+file+"$log_dir/$tag.dat" "$@" > "$log" 2>&1; } 2>&1 )
   rc=$?
-  line=$(grep -m1 -E "^(PASS $name\$|FAIL $name:)" "$log")
+  local fails=() suffix="[$build seed $seed]" end line
+  mapfile -t fails < <(grep -E "^FAIL $name: " "$log")
   if [ "$rc" -eq 124 ]; then
-    line="FAIL $name: killed after ${limit} s"
-  elif [ -z "$line" ]; then
-    line="FAIL $name: no result line, exit $rc, $(grep -m1 -E '%Error|Assertion' "$log" | cut -c1-160)"
-  elif [ "$rc" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
-    line="FAIL $name: exit $rc after its PASS line"
+    end="fatal, killed after ${limit} s"
+  elif grep -q -x "PASS $name" "$log"; then
+    if [ "$rc" -ne 0 ]; then end="fatal, exit $rc after its PASS line"
+    elif [ "${#fails[@]}" -gt 0 ]; then end="fatal, FAIL lines beside its PASS line"
+    else end=passed
+    fi
+  elif [ "${#fails[@]}" -eq 0 ]; then
+    end="fatal, no result line, exit $rc, $(grep -m1 -E '%Error|Assertion' "$log" | cut -c1-160)"
+  elif [ "$rc" -ne 0 ]; then
+    end="fatal, exit $rc"
+  elif [ -n "$closing" ] && ! grep -q -E "^$closing $name: " "$log"; then
+    end="fatal, stopped by its last FAIL line"
+  else
+    end=missed
   fi
-  echo "$line [$build seed $seed]" > "$log_dir/$index.result"
+  {
+    if [ "$end" = passed ]; then
+      echo "PASS $name $suffix"
+    elif [ "${#fails[@]}" -eq 0 ]; then
+      echo "FAIL $name: ${end#fatal, } $suffix"
+    fi
+    for line in "${fails[@]}"; do echo "$line $suffix"; done
+    echo "  end: $end"
+  } > "$log_dir/$index.result"
   grep '^measure' "$log" | sed 's/^/  /' >> "$log_dir/$index.result"
   read -r wall user system <<< "$times"
   awk -v w="$wall" -v u="$user" -v s="$system" -v l="$limit" \
@@ -67,7 +89,7 @@ run_one() {
     >> "$log_dir/$index.result"
 }
 export -f run_one
-export build_root log_dir wall_factor wall_unit binary error_limit
+export build_root log_dir wall_factor wall_unit binary error_limit closing
 
 lines=$(grep -v -E '^[[:space:]]*(#|$)' "$test_list" | nl -w1 -s' ')
 reference_index=
@@ -84,21 +106,21 @@ if [ -n "$reference_index" ]; then
 fi
 awk -v i="$reference_index" '$1 != i' <<< "$lines" | xargs -P "$jobs" -L1 bash -c 'run_one "$@"' _
 
-# A listed failure counts as known only when its message begins with the
-# listed text, so that the test failing another check is still a failure.
-known_failure() {
-  local name=$1 where=$2 line=$3 text
-  text=$(awk -v key="$name $where" '!/^[[:space:]]*#/ && NF >= 4 && $1 " " $2 " " $3 == key {
+# A run is a known failure only when it ended normally and every FAIL line of it
+# begins with the text of one of its entries, followed by a space or nothing. An
+# entry that matches no FAIL line is reported, because its miss may be gone.
+listed_texts() {
+  awk -v key="$1 $2" '!/^[[:space:]]*#/ && NF >= 4 && $1 " " $2 " " $3 == key {
       sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+/, "")
+      sub(/[[:space:]]+$/, "")
       print
-      exit
-    }' "$known_list" 2>/dev/null)
-  [ -n "$text" ] && [[ $line == "FAIL $name: $text"* ]]
+    }' "$known_list" 2>/dev/null
 }
 
 passed=0
 failed=0
 known=0
+unseen=0
 count=$(grep -c -v -E '^[[:space:]]*(#|$)' "$test_list")
 for index in $(seq 1 "$count"); do
   result="$log_dir/$index.result"
@@ -107,15 +129,37 @@ for index in $(seq 1 "$count"); do
     failed=$((failed + 1))
     continue
   fi
-  cat "$result"
+  grep -v -x '  end: passed' "$result"
   line=$(head -n 1 "$result")
   name=$(echo "$line" | awk '{print $2}' | tr -d ':')
   where=$(echo "$line" | sed -n 's/.*\[\([^ ]*\) seed \([0-9]*\)\]$/\1 \2/p')
-  if [ "${line#PASS}" != "$line" ]; then
+  end=$(sed -n 's/^  end: //p' "$result")
+  mapfile -t texts < <(listed_texts "$name" "$where")
+  mapfile -t reasons < <(sed -n "s/^FAIL $name: \(.*\) \[[^]]*\]\$/\1/p" "$result")
+  seen=()
+  unlisted=0
+  for reason in "${reasons[@]}"; do
+    matched=0
+    for k in "${!texts[@]}"; do
+      if [[ $reason == "${texts[$k]}" || $reason == "${texts[$k]} "* ]]; then
+        matched=1
+        seen[$k]=1
+      fi
+    done
+    if [ "$matched" -eq 0 ]; then
+      unlisted=$((unlisted + 1))
+      [ "${#texts[@]}" -eq 0 ] || echo "  not listed: $reason"
+    fi
+  done
+  for k in "${!texts[@]}"; do
+    if [ -z "${seen[$k]:-}" ]; then
+      echo "  listed and not seen: ${texts[$k]}"
+      unseen=$((unseen + 1))
+    fi
+  done
+  if [ "$end" = passed ] && [ "${line#PASS}" != "$line" ]; then
     passed=$((passed + 1))
-  elif [[ $line == *": no testbench build "* ]]; then
-    failed=$((failed + 1))
-  elif known_failure "$name" "$where" "$line"; then
+  elif [ "$end" = missed ] && [ "$unlisted" -eq 0 ]; then
     known=$((known + 1))
   else
     failed=$((failed + 1))
@@ -133,5 +177,6 @@ awk '/^  time / { sum += $5 } END { printf "%s%.1f s of processor time in the te
   label="$label" "$log_dir"/*.result
 echo "$label$passed passed, $((failed + known)) failed"
 [ "$known" -eq 0 ] || echo "$known of the failures are listed as known failures"
+[ "$unseen" -eq 0 ] || echo "$unseen listed misses were not seen"
 [ "$count" -gt 0 ] || echo "${label}the test list is empty"
 [ "$failed" -eq 0 ] && [ "$count" -gt 0 ]

@@ -54,9 +54,11 @@ $(CACHE_BUILD)/%/Vtsh_cache_tb: $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB_DEPS)
 	@cp $(CACHE_BUILD)/$*/obj/Vtsh_cache_tb $@
 
 # The cache testbench does not count simulator errors, so the first one must
-# stop it (error limit 1). A listed failure is known only with its listed message.
+# stop it (error limit 1). It reports a run in one line, with the number of its
+# errors and the first of them, and exits non-zero on every other fault, so it
+# needs no closing line. A listed failure is known only with its listed message.
 test-cache: cache-build
-	TB_BINARY=Vtsh_cache_tb TB_RESULT_LABEL=cache TB_ERROR_LIMIT=1 \
+	TB_BINARY=Vtsh_cache_tb TB_RESULT_LABEL=cache TB_ERROR_LIMIT=1 TB_CLOSING_LINE= \
 	  TB_WALL_UNIT=$(CACHE_TEST_TIMEOUT) TB_WALL_FACTOR=1 $(CACHE_ROOT)/dv/tb/run_tests.sh \
 	  $(CACHE_BUILD) $(CACHE_TESTS) $(CACHE_KNOWN_FAILURES) $(CACHE_BUILD)/logs $(CACHE_TEST_JOBS)
 
