@@ -314,9 +314,58 @@ alone, and stops every other test after 40 times the reference's wall time
 (``TB_WALL_FACTOR``), or after the factor that its line gives with
 ``+WALL_FACTOR``. A list without the reference line, such as the long list,
 takes 60 s as the unit (``TB_WALL_UNIT``). Every run's wall time, processor
-time and stop are printed below its result line. A test passes only on its
-``PASS`` line with exit code zero. A kill, a crash, a missing result line, a
-missing build or a non-zero exit after ``PASS`` is a failure.
+time and stop are printed below its result lines.
+
+Judging a run
+~~~~~~~~~~~~~
+
+A check of a test is either a target or a fault. A target is one of the
+requirements' figures measured at the end of the run. A missed target prints
+a ``FAIL`` line that begins with the target's label, followed by the figure,
+and the run goes on to its next check, so every target of the run is judged.
+Every other check is a fault: a mismatch against the model, a simulator error
+or assertion, a protocol error, a hang, or a test whose stimulus did not reach
+the case it is built for. A fault prints its ``FAIL`` line and ends the run at
+once. A run that missed a target and met no fault ends on
+``MISSED <test>: <n> targets`` in place of its ``PASS`` line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Target labels
+   * - ``filter_pan``, ``band_pan``, ``flat_still``
+     - ``PSNR gain``, ``vector share``
+   * - ``strength_pan``
+     - ``vector share``
+   * - ``tracked_player``
+     - ``object PSNR gain``, ``object vector share``,
+       ``background PSNR gain``, ``background vector share``
+   * - ``pan_restart``
+     - ``PSNR gain from reset``, ``vector share from reset``,
+       ``PSNR gain after the cut``, ``vector share after the cut``
+   * - ``static_pan``
+     - ``object vector share``, ``background vector share``,
+       ``input held off``, ``tready low``, ``read traffic``
+   * - ``traffic``
+     - ``input held off``, ``tready low``, ``read traffic``
+   * - ``throughput``
+     - ``input held off``, ``tready low``, ``output frame time``
+   * - ``narrow`` without ``+BELOW``
+     - ``input held off``, ``tready low``
+
+``input held off`` counts the clocks in which a beat was offered with
+``s_axis_tready`` low, and ``tready low`` every clock of a frame with
+``s_axis_tready`` low. A target judged on several frames gives one line with
+the figure of every frame that missed it. No label of a test begins with
+another label of the same test.
+
+The test runner reads every ``FAIL`` line of a run. A run passes only on its
+``PASS`` line with exit code zero and no ``FAIL`` line. A kill, a crash, a
+missing result line, a missing build and a non-zero exit are failures, and so
+are ``FAIL`` lines that no ``MISSED`` line closes, because a fault stopped
+that run.
 
 Builds, seeds and initial state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,11 +403,17 @@ the same line again, for example::
    build/tb/default/Vtsh_tb_top +TEST=random +SEED=101 +verilator+seed+101 +verilator+rand+reset+2
 
 A line of ``dv/tests/known_failures.list`` names a test, a build, a seed and
-the start of its expected failure message. That test still runs and is
-reported as a failure, but it does not fail ``make test`` as long as its
-message begins with the listed text. A listed test that fails any other
-check, for example a mismatch against the model or an assertion, fails
-``make test``, and so does a line of the list without its message.
+the label of one missed target, and a run can have several lines. The run
+still takes place and is reported as a failure, but it does not fail
+``make test`` when it ended on its ``MISSED`` line and every one of its
+``FAIL`` lines begins with the label of one of its entries, followed by a
+space or by the end of the line. Any other miss of a listed run and any fault
+fails ``make test``, and so does a line of the list without its label. An
+entry that no ``FAIL`` line of its run matches is reported as listed and not
+seen, without failing ``make test``, because its miss may be gone. The cache
+unit testbench reports a run in one ``FAIL`` line with its error count and
+its first error, and exits non-zero on every other fault, so its list names
+the start of that line (see Cache unit testbench).
 
 Runs
 ----
@@ -2663,15 +2718,19 @@ Not verified yet
 ----------------
 
 * Eleven lines of the test list are known failures, each with its reason
-  in the Release notes, section Known issues. ``filter_pan`` raster 43
-  gains 1.92 dB on a half-pel pan against 6 dB, ``band_pan`` raster 71 to
-  74, 80 and 82 gain 4.36 to 5.59 dB on half-pel pans of the band-limited
-  texture, ``tracked_player`` raster 83 misses the gain of the half-pel
-  background, ``tracked_player`` default 85 the gain of the object moving
-  against the pan and of the background, ``flat_still`` default 89 the
-  vectors of a flat, still picture, and ``traffic`` raster 59 holds the
-  input off on the range-limit objects. ``full_load`` is a known failure of
-  the cache unit tests on the default and large builds.
+  in the Release notes, section Known issues. Every target of these runs
+  is judged, and each misses only the targets listed for it.
+  ``filter_pan`` raster 43 misses the PSNR gain on a half-pel pan at
+  1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.59 dB
+  on half-pel pans of the band-limited texture, with 99.9% or more of
+  their vectors right. ``tracked_player`` raster 83 misses the gain of the
+  half-pel background, ``tracked_player`` default 85 the gain of the object
+  moving against the pan and of the background, and ``flat_still``
+  default 89 the vector share of a flat, still picture. ``traffic``
+  raster 59 holds the input off on the range-limit objects, which it
+  misses as ``input held off`` and ``tready low``, and meets the read
+  traffic target. ``full_load`` is a known failure of the cache unit tests
+  on the default and large builds.
 * No test pans by (±1, ±1) pixels, and none injects a vector-field read
   error under a still object. A still object whose records still carry the
   pan is not tested.
