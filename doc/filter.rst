@@ -97,7 +97,10 @@ record of every block of a frame with EN set goes to a four-entry queue
 towards the writer when the block starts.
 
 Filtered blocks move through the later stages as descriptors (column, first
-slot, mode, confidence, edge flags and whether row 8 exists). Pass blocks
+slot, mode, gain confidence, edge flags and whether row 8 exists). The gain
+confidence *q* comes from the record and differs from its confidence only
+for a half-pel vector (interface specification, section Confidence and
+block mode). Pass blocks
 move through them too, so that the output stage retires all blocks in
 order. A pass block whose job still brings prediction rows, which is the case
 in a bypass frame, has them taken and dropped by the row engine.
@@ -225,7 +228,7 @@ are there. Each lane of the group then runs through ten stages:
    * - 5
      - *k*\ (*t*) and 128 − *k*\ (*t*)
    * - 6
-     - (128 − *k*\ (*t*)) · (255 − confidence)
+     - (128 − *k*\ (*t*)) · (255 − *q*), with *q* the gain confidence
    * - 7
      - *k* of the block's mode
    * - 8
@@ -237,7 +240,7 @@ are there. Each lane of the group then runs through ten stages:
 
 No stage holds a multiply and the add after it. The frame's *k*\ :sub:`lo`,
 *k*\ :sub:`hi` − *k*\ :sub:`lo` and CHROMA_GAIN and the block's mode,
-half-pel flag and confidence travel in a control pipeline beside the lanes.
+half-pel flag and gain confidence travel in a control pipeline beside the lanes.
 The half-pel flag is set by the gate for a FILTER block whose record vector
 has an odd component. The four groups of
 a row are gathered into one word and written back to the row's slot.

@@ -493,12 +493,44 @@ Confidence and block mode
 
 The block's mean luma is *m* = (sum of *C*) >> 7, and σ is NOISE_LUT[*m* >> 6]
 of the frame's commit, in sixteenths of a code. The expected SAD of a good
-match is *E* = 9σ. The confidence is
+match under noise alone is *E* = 9σ, and the excess of the block is
+*x* = max(0, SAD − *E*), with SAD at the final vector.
 
-   255 − min(255, (max(0, SAD − *E*) × CONF_GAIN) >> 10)
+A final vector with an odd *vx* or an odd *vy* is a half-pel vector. Its
+bilinear prediction of textured content differs from the current block by
+an interpolation error that grows with the detail of the texture, so a
+right half-pel match can have a large *x*. The search has measured that
+detail in the reference cost *F* = max(*K*, min(*L*, *R*, *U*, *D*)), with
+*K*, *L*, *R*, *U* and *D* as in Search. At least one step of each axis
+lies in the vector range, so *F* is always the cost of an evaluated vector,
+and that vector lies at least half a pixel from the final vector in one
+axis. With *y* = max(0, *F* − *E*), the excess of a block with a half-pel
+final vector is
 
-and the block has low confidence when it is below 128. The window admits the
-zero-vector fallback when any of these holds for the frame:
+   min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4)))
+
+and the excess of any other block is *x*. The confidence is
+
+   255 − min(255, (excess × CONF_GAIN) >> 10)
+
+and the block has low confidence when it is below 128. Since *F* is at
+least the cost at the final vector, *y* ≥ *x*. A right half-pel match
+removes most of the misregistration that *F* contains, and its excess falls
+to zero where *x* ≤ (9 × *y*) >> 4. A block that matches nowhere, as at a
+scene cut, improves on *F* only by the smoothing of the bilinear
+prediction, and where *x* is about 3\ *y* / 4 or more its excess stays *x*.
+
+The gain confidence *q* = 255 − min(255, (*x* × CONF_GAIN) >> 10) is the
+confidence without the half-pel excess. It equals the confidence of a block
+whose final vector is not half-pel, and only the filter gain uses it (see
+Filter). The filter gain must follow the error of the prediction, which
+at a half-pel vector includes the interpolation error. A gain taken from
+the confidence would filter that error into the output, and on detailed
+textures the output would then be noisier than the input. The block mode,
+the vector record, the statistics and the scene cut take the confidence.
+
+The window admits the zero-vector fallback when any of these holds for the
+frame:
 
 * it has no valid peak;
 * its phase plane passes the zero test (see Correlation peaks);
@@ -591,7 +623,8 @@ error of one σ. With *k*\ :sub:`lo` = min(128, K_MIN) and
    clamp(*t* − 256, 0, 512)) >> 9)
 
 For a FILTER block the luma gain is *k* = *k*\ (*t*) + (((128 − *k*\ (*t*)) ×
-(255 − confidence)) >> 8) and the prediction is *M*. For a FALLBACK block
+(255 − *q*)) >> 8), with *q* the block's gain confidence (see Confidence and
+block mode), and the prediction is *M*. For a FALLBACK block
 the zero-vector error *e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same
 way into *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside
 the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside.
@@ -613,7 +646,7 @@ codes, *ŝ* is cored to *ŝ*\ :sub:`c` = *ŝ* − *τ* where *ŝ* > *τ*,
 itself, lies between 0 and *cur* − *M*, and the luma prediction of the pixel
 is *p* = *M* + *c*. The coring keeps the smoothed noise of *cur* out of the
 prediction in flat areas. The gain *k* is that of any FILTER block, from *s*
-and the block's confidence. Chroma keeps *M* as its prediction. FALLBACK and
+and the block's gain confidence. Chroma keeps *M* as its prediction. FALLBACK and
 PASS blocks are never corrected. ρ and *τ* are taken at the level of *cur*,
 and every use of the prediction other than the luma blend, such as the
 errors kept for the neighbours, takes *M*.

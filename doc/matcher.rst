@@ -44,7 +44,7 @@ search engine does.
      - about 18
    * - ``tsh_matcher_decide``
      - Confidence, mode, record, chroma lookups, job queue
-     - 8 plus one per lookup
+     - 11 plus one per lookup
 
 The shared types and queue depths are in ``tsh_matcher_pkg``.
 
@@ -362,11 +362,32 @@ Decision and jobs
 
 Results are taken into a two-entry queue as soon as they arrive, so that a
 finished engine slot does not wait for the chroma lookups of an earlier block.
-They come in request order. The decision stage computes
-*E* = 9σ, the excess max(0, SAD − *E*), the penalty
-(excess × CONF_GAIN) >> 10 and the confidence 255 − min(255, penalty), one
-step per clock, which gives the multiply a stage of its own. The mode follows
-the specification.
+They come in request order. The decision stage forms the confidence and the
+gain confidence in the steps below, one per clock, so that no step holds
+more than one adder or compare and the multiply has a stage of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - Excess
+     - *E* = 9σ, *x* = max(0, SAD − *E*) and *y* = max(0, *F* − *E*) from
+       ``rsp_reference``
+   * - Gain scale
+     - The gain penalty (*x* × CONF_GAIN) >> 10, and 9\ *y* as *y* + 8\ *y*
+   * - Half-pel excess
+     - *u* = max(0, *x* − (9\ *y* >> 4)), and the gain confidence
+       255 − min(255, gain penalty)
+   * - Limit
+     - The excess min(*x*, 4\ *u*) for a half-pel vector, *x* otherwise
+   * - Scale
+     - The penalty (excess × CONF_GAIN) >> 10 on the same multiplier
+   * - Confidence
+     - 255 − min(255, penalty)
+
+The mode follows the specification. A block takes 11 clocks in the stage
+before its chroma lookups.
 
 .. list-table::
    :header-rows: 1
@@ -392,8 +413,9 @@ the specification.
      - full
 
 A zero record still carries the block's tag, row and column. A full record
-has the final vector, VALID, the confidence, cost, SAD, zero SAD, mean luma
-and activity.
+has the final vector, VALID, the confidence, the gain confidence, cost, SAD,
+zero SAD, mean luma and activity. Only the filter reads the gain
+confidence. The vector record and the statistics take the confidence.
 
 For a FILTER or FALLBACK block the stage then makes its chroma lookups, in
 this order and each held until ``ready``: the MC region, 20 × 10 at

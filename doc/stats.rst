@@ -98,7 +98,9 @@ A job is counted when its frame is searched and its block row is complete.
 The frame is searched when its context has EN set and restart clear and the
 frame is not marked for restart by ``restart_next``. The row is complete when
 ``lines`` is 8. A counted job has low confidence when its record confidence
-is below 128 or its record has ERROR set. The low count starts from zero with
+is below 128 or its record has ERROR set. The record's gain confidence,
+which only the filter uses, plays no part here or in the confidence
+statistics. The low count starts from zero with
 the frame's first job. The stage also records, by tag, whether the frame is
 searched, for the confidence statistics.
 
