@@ -500,12 +500,16 @@ A final vector with an odd *vx* or an odd *vy* is a half-pel vector. Its
 bilinear prediction of textured content differs from the current block by
 an interpolation error that grows with the detail of the texture, so a
 right half-pel match can have a large *x*. The search has measured that
-detail in the reference cost *F* = max(*K*, min(*L*, *R*, *U*, *D*)), with
-*K*, *L*, *R*, *U* and *D* as in Search. At least one step of each axis
-lies in the vector range, so *F* is always the cost of an evaluated vector,
-and that vector lies at least half a pixel from the final vector in one
-axis. With *y* = max(0, *F* − *E*), the excess of a block with a half-pel
-final vector is
+detail at the reference vector, with *K*, *L*, *R*, *U* and *D* as in
+Search. The reference vector is *c* when *K* > min(*L*, *R*, *U*, *D*), and
+otherwise the first of the four integer steps, in the order *c* + (−2, 0),
+*c* + (2, 0), *c* + (0, −2) and *c* + (0, 2), whose cost is
+min(*L*, *R*, *U*, *D*). At least one step of each axis lies in the vector
+range, so the reference vector has always been evaluated, and it lies at
+least half a pixel from the final vector in one axis. *F* is the SAD at the
+reference vector, without the LAMBDA term of its cost. With
+*y* = max(0, *F* − *E*), the excess of a block with a half-pel final vector
+is
 
    min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4)))
 
@@ -513,12 +517,13 @@ and the excess of any other block is *x*. The confidence is
 
    255 − min(255, (excess × CONF_GAIN) >> 10)
 
-and the block has low confidence when it is below 128. Since *F* is at
-least the cost at the final vector, *y* ≥ *x*. A right half-pel match
-removes most of the misregistration that *F* contains, and its excess falls
-to zero where *x* ≤ (9 × *y*) >> 4. A block that matches nowhere, as at a
-scene cut, improves on *F* only by the smoothing of the bilinear
-prediction, and where *x* is about 3\ *y* / 4 or more its excess stays *x*.
+and the block has low confidence when it is below 128. A right half-pel
+match removes most of the misregistration that *F* contains, and its excess
+falls to zero where *x* ≤ (9 × *y*) >> 4. A block that matches nowhere, as
+at a scene cut, improves on *F* only by the smoothing of the bilinear
+prediction, and where *x* is about 3\ *y* / 4 or more, also where *y* < *x*,
+its excess stays *x*. *F* leaves out the LAMBDA term so that a large LAMBDA
+cannot raise the confidence of such a block.
 
 The gain confidence *q* = 255 − min(255, (*x* × CONF_GAIN) >> 10) is the
 confidence without the half-pel excess. It equals the confidence of a block

@@ -372,8 +372,8 @@ more than one adder or compare and the multiply has a stage of its own.
    * - Step
      - Work
    * - Excess
-     - *E* = 9σ, *x* = max(0, SAD − *E*) and *y* = max(0, *F* − *E*) from
-       ``rsp_reference``
+     - *E* = 9σ, *x* = max(0, SAD − *E*) and *y* = max(0, *F* − *E*), with
+       *F* the SAD at the reference vector from ``rsp_reference``
    * - Gain scale
      - The gain penalty (*x* × CONF_GAIN) >> 10, and 9\ *y* as *y* + 8\ *y*
    * - Half-pel excess
@@ -532,6 +532,10 @@ Checker
    * - Vector range
      - Kept candidates, the predictor, job vectors and ``mv_above`` inside
        ±96 × ±48, entry 0 the zero vector, and at least one candidate kept
+   * - Confidence
+     - A full record has FILTER mode exactly when its confidence is at least
+       128, and a gain confidence no higher than its confidence, equal to it
+       unless the vector is half-pel. A zero record has gain confidence 0
    * - Row above
      - No block is searched before the final record of its above-right
        neighbour (above for the last column) has passed ``final_jobs``, and

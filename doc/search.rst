@@ -155,14 +155,15 @@ must be written in the clock of the result, because a skipped horizontal
 half step ends its phase in the next clock and the vertical decision then
 already needs them.
 
-The slot also keeps the lowest cost of its integer results, which starts
-at 2\ :sup:`20` − 1 with the step costs and is lowered by every integer
-result beside the best-cost compare. The result carries the reference cost
-*F* = max(*K*, min(*L*, *R*, *U*, *D*)) as ``rsp_reference``, formed by one
-compare of *K* with that lowest cost behind the multiplexer of the
-released slot. The matcher takes it for the confidence of a block with a
-half-pel vector (interface specification, section Confidence and block
-mode).
+The slot also keeps the SAD at *c*, and the lowest cost of its integer
+results with the SAD of the first step that reached it. The lowest cost
+starts at 2\ :sup:`20` − 1 with the step costs and is replaced only by a
+strictly lower integer result, beside the best-cost compare. The result
+carries the SAD at the reference vector as ``rsp_reference``: the SAD at
+*c* when *K* is above the lowest step cost, and the SAD of that step
+otherwise, chosen by one compare behind the multiplexer of the released
+slot. The matcher takes it for the confidence of a block with a half-pel
+vector (interface specification, section Confidence and block mode).
 
 When a phase ends, the next half step is formed twice: from the kept best
 vector with the direction of its place, and from the vector of the result
