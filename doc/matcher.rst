@@ -363,8 +363,9 @@ Decision and jobs
 Results are taken into a two-entry queue as soon as they arrive, so that a
 finished engine slot does not wait for the chroma lookups of an earlier block.
 They come in request order. The decision stage forms the confidence and the
-gain confidence in the steps below, one per clock, so that no step holds
-more than one adder or compare and the multiply has a stage of its own.
+gain confidence in the steps below, one per clock. The first step holds the
+add of *E* and a subtract behind it, as before, and every later step one
+add, subtract or compare, with the multiply in a stage of its own.
 
 .. list-table::
    :header-rows: 1
@@ -372,8 +373,9 @@ more than one adder or compare and the multiply has a stage of its own.
    * - Step
      - Work
    * - Excess
-     - *E* = 9σ, *x* = max(0, SAD − *E*) and *y* = max(0, *F* − *E*), with
-       *F* the SAD at the reference vector from ``rsp_reference``
+     - *E* = 9σ as σ + 8σ, then *x* = max(0, SAD − *E*) and
+       *y* = max(0, *F* − *E*), with *F* the SAD at the reference vector from
+       ``rsp_reference``
    * - Gain scale
      - The gain penalty (*x* × CONF_GAIN) >> 10, and 9\ *y* as *y* + 8\ *y*
    * - Half-pel excess

@@ -155,14 +155,16 @@ must be written in the clock of the result, because a skipped horizontal
 half step ends its phase in the next clock and the vertical decision then
 already needs them.
 
-The slot also keeps the SAD at *c*, and the lowest cost of its integer
-results with the SAD of the first step that reached it. The lowest cost
-starts at 2\ :sup:`20` − 1 with the step costs and is replaced only by a
-strictly lower integer result, beside the best-cost compare. The result
-carries the SAD at the reference vector as ``rsp_reference``: the SAD at
-*c* when *K* is above the lowest step cost, and the SAD of that step
-otherwise, chosen by one compare behind the multiplexer of the released
-slot. The matcher takes it for the confidence of a block with a half-pel
+The slot also keeps the SAD at *c*, the lowest cost of its integer results
+with the SAD of the first step that reached it, the SAD of the best vector
+when the integer phase ends, and a flag that a half step has replaced the
+best vector. The lowest cost starts at 2\ :sup:`20` − 1 with the step costs
+and is replaced only by a strictly lower integer result, beside the
+best-cost compare. The result carries the SAD at the reference vector as
+``rsp_reference``: the SAD at the end of the integer phase when the flag is
+set, and otherwise the SAD at *c* when *K* is above the lowest step cost
+and the SAD of that step when it is not. One compare and two multiplexers
+behind the multiplexer of the released slot choose it. The matcher takes it for the confidence of a block with a half-pel
 vector (interface specification, section Confidence and block mode).
 
 When a phase ends, the next half step is formed twice: from the kept best
