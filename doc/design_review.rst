@@ -685,3 +685,92 @@ where a row says otherwise.
      - The vertical component is stored clamped in 7 bits, which keeps the
        entry at 17 bits and the store at 4,080 bits.
      - ``make lint`` on every build
+
+Half-pel confidence
+-------------------
+
+The rule that judges a half-pel match against the texture the search
+measured was reviewed from its written text, the requirements and the plan,
+by a reader who had no part in it and did not see the RTL, and the reference
+model was written from the same text. The first row is the case that
+started the change. The rule was changed for the rows after it before the
+RTL was tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A textured pan of (3.5, 0.5) pixels a frame at sigma 32, its
+       half-pixel frames made by 2 × 2 averaging of a texture on a grid of
+       twice the resolution. The bilinear prediction leaves an
+       interpolation error above the noise, so every right half-pel match
+       is low. Each frame with peaks is declared a scene cut, the next is
+       restarted, and the output gains −0.03 dB with no vector of the last
+       frame right.
+     - high
+     - The excess of a half-pel block is min(*x*, 4 max(0, *x* − (9\ *y* >>
+       4))), with *y* the excess of the SAD at a reference vector next to
+       the final vector. No cut is declared, every vector is right and the
+       gain is +0.12 to +0.17 dB on four motions, which the known bilinear
+       attenuation still keeps below 6 dB.
+     - ``halfpel_pan``, and reference-model runs of the four motions at
+       three seeds
+   * - A filter gain taken from the new confidence filters the
+       interpolation error into the output, and the same pan then loses
+       0.2 dB against its input.
+     - high
+     - The filter gain takes the gain confidence, which is the old
+       formula, so a FILTER block is filtered exactly as before.
+     - ``halfpel_pan``, ``band_pan`` and ``filter_pan`` against the model
+   * - The first rule took the reference at *c*. In a frame that searches
+       without peaks, a smooth texture panned by (3.5, 0.5) pixels sends
+       the search from the zero vector down a long cost slope to a wrong
+       half-pel vector far below the SAD at *c*. The wrong vector is rated
+       confident, becomes FILTER and can put its block at rest in the next
+       frame (190 and 223 of 256 blocks on two band-limited textures).
+     - medium
+     - The reference vector is the best vector after the integer steps
+       when a half step moved it, and the vector of max(*K*, min(*L*, *R*,
+       *U*, *D*)) only otherwise. The same frames now rate 4 and 7 of 256
+       wrong vectors confident.
+     - Reference-model runs of ``band_pan`` textures 71 and 72 panned by
+       (3.5, 0.5) pixels. No top-level test counts the blocks at rest
+   * - The first rule took the reference as a cost, which carries the
+       LAMBDA term that *x* leaves out. At LAMBDA 255 a cut between
+       independent textures rated 88 to 119 of 256 blocks low, so no cut
+       was declared at CUT_FRAC 128, and the cut of ``scene_cut`` 44
+       (CUT_FRAC 255) was lost.
+     - medium
+     - The reference is the SAD at the reference vector.
+     - ``scene_cut`` 13 and 44 at the reset LAMBDA, and reference-model
+       runs of both at LAMBDA 255
+   * - A cut at CUT_FRAC 255 needs every block but one to be low, so any
+       block that the half-pel rule lifts at a real cut loses it.
+     - low
+     - None. The old rule already loses such a cut on some sequences
+       (``scene_cut`` at seed 14 in a reference-model run), and the rule
+       lifts a block only where its final vector removed most of the
+       excess of its neighbour.
+     - ``scene_cut`` 44
+   * - The tracker pan still misses the 6 dB noise target, and the
+       documents of the rule did not say so.
+     - medium
+     - The pan is a top-level test, listed as a known failure with its
+       figure.
+     - ``halfpel_pan``
+   * - The table of the decision stage put the add of *E* and the two
+       subtracts in one step against its own rule, and gave 11 clocks for
+       steps that counted 10.
+     - low
+     - The table shows the add of *E* ahead of the subtracts in the first
+       step, as the RTL has it, and the stage takes 11 clocks.
+     - None needed
+   * - The microarchitecture's search interface did not list the new
+       result field.
+     - low
+     - It lists ``rsp_reference``.
+     - None needed

@@ -202,6 +202,21 @@ module tsh_matcher_chk
   a_job_mv_in_range :
   assert property (jobs.valid |-> mv_in_range(jobs.record.mv) && mv_in_range(jobs.mv_above));
 
+  // confidence and gain confidence
+  logic job_half_pel;
+
+  assign job_half_pel = jobs.record.mv.x[0] || jobs.record.mv.y[0];
+
+  a_gain_confidence_bound :
+  assert property (jobs.valid && jobs.record.valid |->
+      jobs.record.gain_confidence <= jobs.record.confidence &&
+      (job_half_pel || jobs.record.gain_confidence == jobs.record.confidence));
+  a_confidence_mode :
+  assert property (jobs.valid && jobs.record.valid |->
+      (jobs.mode == MODE_FILTER) == (jobs.record.confidence >= 8'd128));
+  a_zero_record_gain :
+  assert property (jobs.valid && !jobs.record.valid |-> jobs.record.gain_confidence == '0);
+
   // block order of jobs, searches and each lookup group
   //
   // Blocks without a search make no lookups, so a run of them can wrap the

@@ -63,6 +63,8 @@ module tsh_search_chk
   ) && $stable(
       search.rsp_cost
   ) && $stable(
+      search.rsp_reference
+  ) && $stable(
       search.rsp_sad
   ) && $stable(
       search.rsp_zero_sad

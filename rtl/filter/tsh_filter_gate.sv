@@ -148,7 +148,7 @@ module tsh_filter_gate
           left_edge: head.record.col == '0,
           row_end: head.row_end,
           frame_end: head.frame_end,
-          confidence: head.record.confidence,
+          confidence: head.record.gain_confidence,
           drop: 1'b0
       };
 

@@ -19,6 +19,7 @@ interface tsh_search_if;
   block_seq_t rsp_seq;
   mv_t rsp_mv;
   cost_t rsp_cost;
+  sad_t rsp_reference;
   sad_t rsp_sad;
   sad_t rsp_zero_sad;
   logic rsp_zero_valid;
@@ -40,6 +41,7 @@ interface tsh_search_if;
       input rsp_seq,
       input rsp_mv,
       input rsp_cost,
+      input rsp_reference,
       input rsp_sad,
       input rsp_zero_sad,
       input rsp_zero_valid,
@@ -63,6 +65,7 @@ interface tsh_search_if;
       output rsp_seq,
       output rsp_mv,
       output rsp_cost,
+      output rsp_reference,
       output rsp_sad,
       output rsp_zero_sad,
       output rsp_zero_valid,

@@ -15,6 +15,7 @@ module tsh_matcher_decide
     output logic  rsp_ready,
     input  mv_t   rsp_mv,
     input  cost_t rsp_cost,
+    input  sad_t  rsp_reference,
     input  sad_t  rsp_sad,
     input  sad_t  rsp_zero_sad,
     input  logic  rsp_zero_valid,
@@ -32,6 +33,7 @@ module tsh_matcher_decide
 
   localparam int unsigned EXPECTED_BITS = NOISE_SIGMA_BITS + 4;
   localparam int unsigned PRODUCT_BITS = SAD_BITS + 8;
+  localparam int unsigned REFERENCE_BITS = SAD_BITS + 4;
   localparam int unsigned CONFIDENCE_SHIFT = 10;
   localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
@@ -50,10 +52,13 @@ module tsh_matcher_decide
     return region;
   endfunction
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DECIDE_IDLE,
     DECIDE_RESPONSE,
     DECIDE_EXCESS,
+    DECIDE_GAIN_SCALE,
+    DECIDE_HALF_EXCESS,
+    DECIDE_LIMIT,
     DECIDE_SCALE,
     DECIDE_CONFIDENCE,
     DECIDE_MODE,
@@ -89,13 +94,23 @@ module tsh_matcher_decide
   // search result and confidence
   mv_t result_mv;
   cost_t result_cost;
+  sad_t result_reference;
   sad_t result_sad;
   sad_t result_zero_sad;
   logic result_zero_sad_valid;
   logic result_error;
   sad_t excess;
+  sad_t reference_excess;
+  logic [REFERENCE_BITS-1:0] reference_scaled;
+  sad_t half_excess;
+  sad_t limited_excess;
+  sad_t scale_operand;
+  logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] scaled;
+  logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] gain_penalty;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] penalty;
+  logic [7:0] gain_confidence;
   logic [7:0] confidence;
+  logic half_pel;
 
   logic [EXPECTED_BITS-1:0] expected;
 
@@ -103,6 +118,7 @@ module tsh_matcher_decide
   typedef struct packed {
     mv_t   mv;
     cost_t cost;
+    sad_t  reference_sad;
     sad_t  sad;
     sad_t  zero_sad;
     logic  zero_sad_valid;
@@ -118,6 +134,7 @@ module tsh_matcher_decide
   assign result_in = '{
           mv: rsp_mv,
           cost: rsp_cost,
+          reference_sad: rsp_reference,
           sad: rsp_sad,
           zero_sad: rsp_zero_sad,
           zero_sad_valid: rsp_zero_valid,
@@ -143,6 +160,12 @@ module tsh_matcher_decide
       // verilator lint_on PINCONNECTEMPTY
   );
   assign expected = (EXPECTED_BITS'(held.sigma) << 3) + EXPECTED_BITS'(held.sigma);
+  assign half_pel = result_mv.x[0] || result_mv.y[0];
+
+  // one multiplier scales the plain excess, then the limited one
+  assign scale_operand = (state == DECIDE_GAIN_SCALE) ? excess : limited_excess;
+  assign scaled = (PRODUCT_BITS-CONFIDENCE_SHIFT)'((PRODUCT_BITS'(scale_operand) *
+      PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONFIDENCE_SHIFT);
 
   always_ff @(posedge clk) begin
     if (entry_pop) begin
@@ -151,6 +174,7 @@ module tsh_matcher_decide
     if (result_pop) begin
       result_mv <= result_head.mv;
       result_cost <= result_head.cost;
+      result_reference <= result_head.reference_sad;
       result_sad <= result_head.sad;
       result_zero_sad <= result_head.zero_sad;
       result_zero_sad_valid <= result_head.zero_sad_valid;
@@ -158,10 +182,25 @@ module tsh_matcher_decide
     end
     if (state == DECIDE_EXCESS) begin
       excess <= (result_sad > SAD_BITS'(expected)) ? result_sad - SAD_BITS'(expected) : '0;
+      reference_excess <= (result_reference > SAD_BITS'(expected)) ?
+          result_reference - SAD_BITS'(expected) : '0;
+    end
+    if (state == DECIDE_GAIN_SCALE) begin
+      gain_penalty <= scaled;
+      reference_scaled <= (REFERENCE_BITS'(reference_excess) << 3) +
+          REFERENCE_BITS'(reference_excess);
+    end
+    if (state == DECIDE_HALF_EXCESS) begin
+      half_excess <= (REFERENCE_BITS'(excess) > (reference_scaled >> 4)) ?
+          SAD_BITS'(REFERENCE_BITS'(excess) - (reference_scaled >> 4)) : '0;
+      gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
+    end
+    if (state == DECIDE_LIMIT) begin
+      limited_excess <= (half_pel && {half_excess, 2'b00} < (SAD_BITS + 2)'(excess)) ?
+          SAD_BITS'({half_excess, 2'b00}) : excess;
     end
     if (state == DECIDE_SCALE) begin
-      penalty <= (PRODUCT_BITS-CONFIDENCE_SHIFT)'((PRODUCT_BITS'(excess) *
-          PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONFIDENCE_SHIFT);
+      penalty <= scaled;
     end
     if (state == DECIDE_CONFIDENCE) begin
       confidence <= 8'd255 - ((penalty > 255) ? 8'd255 : penalty[7:0]);
@@ -190,6 +229,7 @@ module tsh_matcher_decide
       record.valid = 1'b1;
       record.fallback = mode == MODE_FALLBACK;
       record.confidence = confidence;
+      record.gain_confidence = gain_confidence;
       record.cost = result_cost;
       record.sad = result_sad;
       record.zero_sad = result_zero_sad;
@@ -244,7 +284,10 @@ module tsh_matcher_decide
             state <= DECIDE_EXCESS;
           end
         end
-        DECIDE_EXCESS: state <= DECIDE_SCALE;
+        DECIDE_EXCESS: state <= DECIDE_GAIN_SCALE;
+        DECIDE_GAIN_SCALE: state <= DECIDE_HALF_EXCESS;
+        DECIDE_HALF_EXCESS: state <= DECIDE_LIMIT;
+        DECIDE_LIMIT: state <= DECIDE_SCALE;
         DECIDE_SCALE: state <= DECIDE_CONFIDENCE;
         DECIDE_CONFIDENCE: state <= DECIDE_MODE;
         DECIDE_MODE: begin

@@ -42,6 +42,11 @@ module tsh_search
     logic                     zero_sad_valid;
     cost_t                    center_cost;
     cost_t [STEPS-1:0]        step_cost;
+    sad_t                     center_sad;
+    cost_t                    step_min;
+    sad_t                     step_min_sad;
+    sad_t                     integer_sad;
+    logic                     half_moved;
     best_place_e              place;
     logic                     error;
     evaluations_t             evaluations;
@@ -81,6 +86,9 @@ module tsh_search
   assign search.rsp_mv = data[retire_slot].best;
   assign search.rsp_cost = data[retire_slot].best_cost;
   assign search.rsp_sad = data[retire_slot].best_sad;
+  assign search.rsp_reference = data[retire_slot].half_moved ? data[retire_slot].integer_sad :
+      (data[retire_slot].center_cost > data[retire_slot].step_min) ?
+      data[retire_slot].center_sad : data[retire_slot].step_min_sad;
   assign search.rsp_zero_sad = (data[retire_slot].best == '0) ? data[retire_slot].best_sad :
       data[retire_slot].zero_sad;
   assign search.rsp_zero_valid = data[retire_slot].best == '0 || data[retire_slot].zero_sad_valid;
@@ -402,6 +410,7 @@ module tsh_search
         data[s].best_sad       <= '0;
         data[s].zero_sad       <= '0;
         data[s].zero_sad_valid <= 1'b0;
+        data[s].half_moved     <= 1'b0;
         data[s].error          <= 1'b0;
         data[s].evaluations    <= '0;
       end else begin
@@ -420,8 +429,15 @@ module tsh_search
             data[s].zero_sad <= result_sad;
             data[s].zero_sad_valid <= 1'b1;
           end
+          if (better[s] && result_tag.phase inside {SEARCH_HORIZONTAL, SEARCH_VERTICAL}) begin
+            data[s].half_moved <= 1'b1;
+          end
           if (result_tag.phase == SEARCH_INTEGER) begin
             data[s].step_cost[result_step] <= result_cost;
+            if (result_cost < data[s].step_min) begin
+              data[s].step_min     <= result_cost;
+              data[s].step_min_sad <= result_sad;
+            end
             if (better[s]) begin
               data[s].place <= place_of_step(result_step);
             end
@@ -432,13 +448,18 @@ module tsh_search
         if (finish[s]) begin
           if (control[s].phase == SEARCH_CANDIDATES) begin
             data[s].center_cost <= better[s] ? result_cost : data[s].best_cost;
+            data[s].center_sad  <= better[s] ? result_sad : data[s].best_sad;
             data[s].step_cost   <= '1;
+            data[s].step_min    <= '1;
             data[s].place       <= AT_CENTER;
             for (int k = 0; k < STEPS; k++) begin
               data[s].list[k] <= integer_steps[s][k].mv;
             end
           end else begin
             data[s].list[0] <= half_step[s].mv;
+          end
+          if (control[s].phase == SEARCH_INTEGER) begin
+            data[s].integer_sad <= better[s] ? result_sad : data[s].best_sad;
           end
         end
       end

@@ -191,6 +191,7 @@ package tsh_pkg;
     logic error;
     logic fallback;
     logic [7:0] confidence;
+    logic [7:0] gain_confidence;
     cost_t cost;
     sad_t sad;
     sad_t zero_sad;
