@@ -116,9 +116,9 @@ int tsh_gain_of_error(unsigned t, int k_min, int k_max)
   return k_lo + (((k_hi - k_lo) * excess) >> 9);
 }
 
-int tsh_filter_gain(int k_of_t, int confidence)
+int tsh_filter_gain(int k_of_t, int gain_confidence)
 {
-  return k_of_t + (((TSH_K_ONE - k_of_t) * (255 - confidence)) >> 8);
+  return k_of_t + (((TSH_K_ONE - k_of_t) * (255 - gain_confidence)) >> 8);
 }
 
 int tsh_chroma_gain(int k, int chroma_gain)
@@ -148,7 +148,7 @@ int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_ma
 /* half-pel correction of a FILTER block */
 int tsh_half_pel_block(int mode, int vx, int vy)
 {
-  return mode == TSH_MODE_FILTER && ((vx & 1) || (vy & 1));
+  return mode == TSH_MODE_FILTER && tsh_half_pel_vector(vx, vy);
 }
 
 /* coring by half of sigma in codes */
@@ -337,7 +337,7 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
         }
 
         if (!fallback) {
-          k = tsh_filter_gain(k, block->confidence);
+          k = tsh_filter_gain(k, block->gain_confidence);
         } else {
           int use_zero;
           k = tsh_fallback_gain(s, (unsigned)tsh_smooth(grid_zero, i, j), rho, ctx->k_min, ctx->k_max,

@@ -237,6 +237,7 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   search_state_t state;
   long step_cost[4];
   long centre;
+  long lowest;
   int cx;
   int cy;
   int index;
@@ -272,6 +273,14 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
     step_cost[index] = in_range(vx, vy) ? (long)evaluate(&state, vx, vy) : SKIPPED_COST;
   }
 
+  /* reference cost F for the confidence of a half-pel vector */
+  lowest = step_cost[0];
+  for (index = 1; index < 4; index++) {
+    if (step_cost[index] < lowest)
+      lowest = step_cost[index];
+  }
+  result->reference = (unsigned)(centre > lowest ? centre : lowest);
+
   /* half steps, directed by where the best vector lies against c */
   dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
   if (in_range(result->vx + dir, result->vy))
@@ -286,13 +295,47 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
 }
 
 /* confidence and mode */
-int tsh_confidence(unsigned sad, unsigned sigma, unsigned conf_gain)
+int tsh_half_pel_vector(int vx, int vy)
+{
+  return low_bits(vx, 1) != 0 || low_bits(vy, 1) != 0;
+}
+
+unsigned tsh_excess(unsigned cost, unsigned sigma)
 {
   unsigned expected = 9u * sigma;
-  unsigned excess = sad > expected ? sad - expected : 0;
+
+  return cost > expected ? cost - expected : 0;
+}
+
+/* a half-pel match is measured against the excess y of the reference cost */
+unsigned tsh_block_excess(unsigned sad, unsigned reference, unsigned sigma, int half_pel)
+{
+  unsigned excess = tsh_excess(sad, sigma);
+  unsigned scaled = (9u * tsh_excess(reference, sigma)) >> 4;
+  unsigned limit = excess > scaled ? 4u * (excess - scaled) : 0;
+
+  if (!half_pel)
+    return excess;
+  return limit < excess ? limit : excess;
+}
+
+int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
+{
   unsigned penalty = (excess * conf_gain) >> 10;
 
   return 255 - (int)(penalty < 255 ? penalty : 255);
+}
+
+int tsh_confidence(unsigned sad, unsigned reference, unsigned sigma, int half_pel,
+                   unsigned conf_gain)
+{
+  return tsh_confidence_of_excess(tsh_block_excess(sad, reference, sigma, half_pel), conf_gain);
+}
+
+/* the filter gain follows the whole error of the prediction, interpolation included */
+int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain)
+{
+  return tsh_confidence_of_excess(tsh_excess(sad, sigma), conf_gain);
 }
 
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback)
@@ -709,7 +752,10 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     tsh_search(&candidates, px, py, ctx->lambda, block_sad, &block, &result->search);
     result->vx = result->search.vx;
     result->vy = result->search.vy;
-    result->confidence = tsh_confidence(result->search.sad, sigma, ctx->conf_gain);
+    result->confidence =
+        tsh_confidence(result->search.sad, result->search.reference, sigma,
+                       tsh_half_pel_vector(result->vx, result->vy), ctx->conf_gain);
+    result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
     result->mode =
         tsh_search_mode(result->confidence, result->vx, result->vy, result->admits_fallback);
 
@@ -736,6 +782,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
       result->vx = 0;
       result->vy = 0;
       result->confidence = 0;
+      result->gain_confidence = 0;
       result->record = RECORD_ERROR;
     } else {
       result->record = ((tsh_vec_record_t)(uint8_t)(int8_t)result->vx) |

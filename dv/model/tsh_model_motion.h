@@ -128,6 +128,7 @@ typedef struct {
   int vy;
   unsigned sad;
   unsigned cost;
+  unsigned reference;
   unsigned zero_sad;
   int zero_sad_valid;
   int evaluations;
@@ -146,7 +147,13 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
 /* confidence and mode */
 typedef enum { TSH_MODE_PASS, TSH_MODE_FILTER, TSH_MODE_FALLBACK } tsh_mode_t;
 
-int tsh_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
+int tsh_half_pel_vector(int vx, int vy);
+unsigned tsh_excess(unsigned cost, unsigned sigma);
+unsigned tsh_block_excess(unsigned sad, unsigned reference, unsigned sigma, int half_pel);
+int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain);
+int tsh_confidence(unsigned sad, unsigned reference, unsigned sigma, int half_pel,
+                   unsigned conf_gain);
+int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback);
 
 /* prediction and filter arithmetic */
@@ -168,7 +175,7 @@ int tsh_smooth(const int grid[TSH_GRID_HEIGHT][TSH_GRID_WIDTH], int i, int j);
 unsigned tsh_noise_scale(unsigned sigma);
 unsigned tsh_normalized_error(unsigned s, unsigned rho);
 int tsh_gain_of_error(unsigned t, int k_min, int k_max);
-int tsh_filter_gain(int k_of_t, int confidence);
+int tsh_filter_gain(int k_of_t, int gain_confidence);
 int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
 int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
@@ -182,6 +189,7 @@ typedef struct {
   int vx;
   int vy;
   int confidence;
+  int gain_confidence;
   int admits_fallback;
   tsh_vec_record_t record;
   tsh_search_result_t search;

@@ -525,15 +525,22 @@ void case_still_rule(void)
 
 void case_confidence(void)
 {
-  EXPECT("SAD at E", tsh_confidence(4608, 512, 32), 255);
-  EXPECT("SAD below E", tsh_confidence(0, 512, 32), 255);
-  EXPECT("one step above E", tsh_confidence(4640, 512, 32), 254);
-  EXPECT("last high", tsh_confidence(8703, 512, 32), 128);
-  EXPECT("first low", tsh_confidence(8704, 512, 32), 127);
-  EXPECT("saturated", tsh_confidence(12768, 512, 32), 0);
-  EXPECT("far above", tsh_confidence(100000, 512, 32), 0);
-  EXPECT("no gain", tsh_confidence(100000, 512, 0), 255);
-  EXPECT("zero sigma", tsh_confidence(32, 0, 32), 254);
+  EXPECT("SAD at E", tsh_gain_confidence(4608, 512, 32), 255);
+  EXPECT("SAD below E", tsh_gain_confidence(0, 512, 32), 255);
+  EXPECT("one step above E", tsh_gain_confidence(4640, 512, 32), 254);
+  EXPECT("last high", tsh_gain_confidence(8703, 512, 32), 128);
+  EXPECT("first low", tsh_gain_confidence(8704, 512, 32), 127);
+  EXPECT("saturated", tsh_gain_confidence(12768, 512, 32), 0);
+  EXPECT("far above", tsh_gain_confidence(100000, 512, 32), 0);
+  EXPECT("no gain", tsh_gain_confidence(100000, 512, 0), 255);
+  EXPECT("zero sigma", tsh_gain_confidence(32, 0, 32), 254);
+
+  /* an integer vector ignores the reference cost */
+  EXPECT("integer last high", tsh_confidence(8703, 20000, 512, 0, 32), 128);
+  EXPECT("integer first low", tsh_confidence(8704, 20000, 512, 0, 32), 127);
+  EXPECT("integer excess", tsh_block_excess(6608, 8608, 512, 0), 2000);
+  EXPECT("integer confidence", tsh_confidence(6608, 8608, 512, 0, 32), 193);
+  EXPECT("integer gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
 
   EXPECT("high", tsh_search_mode(200, 2, 0, 1), TSH_MODE_FILTER);
   EXPECT("128 is high", tsh_search_mode(128, 0, 0, 1), TSH_MODE_FILTER);
@@ -541,6 +548,129 @@ void case_confidence(void)
   EXPECT("low with a vertical vector", tsh_search_mode(127, 0, -1, 1), TSH_MODE_FALLBACK);
   EXPECT("low at zero", tsh_search_mode(127, 0, 0, 1), TSH_MODE_PASS);
   EXPECT("low without the fallback", tsh_search_mode(127, 2, 0, 0), TSH_MODE_PASS);
+}
+
+/* E = 4608 at sigma 512, so the reference cost 8608 gives y = 4000 and (9y) >> 4 = 2250 */
+void case_half_pel_confidence(void)
+{
+  cost_table_t table;
+  tsh_candidates_t list;
+  tsh_search_result_t result;
+  uint32_t seed = 99u;
+  int failures = 0;
+  int n;
+
+  /* half-pel vectors */
+  EXPECT("odd vx", tsh_half_pel_vector(1, 0), 1);
+  EXPECT("odd vy", tsh_half_pel_vector(0, -1), 1);
+  EXPECT("both odd", tsh_half_pel_vector(-3, 5), 1);
+  EXPECT("even", tsh_half_pel_vector(2, -2), 0);
+  EXPECT("zero", tsh_half_pel_vector(0, 0), 0);
+  EXPECT("even limits", tsh_half_pel_vector(-96, 48), 0);
+
+  /* excess cut to zero up to (9y) >> 4 */
+  EXPECT("cut to zero", tsh_block_excess(6608, 8608, 512, 1), 0);
+  EXPECT("cut to zero confidence", tsh_confidence(6608, 8608, 512, 1, 32), 255);
+  EXPECT("cut to zero gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
+  EXPECT("x at (9y) >> 4", tsh_block_excess(6858, 8608, 512, 1), 0);
+  EXPECT("x one above", tsh_block_excess(6859, 8608, 512, 1), 4);
+  EXPECT("9y floor, y 4001", tsh_block_excess(6859, 8609, 512, 1), 4);
+  EXPECT("9y floor, y 4002", tsh_block_excess(6859, 8610, 512, 1), 0);
+  EXPECT("SAD below E", tsh_block_excess(4000, 8608, 512, 1), 0);
+
+  /* in between */
+  EXPECT("between", tsh_block_excess(7208, 8608, 512, 1), 1400);
+  EXPECT("between confidence", tsh_confidence(7208, 8608, 512, 1, 32), 212);
+  EXPECT("between gain confidence", tsh_gain_confidence(7208, 512, 32), 174);
+  EXPECT("one below 3y / 4", tsh_block_excess(7607, 8608, 512, 1), 2996);
+
+  /* excess stays x from 3y / 4 on */
+  EXPECT("at 3y / 4", tsh_block_excess(7608, 8608, 512, 1), 3000);
+  EXPECT("no better than F", tsh_block_excess(8608, 8608, 512, 1), 4000);
+  EXPECT("F at E", tsh_block_excess(4708, 4608, 512, 1), 100);
+  EXPECT("F below E", tsh_block_excess(2900, 3000, 512, 1), 0);
+  EXPECT("largest SAD", tsh_block_excess(524160, 600000, 0, 1), 524160);
+  EXPECT("saturated", tsh_confidence(8608, 8608, 512, 1, 255), 0);
+
+  /* high confidence for the mode while the gain sees low confidence */
+  EXPECT("mode confidence", tsh_confidence(7208, 8608, 512, 1, 64), 168);
+  EXPECT("gain confidence", tsh_gain_confidence(7208, 512, 64), 93);
+  EXPECT("mode of the confidence", tsh_search_mode(168, 1, 0, 1), TSH_MODE_FILTER);
+  EXPECT("mode of the gain confidence", tsh_search_mode(93, 1, 0, 1), TSH_MODE_FALLBACK);
+  EXPECT("gain from q", tsh_filter_gain(16, 93), 86);
+
+  /* F is the larger of K and the lowest step */
+  table_around(&table, 10, 4, 100, 130, 120, 150, 140);
+  two_candidates(&list, 10, 4);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("final at c", result.vx, 10);
+  EXPECT("F from the lowest step", result.reference, 120);
+  tsh_search(&list, 10, 4, 3, table_sad, &table, &result);
+  EXPECT("F takes the penalty", result.reference, 126);
+  table_around(&table, 10, 4, 100, 130, 90, 200, 200);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("step below K", result.vx, 12);
+  EXPECT("F from K", result.reference, 100);
+
+  /* skipped steps never count towards F */
+  table_around(&table, 96, 0, 100, 130, -1, 150, 140);
+  two_candidates(&list, 96, 0);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("R skipped", result.reference, 130);
+  table_around(&table, -96, -48, 100, -1, 160, -1, 170);
+  two_candidates(&list, -96, -48);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("L and U skipped", result.reference, 160);
+
+  /* a half-pel final vector with sigma 16: x = 206, y = 296 and (9y) >> 4 = 166 */
+  table_around(&table, 10, 4, 400, 480, 440, 520, 500);
+  table_set(&table, 11, 4, 350);
+  two_candidates(&list, 10, 4);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("half-pel x", result.vx, 11);
+  EXPECT("half-pel y", result.vy, 4);
+  EXPECT("half-pel SAD", result.sad, 350);
+  EXPECT("half-pel F", result.reference, 440);
+  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.reference, 16, 1), 160);
+  EXPECT("half-pel confidence", tsh_confidence(result.sad, result.reference, 16, 1, 255), 216);
+  EXPECT("half-pel gain confidence", tsh_gain_confidence(result.sad, 16, 255), 204);
+
+  /* the piecewise form: 0 while 16x <= 9y, x while 3x >= 4 floor(9y / 16), 4 (x - floor) between */
+  for (n = 0; n < 100000 && failures < 5; n++) {
+    unsigned sigma;
+    unsigned sad;
+    unsigned reference;
+    long x;
+    long y;
+    long floor_part;
+    long want;
+
+    seed = seed * 1103515245u + 12345u;
+    sigma = (seed >> 8) % 4096;
+    seed = seed * 1103515245u + 12345u;
+    sad = (seed >> 4) % 524161;
+    seed = seed * 1103515245u + 12345u;
+    reference = sad + (seed >> 6) % 60000;
+    x = (long)sad - 9L * (long)sigma;
+    y = (long)reference - 9L * (long)sigma;
+    x = x < 0 ? 0 : x;
+    y = y < 0 ? 0 : y;
+    floor_part = (9L * y - (9L * y) % 16) / 16;
+    if (16 * x <= 9 * y)
+      want = 0;
+    else if (3 * x >= 4 * floor_part)
+      want = x;
+    else
+      want = 4 * (x - floor_part);
+    if ((long)tsh_block_excess(sad, reference, sigma, 1) != want ||
+        (long)tsh_block_excess(sad, reference, sigma, 0) != x ||
+        tsh_confidence(sad, reference, sigma, 1, 255) < tsh_gain_confidence(sad, sigma, 255)) {
+      failures++;
+      case_errors++;
+      printf("  SAD %u F %u sigma %u: excess %u, want %ld\n", sad, reference, sigma,
+             tsh_block_excess(sad, reference, sigma, 1), want);
+    }
+  }
 }
 
 /* seams */
@@ -1138,13 +1268,14 @@ static unsigned picture_integer_offset(int x, int y, int seed)
   return seed ? (2148u << 12 | (unsigned)luma) : (2048u << 12 | (unsigned)(32 * x));
 }
 
-static void ramp_pair(uint64_t area, picture_t pair)
+static void ramp_pair(uint64_t area, picture_t pair, unsigned sigma, uint32_t motion)
 {
   int n;
 
   start_motion(128, 128);
+  reg_write(TSH_REG_MOTION, motion);
   for (n = 0; n < TSH_NOISE_LUT_ENTRIES; n++)
-    reg_write(TSH_REG_NOISE_LUT + 4u * (unsigned)n, 96);
+    reg_write(TSH_REG_NOISE_LUT + 4u * (unsigned)n, sigma);
   set_base(TSH_REG_BASE + 0x00, area);
   set_base(TSH_REG_BASE + 0x08, area + 0x100000);
   set_base(TSH_REG_BASE + 0x28, area + 0x10000000);
@@ -1167,7 +1298,7 @@ void case_half_pel_pan(void)
   int x;
   int y;
 
-  ramp_pair(0x7B00000000ull, picture_half_pel);
+  ramp_pair(0x7B00000000ull, picture_half_pel, 96, TSH_MOTION_RESET);
   for (by = 0; by < 16; by++) {
     for (bx = 0; bx < 7; bx++)
       EXPECT("half-pel record", record_at(0x7B10080000ull, bx, by), 0xFF010001u);
@@ -1178,7 +1309,7 @@ void case_half_pel_pan(void)
       expect_pixel("half-pel block", x, y, (unsigned)(32 * x + 19), 2061);
   }
 
-  ramp_pair(0x7C00000000ull, picture_integer_offset);
+  ramp_pair(0x7C00000000ull, picture_integer_offset, 96, TSH_MOTION_RESET);
   for (by = 0; by < 16; by++) {
     for (bx = 0; bx < 7; bx++)
       EXPECT("integer record", record_at(0x7C10080000ull, bx, by), 0xFF010002u);
@@ -1187,6 +1318,45 @@ void case_half_pel_pan(void)
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 112 && errors == case_errors; x++)
       expect_pixel("integer block", x, y, (unsigned)(32 * x + 33), 2061);
+  }
+  EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+}
+
+/* The same half-pel ramp with CONF_GAIN 255. The zero vector costs 22 codes a pixel and is the
+   reference cost F, so the excess of every block is cut to zero and its record shows 255. At a
+   sigma of 4 codes the gain takes q = 208 from x = 192, which gives k = 44 + 15 = 59. */
+void case_half_pel_pan_confidence(void)
+{
+  const uint32_t motion = (TSH_MOTION_RESET & 0xFF00FFFFu) | 255u << 16;
+  int errors;
+  int bx;
+  int by;
+  int x;
+  int y;
+
+  ramp_pair(0x7D00000000ull, picture_half_pel, 64, motion);
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 8; bx++)
+      EXPECT("record", record_at(0x7D10080000ull, bx, by), 0xFF010001u);
+  }
+  EXPECT("CONFIDENCE", reg_read(TSH_REG_CONFIDENCE), 255);
+  errors = case_errors;
+  for (y = 0; y < 128 && errors == case_errors; y++) {
+    for (x = 0; x < 112 && errors == case_errors; x++)
+      expect_pixel("gain from q", x, y, (unsigned)(32 * x + 21), 2094);
+  }
+
+  /* at a sigma of 1 code q is 100 or below, which would be low and make the blocks FALLBACK */
+  ramp_pair(0x7E00000000ull, picture_half_pel, 16, motion);
+  for (by = 0; by < 16; by++) {
+    for (bx = 0; bx < 8; bx++)
+      EXPECT("record at low q", record_at(0x7E10080000ull, bx, by), 0xFF010001u);
+  }
+  EXPECT("CONFIDENCE at low q", reg_read(TSH_REG_CONFIDENCE), 255);
+  errors = case_errors;
+  for (y = 0; y < 128 && errors == case_errors; y++) {
+    for (x = 0; x < 128 && errors == case_errors; x++)
+      EXPECT("pixel at k 128", frame_pixels[y * 128 + x], picture_half_pel(x, y, 1));
   }
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }

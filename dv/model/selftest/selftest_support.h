@@ -56,6 +56,7 @@ void case_merge(void);
 void case_predictor(void);
 void case_candidates(void);
 void case_confidence(void);
+void case_half_pel_confidence(void);
 void case_seams(void);
 void case_error_edges(void);
 void case_filter_arithmetic(void);
@@ -67,6 +68,7 @@ void case_read_error_blocks(void);
 void case_error_table_full(void);
 void case_integer_pan(void);
 void case_half_pel_pan(void);
+void case_half_pel_pan_confidence(void);
 
 /* correlation, statistics and scene cut cases */
 void case_window_spectra(void);
