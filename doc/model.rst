@@ -64,12 +64,15 @@ clear. The restart rule alone decides the RESTARTED bit.
      - The rows of previous vector records that the block row reads, when
        the frame has temporal candidates, with AUX_READ for every errored
        beat. Current luma and mean, candidate list with clamping and merge,
-       predictor, search, confidence, mode, and the reads of every block
-       with their errors.
+       predictor, search with its reference cost, confidence and gain
+       confidence, mode, and the reads of every block with their errors.
+       The confidence takes the half-pel excess where the final vector is
+       half-pel, and the gain confidence is kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
-       frame edges, smoothing, ρ, *t*, *k*, gating by confidence, fallback,
+       frame edges, smoothing, ρ, *t*, *k*, gating by the gain confidence,
+       fallback,
        the correction of half-pel blocks, chroma gain and output. PASS blocks
        and frames with BYPASS set leave unchanged.
    * - Statistics
@@ -483,8 +486,19 @@ sample from the image bit by bit.
      - A valid, an invalid, a merged, a clamped and an errored previous
        record, which sets no AUX_READ by itself
    * - Confidence and mode
-     - Confidence at and around *E* and the low-confidence threshold, and
-       every mode of the search
+     - The gain confidence at and around *E* and the low-confidence
+       threshold, the confidence of integer vectors equal to it whatever the
+       reference cost, and every mode of the search
+   * - Half-pel confidence
+     - The half-pel test of a vector, and the excess of a half-pel block cut
+       to zero, at and one past (9\ *y*) >> 4 with the floor of 9\ *y* / 16,
+       between zero and *x*, one below and at 3\ *y* / 4, at *x* = *y*, with
+       *F* at and below *E*, at the largest SAD and saturated. A block with
+       confidence 168 (FILTER) and gain confidence 93 at CONF_GAIN 64. The
+       reference cost from the lowest step, from *K*, with the smoothness
+       penalty and with skipped steps, one half-pel search worked by hand,
+       and 100,000 random blocks against a piecewise closed form of the
+       excess.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
        and 1 in luma and chroma, and the unblended column 16 and row 8
@@ -494,8 +508,8 @@ sample from the image bit by bit.
        errors
    * - Filter arithmetic
      - Smoothing weights and rounding, ρ, *t*, *k*\ (*t*) with K_MIN and
-       K_MAX out of order or above 128, gating by confidence and the chroma
-       gain
+       K_MAX out of order or above 128, gating by the gain confidence and
+       the chroma gain
    * - Fallback gain
      - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), and the
        noise bound at and below 768
@@ -522,6 +536,12 @@ sample from the image bit by bit.
        and blended with K_MIN, and chroma moves from *M* with K_MIN. The
        same ramp six codes above an integer prediction at (2, 0) keeps *M*
        in luma.
+   * - Half-pel pan confidence
+     - The half-pel ramp at CONF_GAIN 255, whose zero vector is the
+       reference cost. At σ of 4 codes every record and the mean in
+       CONFIDENCE show 255, while the gain takes the gain confidence 208 (luma
+       32\ *x* + 21, chroma 2094). At σ of 1 code the gain confidence is 100
+       or less, and the blocks stay FILTER with no low-confidence block.
    * - Read error blocks
      - One errored tile on flat frames. Exactly the eight blocks whose
        search reads touch it pass with ERROR records, and the pixels next
@@ -603,6 +623,6 @@ sample from the image bit by bit.
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 47 cases. It was also run
+The self-test was run with gcc 12 and passed all 49 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.
