@@ -190,6 +190,7 @@ typedef struct {
   tsh_search_result_t *result;
   int have_best;
   unsigned sad_at_zero;
+  unsigned last_sad;
 } search_state_t;
 
 static unsigned evaluate(search_state_t *state, int vx, int vy)
@@ -199,6 +200,7 @@ static unsigned evaluate(search_state_t *state, int vx, int vy)
   unsigned distance = (unsigned)(absolute(vx - state->px) + absolute(vy - state->py));
   unsigned cost = sad + (unsigned)state->lambda * distance;
 
+  state->last_sad = sad;
   if (result->evaluations < TSH_MAX_EVALUATIONS) {
     result->evaluated_vx[result->evaluations] = vx;
     result->evaluated_vy[result->evaluations] = vy;
@@ -236,8 +238,10 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   static const int step_y[4] = {0, 0, -2, 2};
   search_state_t state;
   long step_cost[4];
+  unsigned step_sad[4];
   long centre;
-  long lowest;
+  unsigned centre_sad;
+  int lowest;
   int cx;
   int cy;
   int index;
@@ -253,6 +257,7 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   state.result = result;
   state.have_best = 0;
   state.sad_at_zero = 0;
+  state.last_sad = 0;
 
   /* ZERO_SAD is known only where the zero vector is a candidate or the final vector */
   for (index = 0; index < candidates->count; index++) {
@@ -265,21 +270,27 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   cx = result->vx;
   cy = result->vy;
   centre = (long)result->cost;
+  centre_sad = result->sad;
 
   /* integer steps around the best candidate */
   for (index = 0; index < 4; index++) {
     int vx = cx + step_x[index];
     int vy = cy + step_y[index];
-    step_cost[index] = in_range(vx, vy) ? (long)evaluate(&state, vx, vy) : SKIPPED_COST;
+    step_cost[index] = SKIPPED_COST;
+    step_sad[index] = 0;
+    if (in_range(vx, vy)) {
+      step_cost[index] = (long)evaluate(&state, vx, vy);
+      step_sad[index] = state.last_sad;
+    }
   }
 
-  /* reference cost F for the confidence of a half-pel vector */
-  lowest = step_cost[0];
+  /* SAD at the reference vector, c or the first step of the lowest cost */
+  lowest = 0;
   for (index = 1; index < 4; index++) {
-    if (step_cost[index] < lowest)
-      lowest = step_cost[index];
+    if (step_cost[index] < step_cost[lowest])
+      lowest = index;
   }
-  result->reference = (unsigned)(centre > lowest ? centre : lowest);
+  result->reference_sad = centre > step_cost[lowest] ? centre_sad : step_sad[lowest];
 
   /* half steps, directed by where the best vector lies against c */
   dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
@@ -307,11 +318,11 @@ unsigned tsh_excess(unsigned cost, unsigned sigma)
   return cost > expected ? cost - expected : 0;
 }
 
-/* a half-pel match is measured against the excess y of the reference cost */
-unsigned tsh_block_excess(unsigned sad, unsigned reference, unsigned sigma, int half_pel)
+/* a half-pel match is measured against the excess y at the reference vector */
+unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel)
 {
   unsigned excess = tsh_excess(sad, sigma);
-  unsigned scaled = (9u * tsh_excess(reference, sigma)) >> 4;
+  unsigned scaled = (9u * tsh_excess(reference_sad, sigma)) >> 4;
   unsigned limit = excess > scaled ? 4u * (excess - scaled) : 0;
 
   if (!half_pel)
@@ -326,10 +337,11 @@ int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
   return 255 - (int)(penalty < 255 ? penalty : 255);
 }
 
-int tsh_confidence(unsigned sad, unsigned reference, unsigned sigma, int half_pel,
+int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel,
                    unsigned conf_gain)
 {
-  return tsh_confidence_of_excess(tsh_block_excess(sad, reference, sigma, half_pel), conf_gain);
+  return tsh_confidence_of_excess(tsh_block_excess(sad, reference_sad, sigma, half_pel),
+                                  conf_gain);
 }
 
 /* the filter gain follows the whole error of the prediction, interpolation included */
@@ -753,7 +765,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     result->vx = result->search.vx;
     result->vy = result->search.vy;
     result->confidence =
-        tsh_confidence(result->search.sad, result->search.reference, sigma,
+        tsh_confidence(result->search.sad, result->search.reference_sad, sigma,
                        tsh_half_pel_vector(result->vx, result->vy), ctx->conf_gain);
     result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
     result->mode =

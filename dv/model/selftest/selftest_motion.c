@@ -550,7 +550,7 @@ void case_confidence(void)
   EXPECT("low without the fallback", tsh_search_mode(127, 2, 0, 0), TSH_MODE_PASS);
 }
 
-/* E = 4608 at sigma 512, so the reference cost 8608 gives y = 4000 and (9y) >> 4 = 2250 */
+/* E = 4608 at sigma 512, so a reference SAD of 8608 gives y = 4000 and (9y) >> 4 = 2250 */
 void case_half_pel_confidence(void)
 {
   cost_table_t table;
@@ -589,6 +589,8 @@ void case_half_pel_confidence(void)
   EXPECT("no better than F", tsh_block_excess(8608, 8608, 512, 1), 4000);
   EXPECT("F at E", tsh_block_excess(4708, 4608, 512, 1), 100);
   EXPECT("F below E", tsh_block_excess(2900, 3000, 512, 1), 0);
+  EXPECT("F below the final SAD", tsh_block_excess(8000, 6000, 512, 1), 3392);
+  EXPECT("F below E, x above", tsh_block_excess(4708, 1000, 512, 1), 100);
   EXPECT("largest SAD", tsh_block_excess(524160, 600000, 0, 1), 524160);
   EXPECT("saturated", tsh_confidence(8608, 8608, 512, 1, 255), 0);
 
@@ -599,28 +601,41 @@ void case_half_pel_confidence(void)
   EXPECT("mode of the gain confidence", tsh_search_mode(93, 1, 0, 1), TSH_MODE_FALLBACK);
   EXPECT("gain from q", tsh_filter_gain(16, 93), 86);
 
-  /* F is the larger of K and the lowest step */
+  /* F is the SAD at c when a step costs less than K, else at the first step of lowest cost */
   table_around(&table, 10, 4, 100, 130, 120, 150, 140);
   two_candidates(&list, 10, 4);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("final at c", result.vx, 10);
-  EXPECT("F from the lowest step", result.reference, 120);
+  EXPECT("F from the lowest step", result.reference_sad, 120);
   tsh_search(&list, 10, 4, 3, table_sad, &table, &result);
-  EXPECT("F takes the penalty", result.reference, 126);
+  EXPECT("F without the penalty of the step", result.reference_sad, 120);
   table_around(&table, 10, 4, 100, 130, 90, 200, 200);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("step below K", result.vx, 12);
-  EXPECT("F from K", result.reference, 100);
+  EXPECT("F from c", result.reference_sad, 100);
+  tsh_search(&list, 0, 0, 3, table_sad, &table, &result);
+  EXPECT("step below K with the penalty", result.vx, 12);
+  EXPECT("F without the penalty of c", result.reference_sad, 100);
+
+  /* ties: K equal to the lowest step cost, and two steps of equal cost */
+  table_around(&table, 10, 4, 100, 110, 200, 200, 200);
+  tsh_search(&list, 8, 4, 5, table_sad, &table, &result);
+  EXPECT("tie final at c", result.vx, 10);
+  EXPECT("tie of K takes the step", result.reference_sad, 110);
+  table_around(&table, 10, 4, 100, 120, 130, 200, 200);
+  tsh_search(&list, 11, 4, 5, table_sad, &table, &result);
+  EXPECT("equal steps final at c", result.vx, 10);
+  EXPECT("equal steps take the first", result.reference_sad, 120);
 
   /* skipped steps never count towards F */
   table_around(&table, 96, 0, 100, 130, -1, 150, 140);
   two_candidates(&list, 96, 0);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
-  EXPECT("R skipped", result.reference, 130);
+  EXPECT("R skipped", result.reference_sad, 130);
   table_around(&table, -96, -48, 100, -1, 160, -1, 170);
   two_candidates(&list, -96, -48);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
-  EXPECT("L and U skipped", result.reference, 160);
+  EXPECT("L and U skipped", result.reference_sad, 160);
 
   /* a half-pel final vector with sigma 16: x = 206, y = 296 and (9y) >> 4 = 166 */
   table_around(&table, 10, 4, 400, 480, 440, 520, 500);
@@ -630,9 +645,10 @@ void case_half_pel_confidence(void)
   EXPECT("half-pel x", result.vx, 11);
   EXPECT("half-pel y", result.vy, 4);
   EXPECT("half-pel SAD", result.sad, 350);
-  EXPECT("half-pel F", result.reference, 440);
-  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.reference, 16, 1), 160);
-  EXPECT("half-pel confidence", tsh_confidence(result.sad, result.reference, 16, 1, 255), 216);
+  EXPECT("half-pel F", result.reference_sad, 440);
+  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.reference_sad, 16, 1), 160);
+  EXPECT("half-pel confidence", tsh_confidence(result.sad, result.reference_sad, 16, 1, 255),
+         216);
   EXPECT("half-pel gain confidence", tsh_gain_confidence(result.sad, 16, 255), 204);
 
   /* the piecewise form: 0 while 16x <= 9y, x while 3x >= 4 floor(9y / 16), 4 (x - floor) between */
@@ -650,7 +666,7 @@ void case_half_pel_confidence(void)
     seed = seed * 1103515245u + 12345u;
     sad = (seed >> 4) % 524161;
     seed = seed * 1103515245u + 12345u;
-    reference = sad + (seed >> 6) % 60000;
+    reference = (seed >> 6) % (sad + 60000);
     x = (long)sad - 9L * (long)sigma;
     y = (long)reference - 9L * (long)sigma;
     x = x < 0 ? 0 : x;
@@ -1322,9 +1338,9 @@ void case_half_pel_pan(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
-/* The same half-pel ramp with CONF_GAIN 255. The zero vector costs 22 codes a pixel and is the
-   reference cost F, so the excess of every block is cut to zero and its record shows 255. At a
-   sigma of 4 codes the gain takes q = 208 from x = 192, which gives k = 44 + 15 = 59. */
+/* The same half-pel ramp with CONF_GAIN 255. The zero vector is the reference vector, with
+   F = 22 codes a pixel, so the excess of every block is cut to zero and its record shows 255.
+   At a sigma of 4 codes the gain takes q = 208 from x = 192, which gives k = 44 + 15 = 59. */
 void case_half_pel_pan_confidence(void)
 {
   const uint32_t motion = (TSH_MOTION_RESET & 0xFF00FFFFu) | 255u << 16;
