@@ -64,8 +64,8 @@ clear. The restart rule alone decides the RESTARTED bit.
      - The rows of previous vector records that the block row reads, when
        the frame has temporal candidates, with AUX_READ for every errored
        beat. Current luma and mean, candidate list with clamping and merge,
-       predictor, search with its reference cost, confidence and gain
-       confidence, mode, and the reads of every block with their errors.
+       predictor, search with the SAD at its reference vector, confidence
+       and gain confidence, mode, and the reads of every block with their errors.
        The confidence takes the half-pel excess where the final vector is
        half-pel, and the gain confidence is kept for the filter.
    * - MC fetch and recursive filter
@@ -488,16 +488,18 @@ sample from the image bit by bit.
    * - Confidence and mode
      - The gain confidence at and around *E* and the low-confidence
        threshold, the confidence of integer vectors equal to it whatever the
-       reference cost, and every mode of the search
+       SAD at the reference vector, and every mode of the search
    * - Half-pel confidence
      - The half-pel test of a vector, and the excess of a half-pel block cut
        to zero, at and one past (9\ *y*) >> 4 with the floor of 9\ *y* / 16,
        between zero and *x*, one below and at 3\ *y* / 4, at *x* = *y*, with
-       *F* at and below *E*, at the largest SAD and saturated. A block with
-       confidence 168 (FILTER) and gain confidence 93 at CONF_GAIN 64. The
-       reference cost from the lowest step, from *K*, with the smoothness
-       penalty and with skipped steps, one half-pel search worked by hand,
-       and 100,000 random blocks against a piecewise closed form of the
+       *F* at and below *E* and below the final SAD, at the largest SAD and
+       saturated. A block with confidence 168 (FILTER) and gain confidence 93
+       at CONF_GAIN 64. *F* taken at *c* when a step costs less than *K* and
+       otherwise at the first step of the lowest cost, without the smoothness
+       penalty of either, at a tie of *K* with a step, at two steps of equal
+       cost and with skipped steps, one half-pel search worked by hand, and
+       100,000 random blocks against a piecewise closed form of the
        excess.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
@@ -538,7 +540,7 @@ sample from the image bit by bit.
        in luma.
    * - Half-pel pan confidence
      - The half-pel ramp at CONF_GAIN 255, whose zero vector is the
-       reference cost. At σ of 4 codes every record and the mean in
+       reference vector. At σ of 4 codes every record and the mean in
        CONFIDENCE show 255, while the gain takes the gain confidence 208 (luma
        32\ *x* + 21, chroma 2094). At σ of 1 code the gain confidence is 100
        or less, and the blocks stay FILTER with no low-confidence block.

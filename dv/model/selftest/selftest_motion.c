@@ -535,7 +535,7 @@ void case_confidence(void)
   EXPECT("no gain", tsh_gain_confidence(100000, 512, 0), 255);
   EXPECT("zero sigma", tsh_gain_confidence(32, 0, 32), 254);
 
-  /* an integer vector ignores the reference cost */
+  /* an integer vector ignores the reference SAD */
   EXPECT("integer last high", tsh_confidence(8703, 20000, 512, 0, 32), 128);
   EXPECT("integer first low", tsh_confidence(8704, 20000, 512, 0, 32), 127);
   EXPECT("integer excess", tsh_block_excess(6608, 8608, 512, 0), 2000);
