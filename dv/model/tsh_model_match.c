@@ -241,9 +241,12 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   unsigned step_sad[4];
   long centre;
   unsigned centre_sad;
+  unsigned best_sad;
   int lowest;
   int cx;
   int cy;
+  int bx;
+  int by;
   int index;
   int dir;
 
@@ -284,13 +287,16 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
     }
   }
 
-  /* SAD at the reference vector, c or the first step of the lowest cost */
+  /* reference SAD at c or at the first step of the lowest cost, unless a half step moves b */
   lowest = 0;
   for (index = 1; index < 4; index++) {
     if (step_cost[index] < step_cost[lowest])
       lowest = index;
   }
   result->reference_sad = centre > step_cost[lowest] ? centre_sad : step_sad[lowest];
+  bx = result->vx;
+  by = result->vy;
+  best_sad = result->sad;
 
   /* half steps, directed by where the best vector lies against c */
   dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
@@ -299,6 +305,8 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
+  if (result->vx != bx || result->vy != by)
+    result->reference_sad = best_sad;
   if (result->vx == 0 && result->vy == 0) {
     result->zero_sad = result->sad;
     result->zero_sad_valid = 1;

@@ -601,7 +601,8 @@ void case_half_pel_confidence(void)
   EXPECT("mode of the gain confidence", tsh_search_mode(93, 1, 0, 1), TSH_MODE_FALLBACK);
   EXPECT("gain from q", tsh_filter_gain(16, 93), 86);
 
-  /* F is the SAD at c when a step costs less than K, else at the first step of lowest cost */
+  /* without a half step F is the SAD at c when a step costs less than K, else at the first
+     step of the lowest cost */
   table_around(&table, 10, 4, 100, 130, 120, 150, 140);
   two_candidates(&list, 10, 4);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
@@ -627,6 +628,18 @@ void case_half_pel_confidence(void)
   EXPECT("equal steps final at c", result.vx, 10);
   EXPECT("equal steps take the first", result.reference_sad, 120);
 
+  /* a half step that moves b takes F at b */
+  table_around(&table, 10, 4, 100, 130, 90, 200, 200);
+  table_set(&table, 11, 4, 80);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("horizontal half step moved", result.vx, 11);
+  EXPECT("F at the step b", result.reference_sad, 90);
+  table_around(&table, 10, 4, 100, 130, 120, 150, 140);
+  table_set(&table, 10, 5, 95);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("vertical half step moved", result.vy, 5);
+  EXPECT("F at c as b", result.reference_sad, 100);
+
   /* skipped steps never count towards F */
   table_around(&table, 96, 0, 100, 130, -1, 150, 140);
   two_candidates(&list, 96, 0);
@@ -637,18 +650,18 @@ void case_half_pel_confidence(void)
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("L and U skipped", result.reference_sad, 160);
 
-  /* a half-pel final vector with sigma 16: x = 206, y = 296 and (9y) >> 4 = 166 */
-  table_around(&table, 10, 4, 400, 480, 440, 520, 500);
+  /* a half step from b = c with sigma 16: x = 206, y = 336 and (9y) >> 4 = 189 */
+  table_around(&table, 10, 4, 480, 560, 520, 600, 580);
   table_set(&table, 11, 4, 350);
   two_candidates(&list, 10, 4);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("half-pel x", result.vx, 11);
   EXPECT("half-pel y", result.vy, 4);
   EXPECT("half-pel SAD", result.sad, 350);
-  EXPECT("half-pel F", result.reference_sad, 440);
-  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.reference_sad, 16, 1), 160);
+  EXPECT("half-pel F", result.reference_sad, 480);
+  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.reference_sad, 16, 1), 68);
   EXPECT("half-pel confidence", tsh_confidence(result.sad, result.reference_sad, 16, 1, 255),
-         216);
+         239);
   EXPECT("half-pel gain confidence", tsh_gain_confidence(result.sad, 16, 255), 204);
 
   /* the piecewise form: 0 while 16x <= 9y, x while 3x >= 4 floor(9y / 16), 4 (x - floor) between */
@@ -1338,9 +1351,10 @@ void case_half_pel_pan(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
-/* The same half-pel ramp with CONF_GAIN 255. The zero vector is the reference vector, with
-   F = 22 codes a pixel, so the excess of every block is cut to zero and its record shows 255.
-   At a sigma of 4 codes the gain takes q = 208 from x = 192, which gives k = 44 + 15 = 59. */
+/* The same half-pel ramp with CONF_GAIN 255. The search steps from zero to b = (2, 0) and a
+   half step moves it to (1, 0), so F is the SAD at (2, 0), 10 codes a pixel. The excess is cut
+   to zero and the record shows 255. At a sigma of 4 codes the gain takes q = 208 from x = 192,
+   which gives k = 44 + 15 = 59. */
 void case_half_pel_pan_confidence(void)
 {
   const uint32_t motion = (TSH_MOTION_RESET & 0xFF00FFFFu) | 255u << 16;
@@ -1362,13 +1376,15 @@ void case_half_pel_pan_confidence(void)
       expect_pixel("gain from q", x, y, (unsigned)(32 * x + 21), 2094);
   }
 
-  /* at a sigma of 1 code q is 100 or below, which would be low and make the blocks FALLBACK */
+  /* At a sigma of 1 code q is 100 or below, which would be low and make the blocks FALLBACK.
+     The last column has x = 752 and y = 1232 from the clamped edge, so its excess is 236. */
   ramp_pair(0x7E00000000ull, picture_half_pel, 16, motion);
   for (by = 0; by < 16; by++) {
     for (bx = 0; bx < 8; bx++)
-      EXPECT("record at low q", record_at(0x7E10080000ull, bx, by), 0xFF010001u);
+      EXPECT("record at low q", record_at(0x7E10080000ull, bx, by),
+             bx < 7 ? 0xFF010001u : 0xC5010001u);
   }
-  EXPECT("CONFIDENCE at low q", reg_read(TSH_REG_CONFIDENCE), 255);
+  EXPECT("CONFIDENCE at low q", reg_read(TSH_REG_CONFIDENCE), 247);
   errors = case_errors;
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 128 && errors == case_errors; x++)
