@@ -495,12 +495,13 @@ sample from the image bit by bit.
        between zero and *x*, one below and at 3\ *y* / 4, at *x* = *y*, with
        *F* at and below *E* and below the final SAD, at the largest SAD and
        saturated. A block with confidence 168 (FILTER) and gain confidence 93
-       at CONF_GAIN 64. *F* taken at *c* when a step costs less than *K* and
-       otherwise at the first step of the lowest cost, without the smoothness
-       penalty of either, at a tie of *K* with a step, at two steps of equal
-       cost and with skipped steps, one half-pel search worked by hand, and
-       100,000 random blocks against a piecewise closed form of the
-       excess.
+       at CONF_GAIN 64. *F* taken at *b* when a horizontal or a vertical
+       half step moves the best vector, and otherwise at *c* when a step
+       costs less than *K* and at the first step of the lowest cost when
+       none does, without the smoothness penalty, at a tie of *K* with a
+       step, at two steps of equal cost and with skipped steps, one half-pel
+       search worked by hand, and 100,000 random blocks against a piecewise
+       closed form of the excess.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
        and 1 in luma and chroma, and the unblended column 16 and row 8
@@ -539,11 +540,13 @@ sample from the image bit by bit.
        same ramp six codes above an integer prediction at (2, 0) keeps *M*
        in luma.
    * - Half-pel pan confidence
-     - The half-pel ramp at CONF_GAIN 255, whose zero vector is the
-       reference vector. At σ of 4 codes every record and the mean in
-       CONFIDENCE show 255, while the gain takes the gain confidence 208 (luma
-       32\ *x* + 21, chroma 2094). At σ of 1 code the gain confidence is 100
-       or less, and the blocks stay FILTER with no low-confidence block.
+     - The half-pel ramp at CONF_GAIN 255, whose reference vector is (2, 0)
+       because a half step moves the best vector to (1, 0). At σ of 4 codes
+       every record and the mean in CONFIDENCE show 255, while the gain takes
+       the gain confidence 208 (luma 32\ *x* + 21, chroma 2094). At σ of
+       1 code the gain confidence is 100 or less, and the blocks stay FILTER
+       with no low-confidence block. The last column, whose prediction is
+       clamped at the edge, has confidence 197 there.
    * - Read error blocks
      - One errored tile on flat frames. Exactly the eight blocks whose
        search reads touch it pass with ERROR records, and the pixels next
