@@ -65,16 +65,15 @@ clear. The restart rule alone decides the RESTARTED bit.
        the frame has temporal candidates, with AUX_READ for every errored
        beat. Current luma and mean, candidate list with clamping and merge,
        predictor, search with the SAD at its reference vector, confidence
-       and gain confidence, mode, and the reads of every block with their errors.
-       The confidence takes the half-pel excess where the final vector is
-       half-pel, and the gain confidence is kept for the filter.
+       and gain confidence, mode, and the reads of every block with their
+       errors. The confidence takes the half-pel excess where the final
+       vector is half-pel, and the gain confidence is kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
        frame edges, smoothing, ρ, *t*, *k*, gating by the gain confidence,
-       fallback,
-       the correction of half-pel blocks, chroma gain and output. PASS blocks
-       and frames with BYPASS set leave unchanged.
+       fallback, the correction of half-pel blocks, chroma gain and output.
+       PASS blocks and frames with BYPASS set leave unchanged.
    * - Statistics
      - ``tsh_stats_block``, ``tsh_stats_end_frame``
      - Activity, flat and still blocks, histogram, confidence statistics,
@@ -490,18 +489,15 @@ sample from the image bit by bit.
        threshold, the confidence of integer vectors equal to it whatever the
        SAD at the reference vector, and every mode of the search
    * - Half-pel confidence
-     - The half-pel test of a vector, and the excess of a half-pel block cut
-       to zero, at and one past (9\ *y*) >> 4 with the floor of 9\ *y* / 16,
-       between zero and *x*, one below and at 3\ *y* / 4, at *x* = *y*, with
-       *F* at and below *E* and below the final SAD, at the largest SAD and
-       saturated. A block with confidence 168 (FILTER) and gain confidence 93
-       at CONF_GAIN 64. *F* taken at *b* when a horizontal or a vertical
-       half step moves the best vector, and otherwise at *c* when a step
-       costs less than *K* and at the first step of the lowest cost when
-       none does, without the smoothness penalty, at a tie of *K* with a
-       step, at two steps of equal cost and with skipped steps, one half-pel
-       search worked by hand, and 100,000 random blocks against a piecewise
-       closed form of the excess.
+     - The half-pel test of a vector. The excess of a half-pel block at
+       zero, at and one past (9\ *y*) >> 4 with its floor, between zero and
+       *x*, and at *x* from 3\ *y* / 4 on, also where *F* lies below *E* or
+       below the final SAD. A block with confidence 168 (FILTER) and gain
+       confidence 93. *F* at *b* after a horizontal or a vertical half step
+       that moves the best vector, and otherwise at *c* or at the first step
+       of the lowest cost, without the smoothness penalty, with ties and
+       with skipped steps. One half-pel search worked by hand, and 100,000
+       random blocks against a piecewise closed form of the excess.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
        and 1 in luma and chroma, and the unblended column 16 and row 8
