@@ -137,7 +137,8 @@ Bus models
        than zero.
    * - ``tsh_tb_ddr``
      - Sparse memory of 32-byte beats with a byte mask of everything
-       written since the last reset. Read latency, latency jitter and the
+       written since the last reset. Read latency, latency jitter, the
+       delay and spread of write responses after the last W beat and the
        ready percentages of AR, AW and W are programmable. Read bursts of
        different IDs return in random order with their beats interleaved.
        Reads of an address range can be set to return SLVERR or DECERR, and
@@ -1600,6 +1601,22 @@ width by height in pixels.
      - The input is never held off, except in the frame after the cut line
        for at most its padding plus 4 clocks. Waits are reported per frame.
      - Truncated frame followed by a long one, early start of frame
+   * - ``short_relayout``
+     - default 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
+       123 (20 lines), 124 (480 to 1920, 11 lines after a full frame), min
+       125 (640 to 160)
+     - EN clear, HEIGHT 128, memory and output never stalled. A frame of
+       ``+SHORT_LINES`` full lines of ``+FIRST_WIDTH`` pixels, after
+       ``+LEAD`` full frames, and then 2,000 idle clocks. FMT is set to
+       ``+SECOND_WIDTH`` after the short frame has committed, and two full
+       frames of that width follow, so the first of them changes the line
+       buffer layout while the end of the short frame is still unknown.
+       ``+STALL_CYCLES=20000``.
+     - Every frame leaves as the model gives it, without a hang. The
+       clocks that each frame was held off are reported, and a hold-off of
+       10,000 clocks is reported with the beat and frame at which it began
+       (``measure frame``, ``measure hold-off``).
+     - Short frame followed by a frame in another line buffer layout
    * - ``reg_midframe``
      - default 8
      - 256 x 128, output ready 60% with long stalls, busy memory.
@@ -1950,6 +1967,21 @@ width by height in pixels.
      - Status registers read at random times, write-1-to-clear with
        partial strobes under traffic, more errored reference lines than
        the error table holds
+   * - ``done_latency``
+     - default 126
+     - 128 x 128 with EN set, three frames of a (3, 1) pixel pan at one
+       beat a clock, each followed by 5,800 clocks of blanking, output
+       always ready. The memory raises ``awready`` in 5% of the clocks and
+       ``wready`` in 10%, and returns each write response 200 to 400 clocks
+       after the last W beat. IRQ_ENABLE holds FRAME_DONE alone, and
+       IRQ_STATUS and FRAME_OUT are read in turn, FRAME_DONE being cleared
+       whenever it is seen.
+     - The interface specification sets FRAME_DONE when the last beat of a
+       frame leaves ``m_axis`` and gives no figure in clocks, so the test
+       takes a bound of 4 clocks. For every frame ``irq`` must rise, and
+       IRQ_STATUS and FRAME_OUT must show the frame in every read sampled,
+       no later than 4 clocks after its last beat (``measure frame_done``).
+     - FRAME_DONE and FRAME_OUT independent of the write responses
    * - ``fft_busy``
      - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
        frames), both with ``+HEIGHT=256``, and on the long list raster 61

@@ -92,6 +92,7 @@ $(TB_BUILD_ROOT)/%/flags: tb-flags-force
 
 # the file list must exist, so a missing one fails the build
 $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_tests.svh \
+		$(TSH_ROOT)/dv/tests/tsh_tests_frames.svh \
 		$(TB_CHECKERS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) $(TB_RTL_SRCS) $(TB_BUILD_ROOT)/%/flags \
 		$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
 	@test -n "$(TB_MODEL_SRCS)" || { echo "tb: no model sources in dv/model"; exit 1; }

@@ -72,6 +72,7 @@ module tsh_tb_ddr (
   int aw_ready_percent = 100;
   int w_ready_percent = 100;
   int write_latency = 16;
+  int write_jitter = 0;
 
   // injected read errors
   longint error_lo[$];
@@ -480,7 +481,8 @@ module tsh_tb_ddr (
         if (writes[0].beat > writes[0].len) begin
           write_t done;
           done = writes.pop_front();
-          bqueue.push_back('{ready_cycle: longint'(cycle) + write_latency, resp: done.resp});
+          bqueue.push_back('{ready_cycle: longint'(cycle) + write_latency +
+                           urandom_between(0, write_jitter), resp: done.resp});
           if (done.resp != AXI_RESP_OKAY) refused_bursts++;
           writes_completed++;
         end

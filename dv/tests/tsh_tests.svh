@@ -2381,6 +2381,8 @@ task automatic run_test(input string name);
     "hist_lut": test_hist_lut();
     "back_to_back": test_back_to_back();
     "pan_reads": test_pan_reads();
+    "short_relayout": test_short_relayout();
+    "done_latency": test_done_latency();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2419,6 +2421,8 @@ task automatic check_test(input string name);
     "hist_lut": check_hist_lut();
     "back_to_back": check_back_to_back();
     "pan_reads": check_pan_reads();
+    "short_relayout": check_short_relayout();
+    "done_latency": check_done_latency();
     default: ;
   endcase
 endtask
@@ -2834,3 +2838,5 @@ task automatic check_pan_reads();
       real'(tsh_tb_top.u_ddr.measured_in_flight_sum) / real'(tsh_tb_top.u_ddr.measured_cycles));
   if (reference_reads == 0) tb_fail("no reference read was measured");
 endtask
+
+`include "tsh_tests_frames.svh"
