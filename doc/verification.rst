@@ -194,6 +194,21 @@ rounded to the nearest code and limited to 0 to 4095, and the noise is then
 added as for the other pictures. Every draw is a hash of the seed, so a seed
 always gives the same texture.
 
+Grid texture
+~~~~~~~~~~~~
+
+``halfpel_pan`` draws its pictures from a grid at twice the resolution of
+the frame, 1,024 x 512 samples per plane, which wraps at its edges. Every
+grid sample is drawn uniformly from −1,000 to 1,000 for luma and from −500
+to 500 for each chroma plane, smoothed twice by [1 2 1]/4 along each axis,
+scaled by 1.5, placed about code 2048 and limited to 0 to 4095. Pixel
+(*x*, *y*) of frame *k* is the rounded mean of grid samples
+(2\ *x* + *i* + *k* · *vx*, 2\ *y* + *j* + *k* · *vy*) for *i* and *j* of 0
+and 1, so a motion of (*vx*, *vy*) grid samples a frame is a true vector of
+(*vx*, *vy*) half pixels. Even columns take Cb and odd columns Cr. The noise
+is drawn by the Box-Muller method from hashes of the seed and the frame,
+rounded and added before the sample is limited.
+
 Scoreboards
 ~~~~~~~~~~~
 
@@ -1509,6 +1524,20 @@ width by height in pixels.
      - Noise and vector targets on integer and sub-pixel pans of one
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
+   * - ``halfpel_pan``
+     - default 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
+     - 256 x 128, every register at its reset value except EN, eight frames
+       at one beat a clock, each followed by 11,000 clocks of blanking. The
+       picture is the grid texture (see Grid texture) moved by ``+VX`` and
+       ``+VY`` grid samples, that is half pixels, a frame, with Gaussian
+       noise of sigma 32 codes on luma and 16 on chroma.
+     - SCENE_CUTS is 0 at the end. The luma PSNR of the last frame is at
+       least 6 dB above the input's, the output PSNR of no frame is below
+       the input's, and at least 95% of the last frame's vectors lie within
+       half a pixel of the motion (``measure psnr``, ``measure vectors``,
+       ``measure scene cuts``).
+     - Noise and vector targets on a high-detail half-pel pan with the
+       reset tuning
    * - ``tracked_player``
      - raster 83 (7, 3), 84 (8, 4), default 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``

@@ -2383,6 +2383,7 @@ task automatic run_test(input string name);
     "pan_reads": test_pan_reads();
     "short_relayout": test_short_relayout();
     "done_latency": test_done_latency();
+    "halfpel_pan": test_halfpel_pan();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2423,6 +2424,7 @@ task automatic check_test(input string name);
     "pan_reads": check_pan_reads();
     "short_relayout": check_short_relayout();
     "done_latency": check_done_latency();
+    "halfpel_pan": check_halfpel_pan();
     default: ;
   endcase
 endtask

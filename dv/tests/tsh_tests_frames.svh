@@ -218,3 +218,154 @@ task automatic check_done_latency();
             count_list, FRAME_DONE_CLOCKS));
   end
 endtask
+
+// Half-pel pan of a smoothed random grid at twice the resolution. A pixel is the mean of a
+// 2 x 2 group of grid samples, so moving the grid by (vx2, vy2) samples a frame moves the
+// picture by (vx2, vy2) half pixels, the true vector.
+localparam int GRID_WIDTH = 1024;
+localparam int GRID_HEIGHT = 512;
+localparam int GRID_SAMPLES = GRID_WIDTH * GRID_HEIGHT;
+localparam int GRID_FRAMES = 8;
+localparam int GRID_BLANK_CLOCKS = 11000;
+localparam real GRID_LUMA_SIGMA = 32.0;
+localparam real GRID_CHROMA_SIGMA = 16.0;
+
+int grid[];
+int grid_vx;
+int grid_vy;
+
+// planes 0 to 2 are Y, Cb and Cr, each wrapping at the grid edges
+function automatic void grid_build(input int unsigned grid_seed);
+  int raw[];
+  int across[];
+  grid = new[3 * GRID_SAMPLES];
+  raw = new[GRID_SAMPLES];
+  across = new[GRID_SAMPLES];
+  for (int plane = 0; plane < 3; plane++) begin
+    int amplitude;
+    amplitude = plane == 0 ? 1000 : 500;
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        raw[y*GRID_WIDTH+x] = int'(hash32(grid_seed + plane, x, y) % (2 * amplitude + 1)) - amplitude;
+      end
+    end
+
+    // [1 2 1]/4 applied twice is [1 4 6 4 1]/16
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        int row;
+        row = y * GRID_WIDTH;
+        across[row+x] = raw[row+((x-2)&(GRID_WIDTH-1))] + 4 * raw[row+((x-1)&(GRID_WIDTH-1))] +
+            6 * raw[row+x] + 4 * raw[row+((x+1)&(GRID_WIDTH-1))] + raw[row+((x+2)&(GRID_WIDTH-1))];
+      end
+    end
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        int sum;
+        sum = across[((y-2)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
+            4 * across[((y-1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] + 6 * across[y*GRID_WIDTH+x] +
+            4 * across[((y+1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
+            across[((y+2)&(GRID_HEIGHT-1))*GRID_WIDTH+x];
+        grid[plane*GRID_SAMPLES+y*GRID_WIDTH+x] = clamp_code(2048 + int'(1.5 * real'(sum) / 256.0));
+      end
+    end
+  end
+endfunction
+
+function automatic real gaussian(input int unsigned noise_seed, input int index);
+  real u1;
+  real u2;
+  u1 = unit_random(noise_seed, index, 1);
+  u2 = unit_random(noise_seed, index, 2);
+  return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+endfunction
+
+// the picture is rendered into the frame, noise included, so the frame adds none of its own
+function automatic tsh_frame grid_frame(input int index, input bit noisy);
+  tsh_frame frame;
+  int unsigned noise_seed;
+  frame = new(frame_width, frame_height);
+  frame.pattern = PATTERN_BAND;
+  frame.band_picture = new[frame_width * frame_height];
+  noise_seed = hash32(seed, index, 17);
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      int luma;
+      int chroma;
+      int plane;
+      int pixel;
+      luma = 0;
+      chroma = 0;
+      plane = 1 + (x & 1);
+      for (int dy = 0; dy < 2; dy++) begin
+        for (int dx = 0; dx < 2; dx++) begin
+          int gx;
+          int gy;
+          gx = (2 * x + dx + index * grid_vx) & (GRID_WIDTH - 1);
+          gy = (2 * y + dy + index * grid_vy) & (GRID_HEIGHT - 1);
+          luma += grid[gy*GRID_WIDTH+gx];
+          chroma += grid[plane*GRID_SAMPLES+gy*GRID_WIDTH+gx];
+        end
+      end
+      luma = (luma + 2) / 4;
+      chroma = (chroma + 2) / 4;
+      pixel = y * frame_width + x;
+      if (noisy) begin
+        luma = clamp_code(luma + int'(GRID_LUMA_SIGMA * gaussian(noise_seed, 2 * pixel)));
+        chroma = clamp_code(chroma + int'(GRID_CHROMA_SIGMA * gaussian(noise_seed, 2 * pixel + 1)));
+      end
+      frame.band_picture[pixel] = luma | chroma << SAMPLE_BITS;
+    end
+  end
+  return frame;
+endfunction
+
+// every tuning register keeps its reset value
+task automatic test_halfpel_pan();
+  if (!$value$plusargs("VX=%d", grid_vx)) grid_vx = 7;
+  if (!$value$plusargs("VY=%d", grid_vy)) grid_vy = 1;
+  grid_build(32'(seed) * 13 + 5);
+  set_format(256, 128);
+  set_bases();
+  write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b0));
+  for (int k = 0; k < GRID_FRAMES; k++) send_spaced(grid_frame(k, 1'b1), GRID_BLANK_CLOCKS);
+endtask
+
+task automatic check_halfpel_pan();
+  real input_db;
+  real output_db;
+  real share;
+  logic [31:0] cuts;
+  string floor_misses;
+  floor_misses = "";
+  for (int k = 0; k < GRID_FRAMES; k++) begin
+    measure_psnr(grid_frame(k, 1'b1), grid_frame(k, 1'b0), input_db, output_db, k);
+    $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
+             output_db, output_db - input_db);
+    if (output_db < input_db) begin
+      floor_misses = {
+        floor_misses,
+        floor_misses == "" ? "" : ", ",
+        $sformatf("%0.2f dB in frame %0d", input_db - output_db, k)
+      };
+    end
+  end
+  share = vector_share(vec_slot(GRID_FRAMES), grid_vx, grid_vy);
+  read(REG_SCENE_CUTS, cuts);
+  $display(
+      "measure psnr: half-pel grid pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      grid_vx, grid_vy, GRID_FRAMES - 1, input_db, output_db, output_db - input_db);
+  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
+           share, grid_vx, grid_vy);
+  $display("measure scene cuts: %0d", cuts[15:0]);
+  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts: SCENE_CUTS %0d on a pan", cuts[15:0]));
+  if (output_db - input_db < 6.0) begin
+    tb_miss($sformatf("PSNR gain %0.2f dB in frame %0d against 6 dB", output_db - input_db,
+                      GRID_FRAMES - 1));
+  end
+  if (share < 95.0) begin
+    tb_miss($sformatf("vector share: %0.1f%% of the last frame's vectors within half a pixel",
+                      share));
+  end
+  if (floor_misses != "") tb_miss({"PSNR floor: output below the input by ", floor_misses});
+endtask
