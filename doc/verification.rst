@@ -1998,18 +1998,18 @@ width by height in pixels.
        the error table holds
    * - ``done_latency``
      - default 126
-     - 128 x 128 with EN set, three frames of a (3, 1) pixel pan at one
-       beat a clock, each followed by 5,800 clocks of blanking, output
-       always ready. The memory raises ``awready`` in 5% of the clocks and
+     - 128 x 128 with EN set, three frames of a (3, 1) pixel pan with noise
+       of sigma 24 codes at one beat a clock, each followed by 5,800 clocks
+       of blanking, output always ready. The memory raises ``awready`` in 5% of the clocks and
        ``wready`` in 10%, and returns each write response 200 to 400 clocks
        after the last W beat. IRQ_ENABLE holds FRAME_DONE alone, and
        IRQ_STATUS and FRAME_OUT are read in turn, FRAME_DONE being cleared
        whenever it is seen.
      - The interface specification sets FRAME_DONE when the last beat of a
        frame leaves ``m_axis`` and gives no figure in clocks, so the test
-       takes a bound of 4 clocks. For every frame ``irq`` must rise, and
-       IRQ_STATUS and FRAME_OUT must show the frame in every read sampled,
-       no later than 4 clocks after its last beat (``measure frame_done``).
+       takes a bound of 4 clocks. For every frame ``irq`` must rise within
+       4 clocks of its last beat, and every IRQ_STATUS and FRAME_OUT read
+       sampled later must show the frame (``measure frame_done``).
      - FRAME_DONE and FRAME_OUT independent of the write responses
    * - ``fft_busy``
      - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
