@@ -477,9 +477,9 @@ Filter, vectors and statistics
        (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x
        256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128
      - at least 6 dB
-     - 7.12 dB on the integer pan. With the half-pel correction 4.90,
-       4.36, 5.59 and 4.62 dB on the half-pel pans, missed, and 5.20,
-       6.27 and 4.80 dB on the last three, of which only the (-1, 2.5)
+     - 7.11 dB on the integer pan. With the half-pel correction 4.91,
+       4.36, 5.53 and 4.63 dB on the half-pel pans, missed, and 5.25,
+       6.24 and 4.85 dB on the last three, of which only the (-1, 2.5)
        pan meets the target. Without the correction 2.57, 2.47, 3.14,
        2.41, 3.36, 4.55 and 2.54 dB (see the known issues)
      - ``make test`` (test ``band_pan``, seeds 70 to 74 and 80 to 82)
@@ -491,7 +491,7 @@ Filter, vectors and statistics
      - On the (4, 2) pan the object 7.52 dB and 100%, the background
        6.73 dB and 100%, met (5.23 dB and 94.3% on the object before the
        zero vector of blocks at rest). On the (3.5, 1.5) pan the object
-       6.99 dB and 100%, the background 5.62 dB and 100%, missed on the
+       6.99 dB and 100%, the background 5.58 dB and 100%, missed on the
        background (see the known issues). Without the half-pel correction
        the (3.5, 1.5) background gained 3.13 dB (an earlier tree)
      - ``make test`` (test ``tracked_player``, seeds 84 and 83, raster
@@ -499,7 +499,7 @@ Filter, vectors and statistics
    * - The same with the object moving by (+3, +1) pixels a frame
        against a (2.5, 1.5) pixel pan
      - at least 6 dB and 95% in each region
-     - the object 5.79 dB and the background 5.62 dB, every vector
+     - the object 5.89 dB and the background 5.62 dB, every vector
        right, missed (see the known issues)
      - ``make test`` (test ``tracked_player``, seed 85)
    * - A 96 x 64 still object on a (+24, -12) pixel pan of 1920 x 256,
@@ -523,8 +523,8 @@ Filter, vectors and statistics
        K_MAX and CHROMA_GAIN)
      - no output sample changed where every gain is 128, 95% of the
        vectors within half a pixel, no PSNR target
-     - passed. A gain of 3.72 dB at K_MIN = K_MAX = 0, no sample changed
-       at 128/128, and a gain of 4.96 dB at 0/255/255
+     - passed. A gain of 4.05 dB at K_MIN = K_MAX = 0, no sample changed
+       at 128/128, and a gain of 4.97 dB at 0/255/255
      - ``make test`` (test ``strength_pan``, seeds 86 to 88)
    * - The same, pan with peaks taken after a restart and after a cut
      - at least 6 dB
@@ -532,8 +532,8 @@ Filter, vectors and statistics
      - ``make test`` (test ``pan_restart``, seed 45)
    * - Vectors within half a pixel of the true motion after eight frames
      - at least 95%
-     - 100% on both ``filter_pan`` pans and on ``band_pan`` 70 to 73 and
-       80 to 82, 99.9% on ``band_pan`` 74, 99.2% and 98.8% on
+     - 100% on both ``filter_pan`` pans and on ``band_pan`` 70, 71, 73,
+       74 and 80 to 82, 99.6% on ``band_pan`` 72, 99.2% and 98.8% on
        ``pan_restart``
      - ``make test`` (tests ``filter_pan``, ``band_pan``,
        ``pan_restart``)
@@ -1020,11 +1020,11 @@ Targets missed
   because the bilinear half-pel prediction attenuates the texture and the
   loss builds up in the recursion (``filter_pan`` 43, ``band_pan`` 71 to 74,
   80 and 82). These are known failures. The band-limited pans (``band_pan``
-  seeds 71 to 74) gain 4.90, 4.36, 5.59 and 4.62 dB, two pans of further
-  textures (``band_pan`` seeds 80 and 82) 5.20 and 4.80 dB, and the pan
+  seeds 71 to 74) gain 4.91, 4.36, 5.53 and 4.63 dB, two pans of further
+  textures (``band_pan`` seeds 80 and 82) 5.25 and 4.85 dB, and the pan
   whose half-pixel frames are 2 x 2 averages of a texture with pixel-scale
   detail (``filter_pan`` seed 43) 1.92 dB. The third new pan (``band_pan``
-  seed 81) gains 6.27 dB, and the integer pans 7.12 and 7.07 dB.
+  seed 81) gains 6.24 dB, and the integer pans 7.11 and 7.07 dB.
 
   The bilinear half-pel prediction that the requirements fix attenuates the
   texture by less than one sigma a frame (0.85 at 1/8 cycle in both axes),
@@ -1045,8 +1045,22 @@ Targets missed
   which has the same parameters. ``pan_restart`` and the half-pel lines of
   ``pan`` were not run again with the correction.
 
+* Textured half-pel pans of (3.5, 0.5), (−2.5, 1.5), (3.5, 1.5) and
+  (−3.5, 0.5) pixels a frame, whose half-pixel frames are 2 × 2 means of a
+  texture on a grid of twice the resolution, gain 0.16, 0.13, 0.15 and
+  0.14 dB after eight frames (``halfpel_pan`` 130 to 133, known failures).
+  No scene cut is declared and every vector is right. The bilinear
+  interpolation error of this texture exceeds the noise, so the gain
+  confidence stays low and keeps *k* near 128 (see the interface
+  specification, section Confidence and block mode). Their first frame,
+  which is searched without peaks and has every block in FALLBACK mode,
+  leaves 0.02 to 0.03 dB below its input, because the FALLBACK gain follows
+  the smoothed errors of two misregistered predictions and reads neither
+  confidence. Before the half-pel rule of the confidence, each frame with
+  peaks was declared a scene cut and the gain was −0.02 to −0.04 dB.
+
 * The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
-  its half-pel background (5.62 dB, every vector right), for the same reason
+  its half-pel background (5.58 dB, every vector right), for the same reason
   (``tracked_player`` 83). It is a known failure on the raster build. The
   background gained 3.13 dB without the half-pel correction, and the still
   object gains 6.99 dB with 100% of its vectors right. On the (4, 2) pixel
@@ -1058,7 +1072,7 @@ Targets missed
   judged.
 
 * An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
-  half-pel pan gains 5.79 dB on the object and 5.62 dB on the background,
+  half-pel pan gains 5.89 dB on the object and 5.62 dB on the background,
   with every vector right (``tracked_player`` 85). It is a known failure on
   the default build. The background misses for the reason of the half-pel
   pans, and the loss on the object has not been examined apart from it. The

@@ -260,15 +260,15 @@ and the engine has not been placed or routed.
    * - Quantity
      - Result
    * - Cells
-     - 54,900, of which 5,560 are flops
+     - 56,867, of which 5,720 are flops
    * - Cell area
-     - 7,100 µm²
+     - 7,364 µm²
    * - Worst setup slack
-     - 1.30 ns, from ``rsp_data`` into the prediction register
+     - 1.37 ns, from ``rsp_data`` into the prediction register
    * - Setup slack into the slot state
-     - 1.85 ns
+     - 1.85 ns, measured before the reference SAD was added
    * - Setup slack into the half-step flags
-     - 2.20 ns
+     - 2.20 ns, measured before the reference SAD was added
 
 Interleaving and throughput
 ---------------------------

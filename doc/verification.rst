@@ -2684,22 +2684,22 @@ the figures of their 256-line runs in ``make test``.
        ``tracked_player`` 83 to 85, ``flat_still`` 89, ``pan_restart``
        (from reset and after a cut)
      - Met on integer pans, where ``filter_pan`` 4 gains 7.07 dB,
-       ``band_pan`` 70 7.12 dB and ``pan_restart`` 6.46 dB from reset and
+       ``band_pan`` 70 7.11 dB and ``pan_restart`` 6.46 dB from reset and
        6.47 dB after the cut (the last two measured before the half-pel
-       correction). With the correction ``band_pan`` 81 meets it at 6.27 dB.
+       correction). With the correction ``band_pan`` 81 meets it at 6.24 dB.
        Missed on the other half-pel pans, known failures: ``filter_pan`` 43
-       at 1.92 dB, ``band_pan`` 71 to 74 at 4.90, 4.36, 5.59 and 4.62 dB and 80
-       and 82 at 5.20 and 4.80 dB. On ``tracked_player`` 84 the still
+       at 1.92 dB, ``band_pan`` 71 to 74 at 4.91, 4.36, 5.53 and 4.63 dB and 80
+       and 82 at 5.25 and 4.85 dB. On ``tracked_player`` 84 the still
        object gains 7.52 dB and the background 6.73 dB. Missed on the
-       half-pel background of ``tracked_player`` 83 at 5.62 dB and on both
-       regions of 85 (object 5.79 dB, background 5.62 dB), known failures.
+       half-pel background of ``tracked_player`` 83 at 5.58 dB and on both
+       regions of 85 (object 5.89 dB, background 5.62 dB), known failures.
        ``flat_still`` 89 gains 10.72 dB but misses its vector target.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
        ``tracked_player`` 83 to 85, ``static_pan`` 90, ``flat_still`` 89,
        ``pan_restart``
-     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73
-       and 80 to 82 reach 100%, ``band_pan`` 74 99.9%, and ``pan_restart``
+     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70, 71,
+       73, 74 and 80 to 82 reach 100%, ``band_pan`` 72 99.6%, and ``pan_restart``
        99.2% from reset and 98.8% after the cut. Both regions of
        ``tracked_player`` 83 to 85 reach 100%, and on ``static_pan`` 90 the
        still object reaches 100% in frames 1 and 2 and the background 100%
@@ -2723,10 +2723,12 @@ the figures of their 256-line runs in ``make test``.
 Not verified yet
 ----------------
 
-* Eleven lines of the test list are known failures, each with its reason
+* Fifteen lines of the test list are known failures, each with its reason
   in the Release notes, section Known issues. ``filter_pan`` raster 43
-  gains 1.92 dB on a half-pel pan against 6 dB, ``band_pan`` raster 71 to
-  74, 80 and 82 gain 4.36 to 5.59 dB on half-pel pans of the band-limited
+  gains 1.92 dB on a half-pel pan against 6 dB, ``halfpel_pan`` default 130
+  to 133 gain 0.13 to 0.16 dB on half-pel pans of a texture on a grid of
+  twice the resolution, ``band_pan`` raster 71 to
+  74, 80 and 82 gain 4.36 to 5.53 dB on half-pel pans of the band-limited
   texture, ``tracked_player`` raster 83 misses the gain of the half-pel
   background, ``tracked_player`` default 85 the gain of the object moving
   against the pan and of the background, ``flat_still`` default 89 the

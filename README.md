@@ -113,7 +113,7 @@ unit and the layout of every unit.
 | 41 clocks per block under full load | 52.5 on the cache unit testbench's full-load stream, missed, and 49.6 on the range-limit objects at the top level, of which 29.4 search and 18.0 luma fills | `make test-cache` (`full_load`), `make test` (`traffic` 59, 256 lines, `+PERF`) |
 | Reference read traffic on global pans, at most 1.35 frame sizes | 1.230, 1.177, 1.175 and 1.310 on the (+8, +4) to (+8, +7) pans of 1920 x 256, 1.204, 1.158, 1.153 and 1.303 on the 24-line pans, 1.224 with a still object on a (+24, -12) pixel pan | `make test` (`traffic` 50, 53, 55 and 58, `static_pan` 90), the others run by hand on 256 lines before they moved to `make test-long` |
 | Reference read traffic on a multi-object sequence, at most 2.5 frame sizes | 1.390, and 2.290 (1,080 lines) and 2.255 (256 lines) on the range-limit objects | `make test` (`traffic` 54 and 59), `make test-long` (`traffic` 59) |
-| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.12 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.62 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`) |
+| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.11 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.62 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`) |
 | At least 95% of vectors within half a pixel | 98.8% or more on every pan, 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds | `make test` (the same tests and `static_pan`) |
 | FFT at least 60 dB SQNR against double precision | 69.4 dB forward at the lowest window, 74.9 dB inverse | `make test-numpy` |
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
@@ -142,11 +142,17 @@ every `make test` and are reported as failures without failing it.
   because the bilinear half-pel prediction attenuates the texture and the
   loss builds up in the recursion (`filter_pan` 43, `band_pan` 71 to 74, 80
   and 82).
+- Textured half-pel pans whose half-pixel frames are 2 x 2 means of a
+  detailed texture gain only 0.13 to 0.16 dB, with no scene cut and every
+  vector right, because the bilinear interpolation error exceeds the noise
+  and the gain confidence keeps k near 128. Their first frame, searched
+  without peaks, leaves 0.02 to 0.03 dB below its input (`halfpel_pan` 130
+  to 133).
 - The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
-  its half-pel background (5.62 dB, every vector right), for the same reason
+  its half-pel background (5.58 dB, every vector right), for the same reason
   (`tracked_player` 83).
 - An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
-  half-pel pan gains 5.79 dB on the object and 5.62 dB on the background,
+  half-pel pan gains 5.89 dB on the object and 5.62 dB on the background,
   with every vector right (`tracked_player` 85).
 - A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
   but only 19.9% of its vectors lie within half a pixel of zero, because
