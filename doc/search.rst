@@ -155,6 +155,18 @@ must be written in the clock of the result, because a skipped horizontal
 half step ends its phase in the next clock and the vertical decision then
 already needs them.
 
+The slot also keeps the SAD at *c*, the lowest cost of its integer results
+with the SAD of the first step that reached it, the SAD of the best vector
+when the integer phase ends, and a flag that a half step has replaced the
+best vector. The lowest cost starts at 2\ :sup:`20` − 1 with the step costs
+and is replaced only by a strictly lower integer result, beside the
+best-cost compare. The result carries the SAD at the reference vector as
+``rsp_reference``: the SAD at the end of the integer phase when the flag is
+set, and otherwise the SAD at *c* when *K* is above the lowest step cost
+and the SAD of that step when it is not. One compare and two multiplexers
+behind the multiplexer of the released slot choose it. The matcher takes it for the confidence of a block with a half-pel
+vector (interface specification, section Confidence and block mode).
+
 When a phase ends, the next half step is formed twice: from the kept best
 vector with the direction of its place, and from the vector of the result
 under comparison with the direction of that result's own step. The cost
@@ -248,15 +260,15 @@ and the engine has not been placed or routed.
    * - Quantity
      - Result
    * - Cells
-     - 54,900, of which 5,560 are flops
+     - 56,867, of which 5,720 are flops
    * - Cell area
-     - 7,100 µm²
+     - 7,364 µm²
    * - Worst setup slack
-     - 1.30 ns, from ``rsp_data`` into the prediction register
+     - 1.37 ns, from ``rsp_data`` into the prediction register
    * - Setup slack into the slot state
-     - 1.85 ns
+     - 1.85 ns, measured before the reference SAD was added
    * - Setup slack into the half-step flags
-     - 2.20 ns
+     - 2.20 ns, measured before the reference SAD was added
 
 Interleaving and throughput
 ---------------------------

@@ -137,7 +137,8 @@ Bus models
        than zero.
    * - ``tsh_tb_ddr``
      - Sparse memory of 32-byte beats with a byte mask of everything
-       written since the last reset. Read latency, latency jitter and the
+       written since the last reset. Read latency, latency jitter, the
+       delay and spread of write responses after the last W beat and the
        ready percentages of AR, AW and W are programmable. Read bursts of
        different IDs return in random order with their beats interleaved.
        Reads of an address range can be set to return SLVERR or DECERR, and
@@ -192,6 +193,21 @@ interpolation and the same for every offset, integer or not. Each sample is
 rounded to the nearest code and limited to 0 to 4095, and the noise is then
 added as for the other pictures. Every draw is a hash of the seed, so a seed
 always gives the same texture.
+
+Grid texture
+~~~~~~~~~~~~
+
+``halfpel_pan`` draws its pictures from a grid at twice the resolution of
+the frame, 1,024 x 512 samples per plane, which wraps at its edges. Every
+grid sample is drawn uniformly from −1,000 to 1,000 for luma and from −500
+to 500 for each chroma plane, smoothed twice by [1 2 1]/4 along each axis,
+scaled by 1.5, placed about code 2048 and limited to 0 to 4095. Pixel
+(*x*, *y*) of frame *k* is the rounded mean of grid samples
+(2\ *x* + *i* + *k* · *vx*, 2\ *y* + *j* + *k* · *vy*) for *i* and *j* of 0
+and 1, so a motion of (*vx*, *vy*) grid samples a frame is a true vector of
+(*vx*, *vy*) half pixels. Even columns take Cb and odd columns Cr. The noise
+is drawn by the Box-Muller method from hashes of the seed and the frame,
+rounded and added before the sample is limited.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1563,6 +1579,20 @@ width by height in pixels.
      - Noise and vector targets on integer and sub-pixel pans of one
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
+   * - ``halfpel_pan``
+     - default 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
+     - 256 x 128, every register at its reset value except EN, eight frames
+       at one beat a clock, each followed by 11,000 clocks of blanking. The
+       picture is the grid texture (see Grid texture) moved by ``+VX`` and
+       ``+VY`` grid samples, that is half pixels, a frame, with Gaussian
+       noise of sigma 32 codes on luma and 16 on chroma.
+     - SCENE_CUTS is 0 at the end. The luma PSNR of the last frame is at
+       least 6 dB above the input's, the output PSNR of no frame is below
+       the input's, and at least 95% of the last frame's vectors lie within
+       half a pixel of the motion (``measure psnr``, ``measure vectors``,
+       ``measure scene cuts``).
+     - Noise and vector targets on a high-detail half-pel pan with the
+       reset tuning
    * - ``tracked_player``
      - raster 83 (7, 3), 84 (8, 4), default 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
@@ -1655,6 +1685,22 @@ width by height in pixels.
      - The input is never held off, except in the frame after the cut line
        for at most its padding plus 4 clocks. Waits are reported per frame.
      - Truncated frame followed by a long one, early start of frame
+   * - ``short_relayout``
+     - default 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
+       123 (20 lines), 124 (480 to 1920, 11 lines after a full frame), min
+       125 (640 to 160)
+     - EN clear, HEIGHT 128, memory and output never stalled. A frame of
+       ``+SHORT_LINES`` full lines of ``+FIRST_WIDTH`` pixels, after
+       ``+LEAD`` full frames, and then 2,000 idle clocks. FMT is set to
+       ``+SECOND_WIDTH`` after the short frame has committed, and two full
+       frames of that width follow, so the first of them changes the line
+       buffer layout while the end of the short frame is still unknown.
+       ``+STALL_CYCLES=20000``.
+     - Every frame leaves as the model gives it, without a hang. The
+       clocks that each frame was held off are reported, and a hold-off of
+       10,000 clocks is reported with the beat and frame at which it began
+       (``measure frame``, ``measure hold-off``).
+     - Short frame followed by a frame in another line buffer layout
    * - ``reg_midframe``
      - default 8
      - 256 x 128, output ready 60% with long stalls, busy memory.
@@ -2005,6 +2051,21 @@ width by height in pixels.
      - Status registers read at random times, write-1-to-clear with
        partial strobes under traffic, more errored reference lines than
        the error table holds
+   * - ``done_latency``
+     - default 126
+     - 128 x 128 with EN set, three frames of a (3, 1) pixel pan with noise
+       of sigma 24 codes at one beat a clock, each followed by 5,800 clocks
+       of blanking, output always ready. The memory raises ``awready`` in 5% of the clocks and
+       ``wready`` in 10%, and returns each write response 200 to 400 clocks
+       after the last W beat. IRQ_ENABLE holds FRAME_DONE alone, and
+       IRQ_STATUS and FRAME_OUT are read in turn, FRAME_DONE being cleared
+       whenever it is seen.
+     - The interface specification sets FRAME_DONE when the last beat of a
+       frame leaves ``m_axis`` and gives no figure in clocks, so the test
+       takes a bound of 4 clocks. For every frame ``irq`` must rise within
+       4 clocks of its last beat, and every IRQ_STATUS and FRAME_OUT read
+       sampled later must show the frame (``measure frame_done``).
+     - FRAME_DONE and FRAME_OUT independent of the write responses
    * - ``fft_busy``
      - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
        frames), both with ``+HEIGHT=256``, and on the long list raster 61
@@ -2678,22 +2739,22 @@ the figures of their 256-line runs in ``make test``.
        ``tracked_player`` 83 to 85, ``flat_still`` 89, ``pan_restart``
        (from reset and after a cut)
      - Met on integer pans, where ``filter_pan`` 4 gains 7.07 dB,
-       ``band_pan`` 70 7.12 dB and ``pan_restart`` 6.46 dB from reset and
+       ``band_pan`` 70 7.11 dB and ``pan_restart`` 6.46 dB from reset and
        6.47 dB after the cut (the last two measured before the half-pel
-       correction). With the correction ``band_pan`` 81 meets it at 6.27 dB.
+       correction). With the correction ``band_pan`` 81 meets it at 6.24 dB.
        Missed on the other half-pel pans, known failures: ``filter_pan`` 43
-       at 1.92 dB, ``band_pan`` 71 to 74 at 4.90, 4.36, 5.59 and 4.62 dB and 80
-       and 82 at 5.20 and 4.80 dB. On ``tracked_player`` 84 the still
+       at 1.92 dB, ``band_pan`` 71 to 74 at 4.91, 4.36, 5.53 and 4.63 dB and 80
+       and 82 at 5.25 and 4.85 dB. On ``tracked_player`` 84 the still
        object gains 7.52 dB and the background 6.73 dB. Missed on the
-       half-pel background of ``tracked_player`` 83 at 5.62 dB and on both
-       regions of 85 (object 5.79 dB, background 5.62 dB), known failures.
+       half-pel background of ``tracked_player`` 83 at 5.58 dB and on both
+       regions of 85 (object 5.89 dB, background 5.62 dB), known failures.
        ``flat_still`` 89 gains 10.72 dB but misses its vector target.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
        ``tracked_player`` 83 to 85, ``static_pan`` 90, ``flat_still`` 89,
        ``pan_restart``
-     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 73
-       and 80 to 82 reach 100%, ``band_pan`` 74 99.9%, and ``pan_restart``
+     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70, 71,
+       73, 74 and 80 to 82 reach 100%, ``band_pan`` 72 99.6%, and ``pan_restart``
        99.2% from reset and 98.8% after the cut. Both regions of
        ``tracked_player`` 83 to 85 reach 100%, and on ``static_pan`` 90 the
        still object reaches 100% in frames 1 and 2 and the background 100%
@@ -2717,13 +2778,17 @@ the figures of their 256-line runs in ``make test``.
 Not verified yet
 ----------------
 
-* Eleven lines of the test list are known failures, each with its reason
+* Fifteen lines of the test list are known failures, each with its reason
   in the Release notes, section Known issues. Every target of these runs
   is judged, and each misses only the targets listed for it.
   ``filter_pan`` raster 43 misses the PSNR gain on a half-pel pan at
-  1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.59 dB
+  1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
   on half-pel pans of the band-limited texture, with 99.9% or more of
-  their vectors right. ``tracked_player`` raster 83 misses the gain of the
+  their vectors right. ``halfpel_pan`` default 130 to 133 gain 0.13 to
+  0.16 dB on half-pel pans of a texture on a grid of twice the resolution,
+  with no scene cut and every vector right, and their first filtered frame
+  is 0.02 to 0.03 dB noisier than its input (``PSNR floor``).
+  ``tracked_player`` raster 83 misses the gain of the
   half-pel background, ``tracked_player`` default 85 the gain of the object
   moving against the pan and of the background, and ``flat_still``
   default 89 the vector share of a flat, still picture. ``traffic``

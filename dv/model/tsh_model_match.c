@@ -190,6 +190,7 @@ typedef struct {
   tsh_search_result_t *result;
   int have_best;
   unsigned sad_at_zero;
+  unsigned last_sad;
 } search_state_t;
 
 static unsigned evaluate(search_state_t *state, int vx, int vy)
@@ -199,6 +200,7 @@ static unsigned evaluate(search_state_t *state, int vx, int vy)
   unsigned distance = (unsigned)(absolute(vx - state->px) + absolute(vy - state->py));
   unsigned cost = sad + (unsigned)state->lambda * distance;
 
+  state->last_sad = sad;
   if (result->evaluations < TSH_MAX_EVALUATIONS) {
     result->evaluated_vx[result->evaluations] = vx;
     result->evaluated_vy[result->evaluations] = vy;
@@ -236,9 +238,15 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   static const int step_y[4] = {0, 0, -2, 2};
   search_state_t state;
   long step_cost[4];
+  unsigned step_sad[4];
   long centre;
+  unsigned centre_sad;
+  unsigned best_sad;
+  int lowest;
   int cx;
   int cy;
+  int bx;
+  int by;
   int index;
   int dir;
 
@@ -252,6 +260,7 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   state.result = result;
   state.have_best = 0;
   state.sad_at_zero = 0;
+  state.last_sad = 0;
 
   /* ZERO_SAD is known only where the zero vector is a candidate or the final vector */
   for (index = 0; index < candidates->count; index++) {
@@ -264,13 +273,30 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   cx = result->vx;
   cy = result->vy;
   centre = (long)result->cost;
+  centre_sad = result->sad;
 
   /* integer steps around the best candidate */
   for (index = 0; index < 4; index++) {
     int vx = cx + step_x[index];
     int vy = cy + step_y[index];
-    step_cost[index] = in_range(vx, vy) ? (long)evaluate(&state, vx, vy) : SKIPPED_COST;
+    step_cost[index] = SKIPPED_COST;
+    step_sad[index] = 0;
+    if (in_range(vx, vy)) {
+      step_cost[index] = (long)evaluate(&state, vx, vy);
+      step_sad[index] = state.last_sad;
+    }
   }
+
+  /* reference SAD at c or at the first step of the lowest cost, unless a half step moves b */
+  lowest = 0;
+  for (index = 1; index < 4; index++) {
+    if (step_cost[index] < step_cost[lowest])
+      lowest = index;
+  }
+  result->reference_sad = centre > step_cost[lowest] ? centre_sad : step_sad[lowest];
+  bx = result->vx;
+  by = result->vy;
+  best_sad = result->sad;
 
   /* half steps, directed by where the best vector lies against c */
   dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
@@ -279,6 +305,8 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
+  if (result->vx != bx || result->vy != by)
+    result->reference_sad = best_sad;
   if (result->vx == 0 && result->vy == 0) {
     result->zero_sad = result->sad;
     result->zero_sad_valid = 1;
@@ -286,13 +314,48 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
 }
 
 /* confidence and mode */
-int tsh_confidence(unsigned sad, unsigned sigma, unsigned conf_gain)
+int tsh_half_pel_vector(int vx, int vy)
+{
+  return low_bits(vx, 1) != 0 || low_bits(vy, 1) != 0;
+}
+
+unsigned tsh_excess(unsigned cost, unsigned sigma)
 {
   unsigned expected = 9u * sigma;
-  unsigned excess = sad > expected ? sad - expected : 0;
+
+  return cost > expected ? cost - expected : 0;
+}
+
+/* a half-pel match is measured against the excess y at the reference vector */
+unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel)
+{
+  unsigned excess = tsh_excess(sad, sigma);
+  unsigned scaled = (9u * tsh_excess(reference_sad, sigma)) >> 4;
+  unsigned limit = excess > scaled ? 4u * (excess - scaled) : 0;
+
+  if (!half_pel)
+    return excess;
+  return limit < excess ? limit : excess;
+}
+
+int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
+{
   unsigned penalty = (excess * conf_gain) >> 10;
 
   return 255 - (int)(penalty < 255 ? penalty : 255);
+}
+
+int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel,
+                   unsigned conf_gain)
+{
+  return tsh_confidence_of_excess(tsh_block_excess(sad, reference_sad, sigma, half_pel),
+                                  conf_gain);
+}
+
+/* the filter gain follows the whole error of the prediction, interpolation included */
+int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain)
+{
+  return tsh_confidence_of_excess(tsh_excess(sad, sigma), conf_gain);
 }
 
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback)
@@ -709,7 +772,10 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     tsh_search(&candidates, px, py, ctx->lambda, block_sad, &block, &result->search);
     result->vx = result->search.vx;
     result->vy = result->search.vy;
-    result->confidence = tsh_confidence(result->search.sad, sigma, ctx->conf_gain);
+    result->confidence =
+        tsh_confidence(result->search.sad, result->search.reference_sad, sigma,
+                       tsh_half_pel_vector(result->vx, result->vy), ctx->conf_gain);
+    result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
     result->mode =
         tsh_search_mode(result->confidence, result->vx, result->vy, result->admits_fallback);
 
@@ -736,6 +802,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
       result->vx = 0;
       result->vy = 0;
       result->confidence = 0;
+      result->gain_confidence = 0;
       result->record = RECORD_ERROR;
     } else {
       result->record = ((tsh_vec_record_t)(uint8_t)(int8_t)result->vx) |

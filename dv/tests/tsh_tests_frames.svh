@@ -1,0 +1,371 @@
+// frames sent at one beat a clock, each followed by its own blanking
+task automatic send_spaced(input tsh_frame frame, input int blank_clocks);
+  send(frame);
+  tsh_tb_top.u_src.wait_idle();
+  tick(blank_clocks);
+endtask
+
+// A short frame and then a frame in another line buffer layout. The short frame ends only
+// with the next start of frame, and that frame's first line waits for the short one to leave.
+localparam int RELAYOUT_IDLE_CLOCKS = 2000;
+localparam int RELAYOUT_REPORT_CLOCKS = 10000;
+
+// where the input stops, reported before the watchdog ends the run
+task automatic watch_hold_off();
+  fork
+    begin
+      int frame;
+      int beats;
+      int held;
+      frame = -1;
+      beats = 0;
+      held = 0;
+      forever begin
+        @(posedge clk);
+        if (tsh_tb_top.s_axis_tvalid && tsh_tb_top.s_axis_tready) begin
+          if (tsh_tb_top.s_axis_tuser) begin
+            frame++;
+            beats = 0;
+          end
+          beats++;
+        end
+        if (tsh_tb_top.s_axis_tvalid && !tsh_tb_top.s_axis_tready) held++;
+        else held = 0;
+        if (held == RELAYOUT_REPORT_CLOCKS) begin
+          $display("measure hold-off: s_axis_tready low for %0d clocks after beat %0d of frame %0d",
+                   held, beats, frame);
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic test_short_relayout();
+  tsh_frame frame;
+  int first_width;
+  int second_width;
+  int short_lines;
+  int lead;
+  if (!$value$plusargs("FIRST_WIDTH=%d", first_width)) first_width = 1920;
+  if (!$value$plusargs("SECOND_WIDTH=%d", second_width)) second_width = 480;
+  if (!$value$plusargs("SHORT_LINES=%d", short_lines)) short_lines = 7;
+  if (!$value$plusargs("LEAD=%d", lead)) lead = 0;
+  configure(first_width, 128, 1'b0);
+  watch_hold_off();
+  for (int k = 0; k < lead; k++) send(textured(k));
+  frame = textured(lead);
+  frame.truncate(short_lines);
+  send(frame);
+
+  // new format once the short frame has committed, then the input idles
+  while (tsh_tb_top.u_sb.frames_in < lead + 1) tick();
+  set_format(second_width, 128);
+  tsh_tb_top.u_src.wait_idle();
+  tick(RELAYOUT_IDLE_CLOCKS);
+
+  send(textured(lead + 1));
+  send(textured(lead + 2));
+endtask
+
+task automatic check_short_relayout();
+  foreach (tsh_tb_top.u_src.frame_stall[k]) begin
+    $display("measure frame %0d: input held off %0d clocks, %0d of them on its first beat", k,
+             tsh_tb_top.u_src.frame_stall[k], tsh_tb_top.u_src.frame_sof_wait[k]);
+  end
+endtask
+
+// FRAME_DONE and FRAME_OUT against the last m_axis beat of each frame, under slow writes.
+// The interface specification names no figure, so the bound is the register path of a few
+// clocks from the beat to the irq line.
+localparam int DONE_FRAMES = 3;
+localparam int DONE_BLANK_CLOCKS = 5800;
+localparam int FRAME_DONE_CLOCKS = 4;
+
+longint done_irq_rise[$];
+longint status_read_cycle[$];
+logic [31:0] status_read_value[$];
+longint count_read_cycle[$];
+logic [31:0] count_read_value[$];
+
+// irq edges and status reads as seen at the ports
+task automatic watch_frame_done();
+  fork
+    begin
+      bit irq_before;
+      irq_before = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (rst_n && irq && !irq_before) done_irq_rise.push_back(longint'(cycle));
+        irq_before = irq;
+        if (tsh_tb_top.psel && tsh_tb_top.penable && tsh_tb_top.pready && !tsh_tb_top.pwrite) begin
+          if (tsh_tb_top.paddr == REG_IRQ_STATUS) begin
+            status_read_cycle.push_back(longint'(cycle));
+            status_read_value.push_back(tsh_tb_top.prdata);
+          end
+          if (tsh_tb_top.paddr == REG_FRAME_OUT) begin
+            count_read_cycle.push_back(longint'(cycle));
+            count_read_value.push_back(tsh_tb_top.prdata);
+          end
+        end
+      end
+    end
+  join_none
+endtask
+
+// FRAME_DONE is cleared as soon as it is seen, so that each frame raises irq again
+task automatic poll_frame_done();
+  fork
+    begin
+      polling = 1'b1;
+      while (polling) begin
+        logic [31:0] data;
+        read(REG_IRQ_STATUS, data);
+        if (data[IRQ_FRAME_DONE]) write(REG_IRQ_STATUS, 32'(1) << IRQ_FRAME_DONE);
+        read(REG_FRAME_OUT, data);
+      end
+    end
+  join_none
+endtask
+
+task automatic test_done_latency();
+  configure(128, 128, 1'b1);
+  write(REG_IRQ_ENABLE, 32'(1) << IRQ_FRAME_DONE);
+  tsh_tb_top.u_ddr.aw_ready_percent = 5;
+  tsh_tb_top.u_ddr.w_ready_percent = 10;
+  tsh_tb_top.u_ddr.write_latency = 200;
+  tsh_tb_top.u_ddr.write_jitter = 200;
+  watch_frame_done();
+  poll_frame_done();
+  for (int k = 0; k < DONE_FRAMES; k++) send_spaced(textured(k), DONE_BLANK_CLOCKS);
+endtask
+
+// the first read sampled at or after a clock
+function automatic int first_read_after(input longint reads[$], input longint from);
+  foreach (reads[k]) if (reads[k] >= from) return k;
+  return -1;
+endfunction
+
+task automatic check_done_latency();
+  longint irq_worst;
+  longint count_worst;
+  string irq_list;
+  string count_list;
+  bit irq_late;
+  bit count_late;
+  irq_worst = 0;
+  count_worst = 0;
+  irq_list = "";
+  count_list = "";
+  irq_late = 1'b0;
+  count_late = 1'b0;
+  if (tsh_tb_top.u_sink.frame_last_cycle.size() != DONE_FRAMES) begin
+    tb_fail($sformatf("%0d frames left m_axis", tsh_tb_top.u_sink.frame_last_cycle.size()));
+  end
+  for (int frame = 0; frame < DONE_FRAMES; frame++) begin
+    longint last_beat;
+    longint irq_clocks;
+    longint status_clocks;
+    longint count_clocks;
+    int index;
+    last_beat = tsh_tb_top.u_sink.frame_last_cycle[frame];
+    irq_clocks = -1;
+    foreach (done_irq_rise[k]) begin
+      if (done_irq_rise[k] >= last_beat) begin
+        irq_clocks = done_irq_rise[k] - last_beat;
+        break;
+      end
+    end
+    status_clocks = -1;
+    foreach (status_read_cycle[k]) begin
+      if (status_read_cycle[k] >= last_beat && status_read_value[k][IRQ_FRAME_DONE]) begin
+        status_clocks = status_read_cycle[k] - last_beat;
+        break;
+      end
+    end
+    count_clocks = -1;
+    foreach (count_read_cycle[k]) begin
+      if (count_read_cycle[k] >= last_beat && count_read_value[k][15:0] >= 16'(frame + 1)) begin
+        count_clocks = count_read_cycle[k] - last_beat;
+        break;
+      end
+    end
+    $display(
+        "measure frame_done: frame %0d, irq %0d, IRQ_STATUS read %0d, FRAME_OUT read %0d clocks after its last m_axis beat, against %0d",
+        frame, irq_clocks, status_clocks, count_clocks, FRAME_DONE_CLOCKS);
+
+    // a read sampled after the bound and before the first sign of the frame is a miss
+    if (irq_clocks < 0 || irq_clocks > FRAME_DONE_CLOCKS) irq_late = 1'b1;
+    index = first_read_after(status_read_cycle, last_beat + FRAME_DONE_CLOCKS);
+    if (status_clocks < 0 || (index >= 0 && status_read_cycle[index] < last_beat + status_clocks))
+      irq_late = 1'b1;
+    index = first_read_after(count_read_cycle, last_beat + FRAME_DONE_CLOCKS);
+    if (count_clocks < 0 || (index >= 0 && count_read_cycle[index] < last_beat + count_clocks))
+      count_late = 1'b1;
+    if (irq_clocks > irq_worst || irq_clocks < 0) irq_worst = irq_clocks < 0 ? -1 : irq_clocks;
+    if (count_clocks > count_worst || count_clocks < 0)
+      count_worst = count_clocks < 0 ? -1 : count_clocks;
+    irq_list = {irq_list, frame > 0 ? ", " : "", $sformatf("%0d", irq_clocks)};
+    count_list = {count_list, frame > 0 ? ", " : "", $sformatf("%0d", count_clocks)};
+  end
+  if (irq_late) begin
+    tb_miss($sformatf(
+            "FRAME_DONE latency: irq rose %s clocks after the last m_axis beat of each frame, the bound is %0d",
+            irq_list, FRAME_DONE_CLOCKS));
+  end
+  if (count_late) begin
+    tb_miss($sformatf(
+            "FRAME_OUT latency: FRAME_OUT counted each frame %s clocks after its last m_axis beat, the bound is %0d",
+            count_list, FRAME_DONE_CLOCKS));
+  end
+endtask
+
+// Half-pel pan of a smoothed random grid at twice the resolution. A pixel is the mean of a
+// 2 x 2 group of grid samples, so moving the grid by (vx2, vy2) samples a frame moves the
+// picture by (vx2, vy2) half pixels, the true vector.
+localparam int GRID_WIDTH = 1024;
+localparam int GRID_HEIGHT = 512;
+localparam int GRID_SAMPLES = GRID_WIDTH * GRID_HEIGHT;
+localparam int GRID_FRAMES = 8;
+localparam int GRID_BLANK_CLOCKS = 11000;
+localparam real GRID_LUMA_SIGMA = 32.0;
+localparam real GRID_CHROMA_SIGMA = 16.0;
+
+int grid[];
+int grid_vx;
+int grid_vy;
+
+// planes 0 to 2 are Y, Cb and Cr, each wrapping at the grid edges
+function automatic void grid_build(input int unsigned grid_seed);
+  int raw[];
+  int across[];
+  grid = new[3 * GRID_SAMPLES];
+  raw = new[GRID_SAMPLES];
+  across = new[GRID_SAMPLES];
+  for (int plane = 0; plane < 3; plane++) begin
+    int amplitude;
+    amplitude = plane == 0 ? 1000 : 500;
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        raw[y*GRID_WIDTH+x] = int'(hash32(grid_seed + plane, x, y) % (2 * amplitude + 1)) - amplitude;
+      end
+    end
+
+    // [1 2 1]/4 applied twice is [1 4 6 4 1]/16
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        int row;
+        row = y * GRID_WIDTH;
+        across[row+x] = raw[row+((x-2)&(GRID_WIDTH-1))] + 4 * raw[row+((x-1)&(GRID_WIDTH-1))] +
+            6 * raw[row+x] + 4 * raw[row+((x+1)&(GRID_WIDTH-1))] + raw[row+((x+2)&(GRID_WIDTH-1))];
+      end
+    end
+    for (int y = 0; y < GRID_HEIGHT; y++) begin
+      for (int x = 0; x < GRID_WIDTH; x++) begin
+        int sum;
+        sum = across[((y-2)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
+            4 * across[((y-1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] + 6 * across[y*GRID_WIDTH+x] +
+            4 * across[((y+1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
+            across[((y+2)&(GRID_HEIGHT-1))*GRID_WIDTH+x];
+        grid[plane*GRID_SAMPLES+y*GRID_WIDTH+x] = clamp_code(2048 + int'(1.5 * real'(sum) / 256.0));
+      end
+    end
+  end
+endfunction
+
+function automatic real gaussian(input int unsigned noise_seed, input int index);
+  real u1;
+  real u2;
+  u1 = unit_random(noise_seed, index, 1);
+  u2 = unit_random(noise_seed, index, 2);
+  return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+endfunction
+
+// the picture is rendered into the frame, noise included, so the frame adds none of its own
+function automatic tsh_frame grid_frame(input int index, input bit noisy);
+  tsh_frame frame;
+  int unsigned noise_seed;
+  frame = new(frame_width, frame_height);
+  frame.pattern = PATTERN_BAND;
+  frame.band_picture = new[frame_width * frame_height];
+  noise_seed = hash32(seed, index, 17);
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      int luma;
+      int chroma;
+      int plane;
+      int pixel;
+      luma = 0;
+      chroma = 0;
+      plane = 1 + (x & 1);
+      for (int dy = 0; dy < 2; dy++) begin
+        for (int dx = 0; dx < 2; dx++) begin
+          int gx;
+          int gy;
+          gx = (2 * x + dx + index * grid_vx) & (GRID_WIDTH - 1);
+          gy = (2 * y + dy + index * grid_vy) & (GRID_HEIGHT - 1);
+          luma += grid[gy*GRID_WIDTH+gx];
+          chroma += grid[plane*GRID_SAMPLES+gy*GRID_WIDTH+gx];
+        end
+      end
+      luma = (luma + 2) / 4;
+      chroma = (chroma + 2) / 4;
+      pixel = y * frame_width + x;
+      if (noisy) begin
+        luma = clamp_code(luma + int'(GRID_LUMA_SIGMA * gaussian(noise_seed, 2 * pixel)));
+        chroma = clamp_code(chroma + int'(GRID_CHROMA_SIGMA * gaussian(noise_seed, 2 * pixel + 1)));
+      end
+      frame.band_picture[pixel] = luma | chroma << SAMPLE_BITS;
+    end
+  end
+  return frame;
+endfunction
+
+// every tuning register keeps its reset value
+task automatic test_halfpel_pan();
+  if (!$value$plusargs("VX=%d", grid_vx)) grid_vx = 7;
+  if (!$value$plusargs("VY=%d", grid_vy)) grid_vy = 1;
+  grid_build(32'(seed) * 13 + 5);
+  set_format(256, 128);
+  set_bases();
+  write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b0));
+  for (int k = 0; k < GRID_FRAMES; k++) send_spaced(grid_frame(k, 1'b1), GRID_BLANK_CLOCKS);
+endtask
+
+task automatic check_halfpel_pan();
+  real input_db;
+  real output_db;
+  real share;
+  logic [31:0] cuts;
+  string floor_misses;
+  floor_misses = "";
+  for (int k = 0; k < GRID_FRAMES; k++) begin
+    measure_psnr(grid_frame(k, 1'b1), grid_frame(k, 1'b0), input_db, output_db, k);
+    $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
+             output_db, output_db - input_db);
+    if (output_db < input_db) begin
+      floor_misses = {
+        floor_misses,
+        floor_misses == "" ? "" : ", ",
+        $sformatf("%0.2f dB in frame %0d", input_db - output_db, k)
+      };
+    end
+  end
+  share = vector_share(vec_slot(GRID_FRAMES), grid_vx, grid_vy);
+  read(REG_SCENE_CUTS, cuts);
+  $display(
+      "measure psnr: half-pel grid pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
+      grid_vx, grid_vy, GRID_FRAMES - 1, input_db, output_db, output_db - input_db);
+  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
+           share, grid_vx, grid_vy);
+  $display("measure scene cuts: %0d", cuts[15:0]);
+  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts: SCENE_CUTS %0d on a pan", cuts[15:0]));
+  if (output_db - input_db < 6.0) begin
+    tb_miss($sformatf("PSNR gain %0.2f dB in frame %0d against 6 dB", output_db - input_db,
+                      GRID_FRAMES - 1));
+  end
+  if (share < 95.0) begin
+    tb_miss($sformatf("vector share: %0.1f%% of the last frame's vectors within half a pixel",
+                      share));
+  end
+  if (floor_misses != "") tb_miss({"PSNR floor: output below the input by ", floor_misses});
+endtask
