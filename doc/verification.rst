@@ -1527,7 +1527,8 @@ width by height in pixels.
    * - ``halfpel_pan``
      - default 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
      - 256 x 128, every register at its reset value except EN, eight frames
-       at one beat a clock, each followed by 11,000 clocks of blanking. The
+       (``+FRAMES``) at one beat a clock, each followed by 11,000 clocks of
+       blanking. The
        picture is the grid texture (see Grid texture) moved by ``+VX`` and
        ``+VY`` grid samples, that is half pixels, a frame, with Gaussian
        noise of sigma 32 codes on luma and 16 on chroma.

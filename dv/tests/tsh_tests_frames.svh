@@ -75,8 +75,7 @@ task automatic check_short_relayout();
 endtask
 
 // FRAME_DONE and FRAME_OUT against the last m_axis beat of each frame, under slow writes.
-// The interface specification names no figure, so the bound is the register path of a few
-// clocks from the beat to the irq line.
+// The bound of 4 clocks covers the register path from the beat to the irq line.
 localparam int DONE_FRAMES = 3;
 localparam int DONE_BLANK_CLOCKS = 5800;
 localparam int FRAME_DONE_CLOCKS = 4;
@@ -146,14 +145,10 @@ function automatic int first_read_after(input longint reads[$], input longint fr
 endfunction
 
 task automatic check_done_latency();
-  longint irq_worst;
-  longint count_worst;
   string irq_list;
   string count_list;
   bit irq_late;
   bit count_late;
-  irq_worst = 0;
-  count_worst = 0;
   irq_list = "";
   count_list = "";
   irq_late = 1'b0;
@@ -201,9 +196,6 @@ task automatic check_done_latency();
     index = first_read_after(count_read_cycle, last_beat + FRAME_DONE_CLOCKS);
     if (count_clocks < 0 || (index >= 0 && count_read_cycle[index] < last_beat + count_clocks))
       count_late = 1'b1;
-    if (irq_clocks > irq_worst || irq_clocks < 0) irq_worst = irq_clocks < 0 ? -1 : irq_clocks;
-    if (count_clocks > count_worst || count_clocks < 0)
-      count_worst = count_clocks < 0 ? -1 : count_clocks;
     irq_list = {irq_list, frame > 0 ? ", " : "", $sformatf("%0d", irq_clocks)};
     count_list = {count_list, frame > 0 ? ", " : "", $sformatf("%0d", count_clocks)};
   end
@@ -233,6 +225,7 @@ localparam real GRID_CHROMA_SIGMA = 16.0;
 int grid[];
 int grid_vx;
 int grid_vy;
+int grid_frames;
 
 // planes 0 to 2 are Y, Cb and Cr, each wrapping at the grid edges
 function automatic void grid_build(input int unsigned grid_seed);
@@ -324,11 +317,12 @@ endfunction
 task automatic test_halfpel_pan();
   if (!$value$plusargs("VX=%d", grid_vx)) grid_vx = 7;
   if (!$value$plusargs("VY=%d", grid_vy)) grid_vy = 1;
+  if (!$value$plusargs("FRAMES=%d", grid_frames)) grid_frames = GRID_FRAMES;
   grid_build(32'(seed) * 13 + 5);
   set_format(256, 128);
   set_bases();
   write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b0));
-  for (int k = 0; k < GRID_FRAMES; k++) send_spaced(grid_frame(k, 1'b1), GRID_BLANK_CLOCKS);
+  for (int k = 0; k < grid_frames; k++) send_spaced(grid_frame(k, 1'b1), GRID_BLANK_CLOCKS);
 endtask
 
 task automatic check_halfpel_pan();
@@ -338,7 +332,7 @@ task automatic check_halfpel_pan();
   logic [31:0] cuts;
   string floor_misses;
   floor_misses = "";
-  for (int k = 0; k < GRID_FRAMES; k++) begin
+  for (int k = 0; k < grid_frames; k++) begin
     measure_psnr(grid_frame(k, 1'b1), grid_frame(k, 1'b0), input_db, output_db, k);
     $display("measure psnr frame %0d: input %0.2f dB, output %0.2f dB, gain %0.2f dB", k, input_db,
              output_db, output_db - input_db);
@@ -350,18 +344,18 @@ task automatic check_halfpel_pan();
       };
     end
   end
-  share = vector_share(vec_slot(GRID_FRAMES), grid_vx, grid_vy);
+  share = vector_share(vec_slot(grid_frames), grid_vx, grid_vy);
   read(REG_SCENE_CUTS, cuts);
   $display(
       "measure psnr: half-pel grid pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
-      grid_vx, grid_vy, GRID_FRAMES - 1, input_db, output_db, output_db - input_db);
+      grid_vx, grid_vy, grid_frames - 1, input_db, output_db, output_db - input_db);
   $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
            share, grid_vx, grid_vy);
   $display("measure scene cuts: %0d", cuts[15:0]);
   if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts: SCENE_CUTS %0d on a pan", cuts[15:0]));
   if (output_db - input_db < 6.0) begin
     tb_miss($sformatf("PSNR gain %0.2f dB in frame %0d against 6 dB", output_db - input_db,
-                      GRID_FRAMES - 1));
+                      grid_frames - 1));
   end
   if (share < 95.0) begin
     tb_miss($sformatf("vector share: %0.1f%% of the last frame's vectors within half a pixel",
