@@ -1580,9 +1580,10 @@ width by height in pixels.
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
    * - ``halfpel_pan``
-     - default 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
-     - 256 x 128, every register at its reset value except EN, eight frames
-       (``+FRAMES``) at one beat a clock, each followed by 11,000 clocks of
+     - raster 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
+     - 256 x 128, every register at its reset value except EN, nine frames
+       (``+FRAMES``), so eight filtered after the restarted first, at one
+       beat a clock, each followed by 11,000 clocks of
        blanking. The
        picture is the grid texture (see Grid texture) moved by ``+VX`` and
        ``+VY`` grid samples, that is half pixels, a frame, with Gaussian
@@ -2785,7 +2786,7 @@ Not verified yet
   ``filter_pan`` raster 43 misses the PSNR gain on a half-pel pan at
   1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
   on half-pel pans of the band-limited texture, with 99.9% or more of
-  their vectors right. ``halfpel_pan`` default 130 to 133 gain 0.13 to
+  their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
   0.16 dB on half-pel pans of a texture on a grid of twice the resolution,
   with no scene cut and every vector right, and their first filtered frame
   is 0.02 to 0.03 dB noisier than its input (``PSNR floor``).

@@ -217,7 +217,8 @@ endtask
 localparam int GRID_WIDTH = 1024;
 localparam int GRID_HEIGHT = 512;
 localparam int GRID_SAMPLES = GRID_WIDTH * GRID_HEIGHT;
-localparam int GRID_FRAMES = 8;
+// eight filtered frames after the restarted first one, as in the other pans
+localparam int GRID_FRAMES = 9;
 localparam int GRID_BLANK_CLOCKS = 11000;
 localparam real GRID_LUMA_SIGMA = 32.0;
 localparam real GRID_CHROMA_SIGMA = 16.0;
