@@ -5,7 +5,7 @@ The writer (``tsh_writer``) emits the final lines of the pixel line buffer on
 ``m_axis``, writes the frames with EN set to DDR as reference tiles, and
 writes their vector fields. It frees each line once it has been emitted and
 tiled, and it retires a frame context once the frame has left the output and
-all writes of the frame have their responses. It contains five modules:
+all writes of the frame have their responses. It contains six modules:
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +15,9 @@ all writes of the frame have their responses. It contains five modules:
    * - ``tsh_raster_out``
      - Raster reads, prefetch FIFO, beat selection and the output slice
    * - ``tsh_row_scan``
-     - Block rows and frame ends from the line meta, job ring
+     - Block rows and frame end jobs from the line meta, job ring
+   * - ``tsh_frame_scan``
+     - Frame order and the last line of each frame, from the line meta
    * - ``tsh_tile_writer``
      - Tile reads, plane packing and the reference tile write client
    * - ``tsh_vec_writer``
@@ -126,18 +128,50 @@ set closes it as incomplete unless *y* mod 8 = 7. One clock after a line with
 
 A frame that the input ends early gets ``eof`` on its last line from
 ``mark_eof``, which can arrive after the scanner has passed that line. The
-next frame's line 0 then finds the frame still open. The scanner closes the
-open row as incomplete, ends the frame at the line before, and only then
-takes line 0. This works because ``mark_eof`` and the next frame's first line
-both come from the same start of frame at the input. A frame ended early is
-therefore recognized once the first line of the next frame is written.
+scanner keeps the slot of the newest line it has taken and watches the
+``eof`` bit of that line's meta while the line's row is open. When the bit
+is set, the scanner closes the row as incomplete and ends the frame in its
+next step, which gives the same jobs as a line that carried ``eof`` when it
+was taken. The row must not wait for the next frame, because the line buffer
+writes the first word of a frame in another layout only when it holds no
+line, and the open row's lines are released only after the tile writer has
+passed the row's job.
+
+The frame end of a frame that the input ends early after a complete row
+still waits for the next frame's line 0, since no row is open. So does every
+frame whose mark arrives while the scanner is stalled by a full ring and
+after line 0 of the next frame has been written. Line 0 then finds the frame
+still open. The scanner closes an open row as incomplete, ends the frame at
+the line before, and only then takes line 0. This works because ``mark_eof``
+and the next frame's first line both come from the same start of frame at
+the input. The complete rows of such a frame are tiled and released without
+waiting for its frame end.
 
 Each row and each frame end becomes a job in an eight-entry ring that the
 tile writer and the vector writer read through separate pointers. A job holds
 the tag, EN, the complete flag, the block row *y*/8 and the number of lines.
-The scanner stalls while either reader is eight jobs behind. It reports the
-open and the end of each frame, with its tag and last line, to the retire
-tracker.
+The scanner stalls while either reader is eight jobs behind. Its frame end
+jobs give the writers the point at which each frame's burst targets are
+taken, and they do not reach the retire tracker.
+
+Frame order
+-----------
+
+The frame scanner (``tsh_frame_scan``) gives the retire tracker the order of
+the frames and the last line of each. It follows the line count with its own
+slot counter and takes every line in the clock after it is written. It
+pushes into no queue and never stalls, so it is never more than one line
+behind ``written`` and the job ring has no effect on ``frame_done``.
+
+A taken line with *y* = 0 opens a frame and reports its tag. A frame is
+closed, with its tag and the line count of its last line, in the clock after
+its line with ``eof`` was taken, or in the clock in which line 0 of the next
+frame is taken while the frame is still open. The second case is a frame
+that the input ended early. The frame scanner does not watch for a late
+``mark_eof``. The mark is never set in the clock in which its line is
+written, so the frame scanner never sees it, and a frame ended early is
+closed when the next frame's first line is written, as the interface
+specification states in Shadow registers and commit.
 
 Reference tiles
 ---------------
@@ -239,9 +273,9 @@ released before its meta has been read.
 Frame done and retire
 ---------------------
 
-The retire tracker keeps the frames in the order the scanner opened them and,
-per tag, the last line, the closed flag, the tile and vector burst targets and
-whether each writer has passed the frame end.
+The retire tracker keeps the frames in the order the frame scanner opened
+them and, per tag, the last line, the closed flag, the tile and vector burst
+targets and whether each writer has passed the frame end.
 
 .. list-table::
    :header-rows: 1
@@ -250,8 +284,8 @@ whether each writer has passed the frame end.
      - Condition
    * - ``events.frame_done``
      - The oldest frame not yet done is closed and its last line has left
-       ``m_axis``. Pulsed in the clock after the last beat, or in the clock
-       after the end is recognized if that comes later.
+       ``m_axis``. Pulsed in the clock after the last beat, or two clocks
+       after the frame scanner closes the frame if that is later.
    * - ``ctx.retire``
      - The oldest done frame has its frame end passed by both writers, and
        the response count of each client has reached its target. Pulsed with
@@ -261,6 +295,28 @@ whether each writer has passed the frame end.
    * - ``output_active``
      - Frames started at the output (beats with ``tuser``) differ from
        frames done
+
+A frame of full height is closed shortly after its last line is written,
+long before that line is processed and read out, so its ``frame_done``
+pulses in the clock after its last beat leaves ``m_axis``, whatever the
+backlog of the tile and vector writers. A frame that the input ended early
+is closed in the clock in which the frame scanner takes the next frame's
+line 0, and its ``frame_done`` pulses no more than two clocks after that
+take or in the clock after its last beat, whichever is later.
+
+Only the context retire waits for the writers. It needs both frame end jobs
+to have left the ring and every tile and vector burst of the frame to have
+its response, so a slow write channel delays the retire, STATUS FRAMES and
+the reuse of the context, and never ``frame_done``.
+
+IRQ_STATUS FRAME_DONE, FRAME_OUT and ``irq`` are registered by control from
+``events.frame_done`` and change together, two clocks after the last beat of
+a frame of full height. STATUS OUT_FRAME clears one clock earlier, with
+``events.frame_done``. CONFIDENCE, PEAK_LATE and HIST are published when the
+frame's last job enters the filter, which is before its last line is
+processed, so they already hold the frame's values when FRAME_DONE is set.
+STATUS FRAMES falls at the retire, and the ERROR WRITE bit of a frame's own
+writes is set with their responses, so either can change after FRAME_DONE.
 
 ``ref_done`` pulses for one clock, with the frame's tag on ``ref_done_tag``,
 once the tile writer has passed the frame end of a frame with EN set and the
@@ -298,7 +354,15 @@ State
    * - ``scan_seq``, ``scan_slot``
      - 16, 5
      - 0
-     - Next line for the scanner and its slot
+     - Next line for the row scanner and its slot
+   * - ``last_slot``
+     - 5
+     - 0
+     - Slot of the newest line taken by the row scanner
+   * - ``frame_seq``, ``frame_slot``
+     - 16, 5
+     - 0
+     - Next line for the frame scanner and its slot
    * - ``start_seq``, ``start_slot``
      - 16, 5
      - 0
@@ -334,13 +398,14 @@ Limits
 A frame that the input ends early is recognized only when the next frame's
 first line is written. Its ``frame_done`` and its retire wait for that line,
 and a frame ended early that is the last input before the stream stops is
-not retired until a new frame starts.
+not retired until a new frame starts. Its open row is closed on the mark
+and does not wait.
 
 The vector writer takes the records of a row from the clock after the row's
-last line is written (or, for an incomplete row, after its frame end is
-recognized). A record source must be able to wait that long. Records are
-written as they are received, so a restarted frame has a zero vector field
-only if its records are zero.
+last line is written (or, for an incomplete row, after the row is closed).
+A record source must be able to wait that long. Records are written as they
+are received, so a restarted frame has a zero vector field only if its
+records are zero.
 
 Checker
 -------
@@ -367,8 +432,20 @@ checkers are bound to its queues and its output slice as well.
        slots follow the line count, columns are below WIDTH/16, reads only,
        responses return two clocks after the grant and always find FIFO room
    * - Scan
-     - Lines of a frame follow each other from line 0, and the job ring and
-       the frame order do not overflow
+     - Lines of a frame follow each other from line 0, the job ring and the
+       frame order do not overflow, and a row that is open when its newest
+       line has ``eof`` is closed in the next clock in which the ring has
+       room
+   * - Frame order
+     - The frame scanner is never more than one line behind ``written``,
+       opens a frame only at line 0 and never takes a line of a closed frame
+       other than line 0
+   * - Frame done
+     - The testbench side keeps the frame ends from the written lines (a
+       line with ``eof``, or line 0 while a frame is open). ``frame_done``
+       pulses only for a frame whose last line has left ``m_axis`` and whose
+       end is known, and it pulses no more than one clock after the later of
+       these two
    * - Release
      - ``release_line`` only for lines that have been emitted and tiled, and
        ``released`` follows the pulses
