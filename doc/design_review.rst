@@ -685,3 +685,45 @@ where a row says otherwise.
      - The vertical component is stored clamped in 7 bits, which keeps the
        entry at 17 bits and the store at 4,080 bits.
      - ``make lint`` on every build
+   * - The writer's State table gave the new ``last_slot`` and
+       ``frame_slot`` 5 bits, like the older slot registers, for a ring of 80
+       slots. A frame scanner built from it reads slot 0 at line 32 and
+       closes the frame at line 31, and a 5-bit ``last_slot`` watches the
+       wrong line for the mark of a short frame whose last line sits in slot
+       67, which deadlocks at the next layout change.
+     - high
+     - Every slot register of the writer is ``lb_slot_t``, 7 bits
+       (``LB_SLOT_BITS``), and the table gives that width.
+     - Every top-level test with frames taller than 32 lines, the frame order
+       assertions of ``tsh_writer_chk``, and the short frame layout tests
+   * - The frame done assertion allowed one clock after the end of a short
+       frame is known, but the frame scanner closes it in the clock after
+       the next frame's line 0 is written and ``frame_done`` follows two
+       clocks later. The row also left open whether a late ``eof`` mark
+       counts as the known end.
+     - medium
+     - The checker takes a frame end from the meta of a line in the clock in
+       which ``written`` counts it, when no late mark can be present, and
+       allows ``frame_done`` up to two clocks after the later of the last
+       beat and that clock.
+     - ``a_frame_done_prompt`` in ``short_frames`` and in the short frame
+       layout tests
+   * - A frame of 9 lines filtered while the output holds off the last line
+       of the frame before it publishes CONFIDENCE, PEAK_LATE and HIST
+       before that frame's FRAME_DONE, so a read at FRAME_DONE returns the
+       later frame's values.
+     - low
+     - None in the RTL, because a held copy per frame would be needed. The
+       writer document states that these registers can hold a later frame's
+       values at FRAME_DONE, and when. The interface specification still
+       describes them as those of the last completed frame.
+     - None
+   * - STATUS OUT_FRAME stays set after the last beat of a frame that the
+       input ended early, until the next frame's line 0 is written, while
+       the interface specification gives it only up to the frame's last
+       beat.
+     - low
+     - None in the RTL, because the frame's end is not known at that beat.
+       The writer document states it. The interface specification names only
+       FRAME_DONE and FRAME_OUT in its exception for short frames.
+     - None

@@ -294,7 +294,8 @@ targets and whether each writer has passed the frame end.
      - A response other than OKAY on either client, in the clock after it
    * - ``output_active``
      - Frames started at the output (beats with ``tuser``) differ from
-       frames done
+       frames done. It stays set after the last beat of a frame that the
+       input ended early, until that frame's ``frame_done``.
 
 A frame of full height is closed shortly after its last line is written,
 long before that line is processed and read out, so its ``frame_done``
@@ -312,9 +313,12 @@ the reuse of the context, and never ``frame_done``.
 IRQ_STATUS FRAME_DONE, FRAME_OUT and ``irq`` are registered by control from
 ``events.frame_done`` and change together, two clocks after the last beat of
 a frame of full height. STATUS OUT_FRAME clears one clock earlier, with
-``events.frame_done``. CONFIDENCE, PEAK_LATE and HIST are published when the
+``events.frame_done``. CONFIDENCE, PEAK_LATE and HIST are published when a
 frame's last job enters the filter, which is before its last line is
-processed, so they already hold the frame's values when FRAME_DONE is set.
+processed. At FRAME_DONE they therefore hold the values of the frame or of a
+later one. They hold a later frame's values only when a frame that fits in
+the line buffer follows and is filtered while the output holds off the last
+line of the first.
 STATUS FRAMES falls at the retire, and the ERROR WRITE bit of a frame's own
 writes is set with their responses, so either can change after FRAME_DONE.
 
@@ -344,7 +348,7 @@ State
      - Reset
      - Meaning
    * - ``fetch_seq``, ``fetch_slot``
-     - 16, 5
+     - 16, 7
      - 0
      - Next line for the raster reader and its slot
    * - ``emitted``
@@ -352,19 +356,19 @@ State
      - 0
      - Lines that have left ``m_axis``
    * - ``scan_seq``, ``scan_slot``
-     - 16, 5
+     - 16, 7
      - 0
      - Next line for the row scanner and its slot
    * - ``last_slot``
-     - 5
+     - 7
      - 0
      - Slot of the newest line taken by the row scanner
    * - ``frame_seq``, ``frame_slot``
-     - 16, 5
+     - 16, 7
      - 0
      - Next line for the frame scanner and its slot
    * - ``start_seq``, ``start_slot``
-     - 16, 5
+     - 16, 7
      - 0
      - First line of the tile writer's current row and its slot
    * - ``tile_free``
@@ -388,8 +392,9 @@ State
      - 0
      - Frame order pointers of the retire tracker
 
-Line counts wrap at 2\ :sup:`16`. Every slot is kept by a counter that
-wraps at ``LB_LINES`` (80) and is not derived from a line count. Comparisons between line
+Line counts wrap at 2\ :sup:`16`. Every slot is kept by a counter of
+``LB_SLOT_BITS`` (7) bits that wraps at ``LB_LINES`` (80) and is not derived
+from a line count. Comparisons between line
 counts take the difference and its sign bit.
 
 Limits
@@ -441,11 +446,14 @@ checkers are bound to its queues and its output slice as well.
        opens a frame only at line 0 and never takes a line of a closed frame
        other than line 0
    * - Frame done
-     - The testbench side keeps the frame ends from the written lines (a
-       line with ``eof``, or line 0 while a frame is open). ``frame_done``
-       pulses only for a frame whose last line has left ``m_axis`` and whose
-       end is known, and it pulses no more than one clock after the later of
-       these two
+     - The checker takes each frame end from the meta of a line in the
+       clock in which ``written`` counts that line, before a late mark can
+       be present: a line with ``eof`` ends its own frame, and a line 0
+       while a frame is open ends that frame. ``frame_done`` pulses only for
+       a frame whose last line has left ``m_axis`` and whose end is known,
+       and no more than two clocks after the later of its last beat on
+       ``m_axis`` and the clock in which ``written`` counts the line that
+       ends it
    * - Release
      - ``release_line`` only for lines that have been emitted and tiled, and
        ``released`` follows the pulses
