@@ -297,6 +297,14 @@ module tsh_writer_chk
   a_scan_frame_start :
   assert property (scan_take_line && !scan_frame_active |-> scan_y == '0);
 
+  // an eof mark that comes after the scan closes the open row
+  logic scan_newest_eof;
+
+  assign scan_newest_eof = lb_status.meta[slot_step(scan_slot, line_seq_t'(LB_LINES-1))].eof;
+
+  a_scan_late_eof_closes_row :
+  assert property (scan_row_open && scan_newest_eof && !scan_ring_full |=> !scan_row_open);
+
   // tile reads
   line_seq_t tile_lines_ready;
 
@@ -649,6 +657,8 @@ module tsh_writer_chk
   cover property (m_axis_tvalid && !m_axis_tready);
   c_frame_closed_late :
   cover property (scan_late_close);
+  c_row_closed_by_mark :
+  cover property (scan_row_open && scan_newest_eof);
   c_tile_waits :
   cover property (tile_row_start ##1 !tile.req_valid [* 8]);
   c_incomplete_row :

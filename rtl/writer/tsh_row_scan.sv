@@ -74,6 +74,7 @@ module tsh_row_scan
   // scan state
   line_seq_t scan_seq;
   lb_slot_t scan_slot;
+  lb_slot_t last_slot;
   logic frame_active;
   ctx_tag_t frame_tag;
   logic end_pending;
@@ -88,6 +89,7 @@ module tsh_row_scan
   logic line_present;
   logic row_first;
   logic row_last;
+  logic last_eof;
   row_lines_t line_count;
 
   assign line = meta[scan_slot];
@@ -95,21 +97,24 @@ module tsh_row_scan
   assign line_present = scan_seq != written;
   assign row_first = line.y[ROW_SHIFT-1:0] == '0;
   assign row_last = line.y[ROW_SHIFT-1:0] == ROW_LAST;
+  assign last_eof = meta[last_slot].eof;
   assign line_count = row_first ? row_lines_t'(1) : row_lines + 1'b1;
 
-  // a line 0 in an open frame means the ingress ended that frame early, after the line
-  // was scanned
+  // A frame ended early gets its eof mark after its last line was scanned. The mark closes
+  // an open row at once, because a next frame in another layout cannot be written while
+  // the row holds its lines. Line 0 of the next frame ends the frame otherwise.
   logic step;
   logic close_row;
   logic close_frame;
   logic take_line;
 
   assign step = !ring_full;
-  assign close_row = step && !end_pending && line_present && frame_active &&
-      line.y == '0 && row_open;
+  assign close_row = step && !end_pending && frame_active && row_open &&
+      (last_eof || (line_present && line.y == '0));
   assign close_frame = step && (end_pending ||
       (line_present && frame_active && line.y == '0 && !row_open));
-  assign take_line = step && !end_pending && line_present && !(frame_active && line.y == '0);
+  assign take_line = step && !end_pending && !close_row && line_present &&
+      !(frame_active && line.y == '0);
 
   always_comb begin
     push = 1'b0;
@@ -139,6 +144,7 @@ module tsh_row_scan
     if (!rst_n) begin
       scan_seq     <= '0;
       scan_slot    <= '0;
+      last_slot    <= '0;
       frame_active <= 1'b0;
       frame_tag    <= '0;
       end_pending  <= 1'b0;
@@ -149,7 +155,8 @@ module tsh_row_scan
       row_lines    <= '0;
     end else begin
       if (close_row) begin
-        row_open <= 1'b0;
+        row_open    <= 1'b0;
+        end_pending <= 1'b1;
       end
 
       if (close_frame) begin
@@ -160,6 +167,7 @@ module tsh_row_scan
       if (take_line) begin
         scan_seq  <= scan_seq + 1'b1;
         scan_slot <= (scan_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : scan_slot + 1'b1;
+        last_slot <= scan_slot;
         if (!frame_active) begin
           frame_active <= 1'b1;
           frame_tag    <= line.tag;
