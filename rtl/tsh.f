@@ -67,6 +67,7 @@ rtl/linebuf/tsh_linebuf.sv
 rtl/writer/tsh_frame_retire.sv
 rtl/writer/tsh_raster_out.sv
 rtl/writer/tsh_row_scan.sv
+rtl/writer/tsh_frame_scan.sv
 rtl/writer/tsh_tile_writer.sv
 rtl/writer/tsh_vec_writer.sv
 rtl/writer/tsh_writer.sv

@@ -47,6 +47,12 @@ module tsh_writer_chk
     input logic       scan_late_close,
     input logic       scan_drop_row,
 
+    // frame scanner internals
+    input line_seq_t frames_seq,
+    input logic      frames_take,
+    input logic      frames_first_line,
+    input logic      frames_active,
+
     // retire internals
     input logic [CTX_TAG_BITS:0] retire_open_ptr,
     input logic [CTX_TAG_BITS:0] retire_oldest_ptr,
@@ -304,6 +310,16 @@ module tsh_writer_chk
 
   a_scan_late_eof_closes_row :
   assert property (scan_row_open && scan_newest_eof && !scan_ring_full |=> !scan_row_open);
+
+  // frame scanner keeps up with the writes
+  line_seq_t frames_behind;
+
+  assign frames_behind = lb_status.written - frames_seq;
+
+  a_frames_keep_up :
+  assert property (frames_behind <= line_seq_t'(1));
+  a_frames_open_at_line_0 :
+  assert property (frames_take && !frames_active |-> frames_first_line);
 
   // tile reads
   line_seq_t tile_lines_ready;
@@ -626,6 +642,57 @@ module tsh_writer_chk
   a_frames_in_flight :
   assert property (retire_frame_open |->
       (retire_open_ptr - retire_oldest_ptr) < (CTX_TAG_BITS + 1)'(CTX_DEPTH));
+
+  // Frame ends as the written lines give them: a line with eof, or line 0 while a frame is
+  // open. A frame is due once its end is known and its last line has left m_axis.
+  line_seq_t written_q;
+  lb_slot_t written_slot_q;
+  lb_slot_t written_slot;
+  line_meta_t newest_line;
+  logic newest_written;
+  logic write_frame_open;
+  line_seq_t frame_ends[$];
+  logic frame_due;
+  int unsigned due_age;
+
+  assign written_slot = slot_step(written_slot_q, lb_status.written - written_q);
+  assign newest_written = lb_status.written != written_q;
+  assign newest_line = lb_status.meta[written_slot_q];
+  assign frame_due = frame_ends.size() != 0 && seq_below(frame_ends[0], out_lines);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q        <= '0;
+      written_slot_q   <= '0;
+      write_frame_open <= 1'b0;
+      due_age          <= 0;
+      frame_ends.delete();
+    end else begin
+      written_q      <= lb_status.written;
+      written_slot_q <= written_slot;
+      if (events.frame_done && frame_ends.size() != 0) begin
+        void'(frame_ends.pop_front());
+      end
+      if (newest_written) begin
+        if (newest_line.y == '0 && write_frame_open) begin
+          frame_ends.push_back(written_q - 1'b1);
+        end
+        if (newest_line.eof) begin
+          frame_ends.push_back(written_q);
+        end
+        write_frame_open <= !newest_line.eof;
+      end
+      due_age <= (frame_due && !events.frame_done) ? due_age + 1 : 0;
+    end
+  end
+
+  a_written_one_line :
+  assert property (lb_status.written - written_q <= line_seq_t'(1));
+  a_frame_done_due :
+  assert property (events.frame_done |-> frame_due);
+  a_frame_done_prompt :
+  assert property (frame_due |-> due_age < 2)
+  else $error("frame_done %0d clocks after the frame's last line left m_axis", due_age);
 
   a_retire_once :
   assert property (ctx.retire |-> ctx.live[ctx.retire_tag] && !retired[ctx.retire_tag]);

@@ -14,13 +14,7 @@ module tsh_row_scan
     input  logic     tile_job_pop,
     output logic     vec_job_valid,
     output row_job_t vec_job,
-    input  logic     vec_job_pop,
-
-    output logic      frame_open,
-    output ctx_tag_t  frame_open_tag,
-    output logic      frame_close,
-    output ctx_tag_t  frame_close_tag,
-    output line_seq_t frame_close_last
+    input  logic     vec_job_pop
 );
 
   localparam int unsigned JOB_INDEX_BITS = $clog2(JOB_DEPTH);
@@ -181,12 +175,5 @@ module tsh_row_scan
       end
     end
   end
-
-  // frame events for the retire tracker
-  assign frame_open = take_line && !frame_active;
-  assign frame_open_tag = line.tag;
-  assign frame_close = close_frame;
-  assign frame_close_tag = frame_tag;
-  assign frame_close_last = scan_seq - 1'b1;
 
 endmodule

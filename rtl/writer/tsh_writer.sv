@@ -51,31 +51,40 @@ module tsh_writer
       .frame_entering(frame_entering)
   );
 
-  // block rows and frame ends
+  // block rows and frame end jobs
   logic tile_job_valid;
   row_job_t tile_job;
   logic tile_job_pop;
   logic vec_job_valid;
   row_job_t vec_job;
   logic vec_job_pop;
+
+  tsh_row_scan u_scan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .written       (lb_status.written),
+      .meta          (lb_status.meta),
+      .ctx           (ctx.ctx),
+      .tile_job_valid(tile_job_valid),
+      .tile_job      (tile_job),
+      .tile_job_pop  (tile_job_pop),
+      .vec_job_valid (vec_job_valid),
+      .vec_job       (vec_job),
+      .vec_job_pop   (vec_job_pop)
+  );
+
+  // frame order, apart from the job ring
   logic frame_open;
   ctx_tag_t frame_open_tag;
   logic frame_close;
   ctx_tag_t frame_close_tag;
   line_seq_t frame_close_last;
 
-  tsh_row_scan u_scan (
+  tsh_frame_scan u_frames (
       .clk             (clk),
       .rst_n           (rst_n),
       .written         (lb_status.written),
       .meta            (lb_status.meta),
-      .ctx             (ctx.ctx),
-      .tile_job_valid  (tile_job_valid),
-      .tile_job        (tile_job),
-      .tile_job_pop    (tile_job_pop),
-      .vec_job_valid   (vec_job_valid),
-      .vec_job         (vec_job),
-      .vec_job_pop     (vec_job_pop),
       .frame_open      (frame_open),
       .frame_open_tag  (frame_open_tag),
       .frame_close     (frame_close),
