@@ -137,7 +137,8 @@ Bus models
        than zero.
    * - ``tsh_tb_ddr``
      - Sparse memory of 32-byte beats with a byte mask of everything
-       written since the last reset. Read latency, latency jitter and the
+       written since the last reset. Read latency, latency jitter, the
+       delay and spread of write responses after the last W beat and the
        ready percentages of AR, AW and W are programmable. Read bursts of
        different IDs return in random order with their beats interleaved.
        Reads of an address range can be set to return SLVERR or DECERR, and
@@ -192,6 +193,21 @@ interpolation and the same for every offset, integer or not. Each sample is
 rounded to the nearest code and limited to 0 to 4095, and the noise is then
 added as for the other pictures. Every draw is a hash of the seed, so a seed
 always gives the same texture.
+
+Grid texture
+~~~~~~~~~~~~
+
+``halfpel_pan`` draws its pictures from a grid at twice the resolution of
+the frame, 1,024 x 512 samples per plane, which wraps at its edges. Every
+grid sample is drawn uniformly from −1,000 to 1,000 for luma and from −500
+to 500 for each chroma plane, smoothed twice by [1 2 1]/4 along each axis,
+scaled by 1.5, placed about code 2048 and limited to 0 to 4095. Pixel
+(*x*, *y*) of frame *k* is the rounded mean of grid samples
+(2\ *x* + *i* + *k* · *vx*, 2\ *y* + *j* + *k* · *vy*) for *i* and *j* of 0
+and 1, so a motion of (*vx*, *vy*) grid samples a frame is a true vector of
+(*vx*, *vy*) half pixels. Even columns take Cb and odd columns Cr. The noise
+is drawn by the Box-Muller method from hashes of the seed and the frame,
+rounded and added before the sample is limited.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1508,6 +1524,20 @@ width by height in pixels.
      - Noise and vector targets on integer and sub-pixel pans of one
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
+   * - ``halfpel_pan``
+     - default 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
+     - 256 x 128, every register at its reset value except EN, eight frames
+       at one beat a clock, each followed by 11,000 clocks of blanking. The
+       picture is the grid texture (see Grid texture) moved by ``+VX`` and
+       ``+VY`` grid samples, that is half pixels, a frame, with Gaussian
+       noise of sigma 32 codes on luma and 16 on chroma.
+     - SCENE_CUTS is 0 at the end. The luma PSNR of the last frame is at
+       least 6 dB above the input's, the output PSNR of no frame is below
+       the input's, and at least 95% of the last frame's vectors lie within
+       half a pixel of the motion (``measure psnr``, ``measure vectors``,
+       ``measure scene cuts``).
+     - Noise and vector targets on a high-detail half-pel pan with the
+       reset tuning
    * - ``tracked_player``
      - raster 83 (7, 3), 84 (8, 4), default 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
@@ -1600,6 +1630,22 @@ width by height in pixels.
      - The input is never held off, except in the frame after the cut line
        for at most its padding plus 4 clocks. Waits are reported per frame.
      - Truncated frame followed by a long one, early start of frame
+   * - ``short_relayout``
+     - default 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
+       123 (20 lines), 124 (480 to 1920, 11 lines after a full frame), min
+       125 (640 to 160)
+     - EN clear, HEIGHT 128, memory and output never stalled. A frame of
+       ``+SHORT_LINES`` full lines of ``+FIRST_WIDTH`` pixels, after
+       ``+LEAD`` full frames, and then 2,000 idle clocks. FMT is set to
+       ``+SECOND_WIDTH`` after the short frame has committed, and two full
+       frames of that width follow, so the first of them changes the line
+       buffer layout while the end of the short frame is still unknown.
+       ``+STALL_CYCLES=20000``.
+     - Every frame leaves as the model gives it, without a hang. The
+       clocks that each frame was held off are reported, and a hold-off of
+       10,000 clocks is reported with the beat and frame at which it began
+       (``measure frame``, ``measure hold-off``).
+     - Short frame followed by a frame in another line buffer layout
    * - ``reg_midframe``
      - default 8
      - 256 x 128, output ready 60% with long stalls, busy memory.
@@ -1950,6 +1996,21 @@ width by height in pixels.
      - Status registers read at random times, write-1-to-clear with
        partial strobes under traffic, more errored reference lines than
        the error table holds
+   * - ``done_latency``
+     - default 126
+     - 128 x 128 with EN set, three frames of a (3, 1) pixel pan with noise
+       of sigma 24 codes at one beat a clock, each followed by 5,800 clocks
+       of blanking, output always ready. The memory raises ``awready`` in 5% of the clocks and
+       ``wready`` in 10%, and returns each write response 200 to 400 clocks
+       after the last W beat. IRQ_ENABLE holds FRAME_DONE alone, and
+       IRQ_STATUS and FRAME_OUT are read in turn, FRAME_DONE being cleared
+       whenever it is seen.
+     - The interface specification sets FRAME_DONE when the last beat of a
+       frame leaves ``m_axis`` and gives no figure in clocks, so the test
+       takes a bound of 4 clocks. For every frame ``irq`` must rise within
+       4 clocks of its last beat, and every IRQ_STATUS and FRAME_OUT read
+       sampled later must show the frame (``measure frame_done``).
+     - FRAME_DONE and FRAME_OUT independent of the write responses
    * - ``fft_busy``
      - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
        frames), both with ``+HEIGHT=256``, and on the long list raster 61
