@@ -695,7 +695,7 @@ where a row says otherwise.
      - Every slot register of the writer is ``lb_slot_t``, 7 bits
        (``LB_SLOT_BITS``), and the table gives that width.
      - Every top-level test with frames taller than 32 lines, the frame order
-       assertions of ``tsh_writer_chk``, and the short frame layout tests
+       assertions of ``tsh_writer_chk``, and ``short_relayout`` 120 to 125
    * - The frame done assertion allowed one clock after the end of a short
        frame is known, but the frame scanner closes it in the clock after
        the next frame's line 0 is written and ``frame_done`` follows two
@@ -706,8 +706,8 @@ where a row says otherwise.
        which ``written`` counts it, when no late mark can be present, and
        allows ``frame_done`` up to two clocks after the later of the last
        beat and that clock.
-     - ``a_frame_done_prompt`` in ``short_frames`` and in the short frame
-       layout tests
+     - ``a_frame_done_prompt`` in ``short_frames``, ``short_relayout`` and
+       ``done_latency``
    * - A frame of 9 lines filtered while the output holds off the last line
        of the frame before it publishes CONFIDENCE, PEAK_LATE and HIST
        before that frame's FRAME_DONE, so a read at FRAME_DONE returns the

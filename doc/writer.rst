@@ -129,10 +129,10 @@ set closes it as incomplete unless *y* mod 8 = 7. One clock after a line with
 A frame that the input ends early gets ``eof`` on its last line from
 ``mark_eof``, which can arrive after the scanner has passed that line. The
 scanner keeps the slot of the newest line it has taken and watches the
-``eof`` bit of that line's meta while the line's row is open. When the bit
-is set, the scanner closes the row as incomplete and ends the frame in its
-next step, which gives the same jobs as a line that carried ``eof`` when it
-was taken. The row must not wait for the next frame, because the line buffer
+``eof`` bit of that line's meta while the line's row is open. In its first
+step with the bit set, the scanner closes the row as incomplete, and it ends
+the frame in the step after. These are the same jobs as for a line that
+carried ``eof`` when it was taken. The row must not wait for the next frame, because the line buffer
 writes the first word of a frame in another layout only when it holds no
 line, and the open row's lines are released only after the tile writer has
 passed the row's job.
@@ -141,8 +141,8 @@ The frame end of a frame that the input ends early after a complete row
 still waits for the next frame's line 0, since no row is open. So does every
 frame whose mark arrives while the scanner is stalled by a full ring and
 after line 0 of the next frame has been written. Line 0 then finds the frame
-still open. The scanner closes an open row as incomplete, ends the frame at
-the line before, and only then takes line 0. This works because ``mark_eof``
+still open. The scanner closes an open row as incomplete, ends the frame,
+and only then takes line 0. This works because ``mark_eof``
 and the next frame's first line both come from the same start of frame at
 the input. The complete rows of such a frame are tiled and released without
 waiting for its frame end.
