@@ -775,6 +775,22 @@ RTL was tested.
      - It lists ``rsp_reference``.
      - None needed
 
+Writer frame ends
+-----------------
+
+The late close of a row that a short frame left open, and the frame scanner
+that gives FRAME_DONE apart from the row-job ring, were reviewed from the
+writer document, the interface specification and the requirements by a
+reader who had no part in them and did not see the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
    * - The writer's State table gave the new ``last_slot`` and
        ``frame_slot`` 5 bits, like the older slot registers, for a ring of 80
        slots. A frame scanner built from it reads slot 0 at line 32 and
@@ -804,9 +820,9 @@ RTL was tested.
        later frame's values.
      - low
      - None in the RTL, because a held copy per frame would be needed. The
-       writer document states that these registers can hold a later frame's
-       values at FRAME_DONE, and when. The interface specification still
-       describes them as those of the last completed frame.
+       writer document and the interface specification (Shadow registers
+       and commit) state that these registers can hold a later frame's
+       values at FRAME_DONE, and when.
      - None
    * - STATUS OUT_FRAME stays set after the last beat of a frame that the
        input ended early, until the next frame's line 0 is written, while
@@ -814,6 +830,6 @@ RTL was tested.
        beat.
      - low
      - None in the RTL, because the frame's end is not known at that beat.
-       The writer document states it. The interface specification names only
-       FRAME_DONE and FRAME_OUT in its exception for short frames.
+       The writer document and the interface specification's exception
+       for short frames state it.
      - None

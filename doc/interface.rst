@@ -1221,8 +1221,14 @@ when a scene cut is declared. Writing 1 to a bit of ERROR or IRQ_STATUS
 clears it.
 
 The end of a short frame is only known when the next frame's first line has
-arrived, so FRAME_DONE and the FRAME_OUT count of a short frame follow that
-line rather than the frame's last beat.
+arrived, so FRAME_DONE, the FRAME_OUT count and the fall of STATUS OUT_FRAME
+of a short frame follow that line rather than the frame's last beat.
+
+CONFIDENCE, PEAK_LATE and HIST are published when the last block of a frame
+is filtered, which can be before the frame's last beat. At FRAME_DONE they
+hold the values of that frame, or of a later one when a frame short enough
+to fit in the line buffer follows and is filtered while the output holds
+off the last line of the first.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -518,7 +518,7 @@ Survivors
      - Line
      - Outcome and reason
    * - 2
-     - ``tsh_row_scan.sv`` 168
+     - ``tsh_row_scan.sv`` 170
      - Proved equivalent by eqy (abc pdr, with ``row_open``, ``end_pending``
        and ``frame_active`` unmatched). The fault leaves ``row_open`` set
        after a line with ``eof`` that is not the eighth of its row, but that
