@@ -133,6 +133,28 @@ The top module is ``tsh_top``. Every port is synchronous to ``clk``.
      - 1
      - Interrupt, high while any enabled bit of IRQ_STATUS is set
 
+Every port other than ``clk`` is timed against the rising edge of ``clk``
+at the port with the budget below. The block meets its side of the budget at
+the slow and fast corners, and the logic around it must meet the other side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Maximum
+     - Minimum
+     - Meaning
+   * - Input
+     - 625 ps
+     - 0 ps
+     - An input is stable at most 625 ps after the edge (20% of the
+       period) and may change right after the edge.
+   * - Output
+     - 625 ps
+     - -50 ps
+     - An output must be stable 625 ps before the next edge and must not
+       change until 50 ps after the edge, the hold time of the receiver.
+
 Video streams
 -------------
 
