@@ -53,3 +53,7 @@ export MACRO_PLACE_HALO = 2 2
 # The macro placer found no placement for the line buffer's 120 macros in the
 # whole design, so there the macros are placed by a script.
 export MACRO_PLACEMENT_TCL = $(if $(filter tsh_top,$(DESIGN_NAME)),$(TSH_ROOT)/syn/macro_place.tcl)
+
+# hold repair after the clock tree and the global route
+export PRE_CTS_TCL = $(TSH_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TSH_ROOT)/syn/hold_repair.tcl
