@@ -60,15 +60,21 @@ set units [$block getDefUnits]
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $units / $units}]
 set cell_area 0.0
+set standard_cells 0
+set standard_area 0.0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / $units / $units}]
+  if {[$master isFiller]} {
+    continue
+  }
+  set cell_area [expr {$cell_area + $area}]
   if {[$master isBlock]} {
     incr macros
-  }
-  if {![$master isFiller]} {
-    set cell_area [expr {$cell_area + $area}]
+  } elseif {[$master getType] != "CORE_WELLTAP"} {
+    incr standard_cells
+    set standard_area [expr {$standard_area + $area}]
   }
 }
 
@@ -96,6 +102,8 @@ foreach corner {WC BC} {
 }
 puts $summary "core_area [format %.1f $core_area]"
 puts $summary "utilization [format %.3f [expr {$cell_area / $core_area}]]"
+puts $summary "cells $standard_cells"
+puts $summary "cell_area [format %.1f $standard_area]"
 puts $summary "macros $macros"
 puts $summary "drc $drc"
 close $summary
