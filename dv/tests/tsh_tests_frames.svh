@@ -201,12 +201,12 @@ task automatic check_done_latency();
   end
   if (irq_late) begin
     tb_miss($sformatf(
-            "FRAME_DONE latency: irq rose %s clocks after the last m_axis beat of each frame, the bound is %0d",
+            "FRAME_DONE latency %s clocks from the last m_axis beat of each frame to irq, at most %0d",
             irq_list, FRAME_DONE_CLOCKS));
   end
   if (count_late) begin
     tb_miss($sformatf(
-            "FRAME_OUT latency: FRAME_OUT counted each frame %s clocks after its last m_axis beat, the bound is %0d",
+            "FRAME_OUT latency %s clocks from the last m_axis beat of each frame to its count, at most %0d",
             count_list, FRAME_DONE_CLOCKS));
   end
 endtask
@@ -353,14 +353,14 @@ task automatic check_halfpel_pan();
   $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
            share, grid_vx, grid_vy);
   $display("measure scene cuts: %0d", cuts[15:0]);
-  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts: SCENE_CUTS %0d on a pan", cuts[15:0]));
+  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts %0d on a pan", cuts[15:0]));
   if (output_db - input_db < 6.0) begin
     tb_miss($sformatf("PSNR gain %0.2f dB in frame %0d against 6 dB", output_db - input_db,
                       grid_frames - 1));
   end
   if (share < 95.0) begin
-    tb_miss($sformatf("vector share: %0.1f%% of the last frame's vectors within half a pixel",
+    tb_miss($sformatf("vector share %0.1f%% of the last frame's vectors within half a pixel",
                       share));
   end
-  if (floor_misses != "") tb_miss({"PSNR floor: output below the input by ", floor_misses});
+  if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
 endtask
