@@ -17,17 +17,24 @@ pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
 
 # At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
-# pins on one die edge beside three of its macros, and the detailed route
-# was left with thousands of violations although the global route had no
-# overflow. Four tracks spread the pins over all four edges.
+# pins on one die edge beside three of its macros. Four tracks spread the
+# pins over all four edges.
 pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
 
+# The ingress's first detailed route iteration left 7,955 violations, nearly
+# all on M1 to M3 between standard cells (end-of-line keep-out, end of line and
+# spacing on M2), after a global route without overflow. Global placement had
+# packed its cells at the 0.60 target into the middle of a core that is 42%
+# full, so its cells are spread over more of the core.
+pnr_density.tsh_ingress := 0.45
+
 pnr_flow = TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -C $(PNR_BUILD)/$1 \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_BUILD)/$1 \
   NUM_CORES=$(PNR_CORES) DESIGN_NAME=$1 $(if $(pnr_utilization.$1),CORE_UTILIZATION=$(pnr_utilization.$1)) \
-  $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
+  $(if $(pnr_pins.$1),"PLACE_PINS_ARGS=$(pnr_pins.$1)") \
+  $(if $(pnr_density.$1),PLACE_DENSITY=$(pnr_density.$1)) ABC_AREA=$(if $(filter $1,$(SYNTH_AREA_UNITS) tsh_top),1,0)
 
 .PHONY: pnr pnr-min pnr-sub pnr-top pnr-summary
 
