@@ -240,8 +240,9 @@ Verification plan, section Watchdog).
    * - ``pnr``
      - no
      - The stock OpenROAD flow on ASAP7 with ``syn/config.mk`` and
-       ``syn/constraint.sdc``, at 320 MHz with input and output delays on
-       every port and the WC and BC corners. It runs the units below
+       ``syn/constraint.sdc``, at 320 MHz with the port timing budget of
+       the interface specification (section Ports) and the WC and BC
+       corners. It runs the units below
        50,000 cells as their own tops at the default parameters
        (``PNR_UNITS``, one ``pnr-run-<unit>`` each), to the end of routing
        or to ``PNR_UNIT_STAGE``. ``pnr-min`` runs the larger units with
@@ -617,14 +618,16 @@ Implementation
        utilization, 285 macros
      - ``make pnr-top``
    * - Layout of every unit, whole below 50,000 cells, at the min build
-       or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners
+       or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners,
+       port timing budget of the interface specification
      - routed, no DRC, no negative setup or hold slack
-     - the statistics unit and the AXI arbiter routed to the end with 0
-       DRC and no negative slack on an earlier tree. On main at 7f34674
-       the ingress's detailed route left 8,108 violations after its first
-       iteration, with +873.0 ps of setup slack at WC after the
-       clock tree and hold repaired to +0.15 ps, and the other units are
-       not routed (see Layout and Known issues)
+     - no unit routed to the end. The ingress (68a025e) and the AXI
+       arbiter (f732b1e) reached detailed routing with hold repaired and
+       no negative slack after the global route, and left 7,955 and 2,420
+       violations after the first iteration. The ingress at a placement
+       density of 0.45 (884baac) is running, and the writer, control and
+       the statistics unit have not been laid out with the budget (see
+       Layout and Known issues)
      - ``make pnr``
 
 Verification and CI
@@ -836,14 +839,24 @@ Layout
 ------
 
 Every unit is laid out as its own top with ``syn/config.mk`` and
-``syn/constraint.sdc``, at 320 MHz with the WC and BC corners, by
+``syn/constraint.sdc``, at 320 MHz with the WC and BC corners and the port
+timing budget of the interface specification (section Ports), by
 ``make pnr-run-<unit>`` of ``make pnr``. Units below 50,000 cells are run
 whole at the default parameters. The larger units are to be run at the min
 build, and those still past 50,000 cells there by their sub-modules as their
-own tops. The slacks are in ps and are taken at the last stage reached,
-after global routing with its parasitics or from the detailed route. DRC is
+own tops. The slacks are in ps and are taken at the last stage reached, after
+global routing with its parasitics or from the detailed route. Cells are the
+standard cells of the layout without tap cells, hold buffers included. DRC is
 the number of router violations left after detailed routing. The tree is the
-one whose RTL was laid out.
+commit whose RTL and scripts were laid out.
+
+Because an input may change right after the clock edge, every flip-flop
+that an input reaches needs about the clock tree's insertion delay in hold
+buffers. After the clock tree of the arbiter this delay is 133 ps to 269 ps
+at WC, and before repair its hold slack from the inputs is -215.5 ps (WC)
+and -164.5 ps (BC). The repair after the clock tree and after the global
+route takes the platform's hold buffers (HB1xp67 to HB4xp67) and may insert
+as many buffers as the design has instances (``syn/hold_repair.tcl``).
 
 .. list-table::
    :header-rows: 1
@@ -852,68 +865,74 @@ one whose RTL was laid out.
      - Size
      - Tree
      - Stage reached
-     - Setup WNS / TNS WC
-     - Setup WNS / TNS BC
+     - Cells
+     - Cell area (um\ :sup:`2`)
+     - Setup WNS WC / BC
      - Hold WNS WC / BC
-     - Core (um\ :sup:`2`)
-     - Utilization
+     - Hold buffers
      - DRC
    * - tsh_ingress
-     - whole, default
-     - main at 7f34674
-     - detailed route running (8,108 violations after the first
-       iteration, 5,998 at 30% of the second), after a global route
-       without overflow with the pins four tracks apart. Slacks after the clock tree (setup) and the
-       global route (hold); BC and the core area not yet reported. On
-       87e3039, with the pins two tracks apart, the global route gave
-       +875.7 / 0.0 (WC), +1,651.2 / 0.0 (BC) and hold +96.4 / 0.0 on a
-       14,248.5 um\ :sup:`2` core
-     - +873.0 / 0.0
-     - not yet reported
-     - +0.15 / not yet reported
-     - not yet reported
-     - 42%
-     - 8,108 after the first iteration, still routing
-   * - tsh_writer
-     - whole, default
-     - an earlier tree
-     - global route, detailed routing not run. Not yet run on 7f34674
-     - +1,287.2 / 0.0
-     - +1,989.4 / 0.0
-     - +74.0 / +33.0
-     - 23,477.9
-     - 16.5%
-     - not routed
-   * - tsh_ctrl
-     - whole, default
-     - an earlier tree
-     - global route, detailed routing not run. Not yet run on 7f34674
-     - +1,193.0 / 0.0
-     - +1,667.7 / 0.0
-     - +89.4 / +38.4
-     - 8,955.8
-     - 41.7%
-     - not routed
-   * - tsh_stats
-     - whole, default
-     - an earlier tree
-     - routed to the end. Not yet run on 7f34674
-     - +1,184.2 / 0.0
-     - +1,750.9 / 0.0
-     - +63.7 / +11.4
-     - 5,605.7
-     - 36.2%
-     - 0
+     - whole, default, placement density 0.45
+     - 884baac
+     - running
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_ingress
+     - whole, default, placement density 0.60
+     - 68a025e
+     - detailed route, stopped in its second iteration. Global route
+       without overflow at 16.0% of the resource
+     - 32,057
+     - 4,606.3
+     - +659.2 / +1,294.6
+     - +100.9 / 0.0
+     - 1,729, hold repaired (+0.006 ps)
+     - 7,955 after the first iteration
    * - tsh_axi_arb
      - whole, default
-     - an earlier tree
-     - routed to the end. Not yet run on 7f34674
-     - +1,245.5 / 0.0
-     - +1,540.8 / 0.0
-     - +95.9 / +44.7
-     - 8,591.6
-     - 16.7%
-     - 0
+     - f732b1e
+     - detailed route, stopped in its second iteration. Global route
+       without overflow at 13.3% of the resource
+     - 15,817
+     - 1,843.7
+     - +965.6 / +1,419.7
+     - +77.0 / +15.3
+     - 4,364, hold repaired (+0.019 ps)
+     - 2,420 after the first iteration, 1,549 at 60% of the second
+   * - tsh_writer
+     - whole, default
+     -
+     - not run with the port timing budget
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_ctrl
+     - whole, default
+     -
+     - not run with the port timing budget
+     -
+     -
+     -
+     -
+     -
+     -
+   * - tsh_stats
+     - whole, default
+     -
+     - not run with the port timing budget
+     -
+     -
+     -
+     -
+     -
+     -
    * - tsh_search
      - sub-modules (55,529 cells at every size)
      -
@@ -995,13 +1014,20 @@ one whose RTL was laid out.
      -
      -
 
-The core utilization of the writer, the statistics unit and the arbiter is
-lowered because their pins need a wider die perimeter than their cells do.
-The ingress, the writer and control place their pins four tracks apart (see
-Known issues). The search engine, the FFT engine and the MC fetch have no
-parameter of the build, so their size is the same at the min build. The
-search engine's earlier global route (75,478 cells then) ended unfinished in
-detailed routing and is not repeated whole.
+The two stopped runs were ended by hand after their first iteration of
+detailed routing, the ingress's to read its violations before the run at the
+lower density and the arbiter's to free the machine for the ingress. The
+ingress at 68a025e and at 884baac has the same RTL. The setup TNS is 0.0 at
+both corners in every run listed, and so is the hold TNS. The earlier
+layouts of the writer, control, the statistics unit and the arbiter, whose
+ports had no minimum delay, no longer stand. The core utilization of the
+writer, the statistics unit and the arbiter is lowered because their pins
+need a wider die perimeter than their cells do. The ingress, the writer and
+control place their pins four tracks apart (see Known issues). The search
+engine, the FFT engine and the MC fetch have no parameter of the build, so
+their size is the same at the min build. The search engine's earlier global
+route (75,478 cells then) ended unfinished in detailed routing and is not
+repeated whole.
 
 
 Known issues
@@ -1247,32 +1273,33 @@ Not yet built or not yet measured
   matcher's ``u_above/final_col`` drives the 72 write-mask pins of one
   macro. The placement steps buffer such nets.
 
-* No unit has been routed to the end on main at 7f34674 (``make pnr``), and
-  the ingress's detailed route with its pins four tracks apart again left
-  8,108 violations after its first iteration, so the pin spacing is not
-  their cause. The
-  statistics unit and the AXI arbiter were routed, with 0 DRC and no
-  negative slack, on an earlier tree, and the writer and control reached
-  global routing on an earlier tree only. On main at 7f34674 the ingress
-  (``make pnr-run-tsh_ingress``, whole, default parameters) had +873.0 ps of
-  setup slack at WC after the clock tree, and its global route had no
-  overflow with 16.3% of the routing resource used, +843.7 ps of clock
-  slack and hold repaired to +0.15 ps with 204 buffers, at 42% utilization.
-  Its detailed route had no violation at 20% of the first iteration, 1,538
-  at 30% and 8,108 at its end, and 5,998 at 30% of the second iteration,
-  at 10.6 GB, when these figures were written. The run goes on to 64
-  iterations. The earlier route on 87e3039, with the pins two tracks
-  apart, had 7,691 violations after the first iteration and 5,802 at 40% of
-  the second, at 10.9 GB when a memory guard stopped it. Its global route
-  had no overflow on any layer, with 14.5% of the routing resource used, so
-  neither congestion nor utilization explains it. The pin placer had put
-  995 of its 1,322 pins on the bottom edge of the 121.4 um die at its
-  minimum of two tracks (105 pins in 10 um), the edge on which the macro
-  placer also put three of its five macros. The layout now places the pins
-  four tracks apart (``PLACE_PINS_ARGS`` in ``syn/pnr.mk``), which puts 625,
-  355, 284 and 58 pins on the four edges with at most 53 in 10 um. The
-  writer and control take the same pin spacing. The writer, control, the
-  statistics unit and the arbiter have not been laid out on 7f34674.
+* No unit has been routed to the end with the port timing budget
+  (``make pnr``). The ingress's detailed route leaves thousands of
+  violations after its first iteration, after a global route without
+  overflow: 7,691 with its pins two tracks apart (87e3039), 8,108 with them
+  four tracks apart (7f34674) and 7,955 with the budget and its hold buffers
+  (68a025e). In the last of these nearly all are on M1 to M3 between
+  standard cells, 3,399 of them end-of-line keep-out on M2, and 318 are on
+  M4, the pin layer of its macros. Global placement had packed the cells at
+  its 0.60 target into 5 um bins 50% to 62% full, and up to 83% beside the
+  bottom pins, in the middle of a core that is 42.3% full. The ingress is
+  therefore placed at a density of 0.45 (884baac), and that run has not yet
+  reached detailed routing. The AXI arbiter, routed with 0 DRC before the
+  budget, left 2,420 violations of the same kinds after its first iteration
+  (990 end-of-line keep-out on M2) and was stopped at 1,549 in its second.
+  Its cells and hold buffers sit in a ring along its four pin edges at up to
+  79% in 5 um bins, and the middle of its core is empty. The writer, control
+  and the statistics unit have not been laid out with the budget.
+
+* The port timing budget costs hold buffers wherever an input reaches a
+  flip-flop. The arbiter took 4,364 hold buffers (+31% of its cell area at
+  the repair) and has 15,817 cells after the global route against 9,289
+  synthesized. The ingress took 1,729 (+2.9%). The arbiter's clock tree
+  has an insertion delay of 133 ps to 269 ps at WC, and its 136 ps of skew
+  adds to the delay that the inputs need. The default cap of the repair (20%
+  of the instances) stopped the arbiter's first layout in the clock tree
+  stage with -117 ps of hold slack left, so ``syn/hold_repair.tcl`` raises
+  it.
 
 * At the min build the line buffer, the correlation unit, the filter, the
   cache and the matcher stay above 50,000 cells, so they have no layout, and
