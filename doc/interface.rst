@@ -134,8 +134,8 @@ The top module is ``tsh_top``. Every port is synchronous to ``clk``.
      - Interrupt, high while any enabled bit of IRQ_STATUS is set
 
 Every port other than ``clk`` is timed against the rising edge of ``clk``
-at the port with the budget below. The block meets its side of the budget at
-the slow and fast corners, and the logic around it must meet the other side.
+at the port with the budget below. The block must meet its side of the
+budget at the slow and fast corners, and the logic around it the other side.
 
 .. list-table::
    :header-rows: 1
