@@ -625,9 +625,9 @@ Implementation
        arbiter (f732b1e) reached detailed routing with hold repaired and
        no negative slack after the global route, and left 7,955 and 2,420
        violations after the first iteration. The ingress at a placement
-       density of 0.45 (884baac) is running, and the writer, control and
-       the statistics unit have not been laid out with the budget (see
-       Layout and Known issues)
+       density of 0.45 (884baac) left 7,013 and is still routing, and the
+       writer, control and the statistics unit have not been laid out with
+       the budget (see Layout and Known issues)
      - ``make pnr``
 
 Verification and CI
@@ -874,13 +874,15 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
    * - tsh_ingress
      - whole, default, placement density 0.45
      - 884baac
-     - running
-     -
-     -
-     -
-     -
-     -
-     -
+     - detailed route running, in its second iteration when this table
+       was written. Global route without overflow at 15.8% of the
+       resource
+     - 32,382
+     - 4,647.5
+     - +640.7 / +1,289.8
+     - +96.3 / +2.8
+     - 1,478, hold repaired
+     - 7,013 after the first iteration, still routing
    * - tsh_ingress
      - whole, default, placement density 0.60
      - 68a025e
@@ -1282,9 +1284,12 @@ Not yet built or not yet measured
   standard cells, 3,399 of them end-of-line keep-out on M2, and 318 are on
   M4, the pin layer of its macros. Global placement had packed the cells at
   its 0.60 target into 5 um bins 50% to 62% full, and up to 83% beside the
-  bottom pins, in the middle of a core that is 42.3% full. The ingress is
-  therefore placed at a density of 0.45 (884baac), and that run has not yet
-  reached detailed routing. The AXI arbiter, routed with 0 DRC before the
+  bottom pins, in the middle of a core that is 42.3% full. The ingress was
+  therefore placed at a density of 0.45 (884baac), which leaves its bins 35%
+  to 45% full over the whole core. Its first iteration still left 7,013
+  violations, 3,327 of them end-of-line keep-out on M2, so the placement
+  density is not their cause either, and the cause is not yet found. The
+  run goes on. The AXI arbiter, routed with 0 DRC before the
   budget, left 2,420 violations of the same kinds after its first iteration
   (990 end-of-line keep-out on M2) and was stopped at 1,549 in its second.
   Its cells and hold buffers sit in a ring along its four pin edges at up to
