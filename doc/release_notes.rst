@@ -329,7 +329,7 @@ Rate
    * - The same on the range-limit objects, 256 active lines, five
        frames
      - never, four pixels per clock sustained
-     - held off for 47,595, 65,584 and 66,481 clocks in frames 2 to 4,
+     - held off for 47,442, 65,835 and 66,324 clocks in frames 2 to 4,
        missed (see the known issues). 49.6 clocks per block in frame 3
        against 39.5, of which 29.4 search, 8.6 luma fill and 9.4 luma
        fill behind the read limit (Reference tile cache document, section
@@ -1075,8 +1075,9 @@ Targets missed
 
 * Textured half-pel pans of (3.5, 0.5), (−2.5, 1.5), (3.5, 1.5) and
   (−3.5, 0.5) pixels a frame, whose half-pixel frames are 2 × 2 means of a
-  texture on a grid of twice the resolution, gain 0.16, 0.13, 0.15 and
-  0.14 dB after eight frames (``halfpel_pan`` 130 to 133, known failures).
+  texture on a grid of twice the resolution, gain 0.13, 0.15, 0.15 and
+  0.17 dB after eight filtered frames (``halfpel_pan`` raster 130 to 133,
+  known failures, measured in the ``.ci/run`` of the tree).
   No scene cut is declared and every vector is right. The bilinear
   interpolation error of this texture exceeds the noise, so the gain
   confidence stays low and keeps *k* near 128 (see the interface
@@ -1130,7 +1131,7 @@ Targets missed
   ``make test-long``) pass with 442,030 clocks held off in all and no window
   late.
 
-* The range-limit objects hold the input off for 47,595, 65,584 and 66,481
+* The range-limit objects hold the input off for 47,442, 65,835 and 66,324
   clocks in frames 2 to 4 of 256 lines and for 300,468, 286,133 and 254,824
   clocks at 1,080 lines (``traffic`` 59), because the read IDs limit the
   fill at about 1.33 lines a read and the sequence needs more than the 2.2
@@ -1172,23 +1173,23 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 226.2 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 194.3 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
-  from ``.ci/run`` on a clean clone of the tree with an empty HOME, pinned
-  to seven cores (``taskset -c 0-6``) while a layout ran on the eighth,
-  which passed in 47.0 minutes: 16,062.3 s of processor time against
-  71.0 s for ``pan`` 32. The parts took: testbench builds 2,482.6 s,
-  ``test-top`` 7,410.9 s, ``mutants`` 3,220.3 s, ``formal`` 1,273.2 s, the
-  cache testbench builds 808.3 s and its tests 131.1 s, ``elab`` 366.6 s on
-  its three sets, ``test-ram`` 166.7 s, ``lint`` 110.9 s, ``test-numpy``
-  38.9 s, the FFT testbench 41.3 s, ``test-model`` 7.0 s and ``coverage``
-  4.2 s. An earlier run of the same tree before the vector reader's checker,
-  on six cores beside more load, took 16,462.2 s against 84.1 s (195.7
-  times), so processor time grows with the load of the machine, and
-  ``pan`` 32 took 41.2 s on an idle host. The ratio is only a rough guide
-  to another machine. ``make ci`` prints the figures and reports the ratio
-  as missed without failing. Since main at 7f34674 (13,427.3 s against
+  from ``.ci/run`` on a clean clone of the tree with an empty HOME on eight
+  cores while a layout ran beside it, which took 58.0 minutes and failed
+  only because the labels of the four ``halfpel_pan`` known failures did not
+  match their misses. The labels were mended, and the four runs and the
+  coverage report were repeated on the same build folder. It took
+  16,458.8 s of processor time against 84.7 s for ``pan`` 32. The parts
+  took: testbench builds 2,769.5 s, ``test-top`` 7,284.9 s, ``mutants``
+  3,263.4 s, ``formal`` 1,379.0 s, the cache testbench builds 807.2 s and
+  its tests 129.0 s, ``elab`` 386.7 s on its three sets, ``test-ram``
+  218.6 s, ``lint`` 118.2 s, ``test-numpy`` 48.4 s, the FFT testbench
+  45.8 s and ``test-model`` 7.8 s. Processor time grows with the load of
+  the machine, and ``pan`` 32 took 41.2 s on an idle host, so the ratio is
+  only a rough guide to another machine. ``make ci`` prints the figures and
+  reports the ratio as missed without failing. Since main at 7f34674 (13,427.3 s against
   62.8 s, 213.8 times) the testbench builds take their optimization levels
   from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
   ``-O0`` for the min, max and mutant top builds), ``elab`` reads the

@@ -627,7 +627,7 @@ on this tree.
      - 1.204, 1.158, 1.153 and 1.303 frame sizes, never held off
      - 1.232, 1.197, 1.208 and 1.283 frame sizes, never held off
    * - ``traffic`` 59, five frames
-     - held off for 47,595, 65,584 and 66,481 clocks in frames 2 to 4,
+     - held off for 47,442, 65,835 and 66,324 clocks in frames 2 to 4,
        2.255 frame sizes, 4.00 beats a read
      - held off for 300,468, 286,133 and 254,824 clocks in frames 2 to 4,
        3.97 beats a read, 16.15 cache reads in flight on average
@@ -2717,7 +2717,7 @@ the figures of their 256-line runs in ``make test``.
        flight on average and 24 at most. Missed on the range-limit objects
        of ``traffic`` 59, a known failure, held off on this tree for
        300,468, 286,133 and 254,824 clocks in frames 2 to 4, and for
-       47,595, 65,584 and 66,481 on 256 lines. Between 11.6% and 37.0% of
+       47,442, 65,835 and 66,324 on 256 lines. Between 11.6% and 37.0% of
        the reference reads of a sequence cover a whole tile plane or
        more.
    * - Reference read traffic of at most 1.35 times the frame size on

@@ -113,19 +113,19 @@ unit and the layout of every unit.
 | 41 clocks per block under full load | 52.5 on the cache unit testbench's full-load stream, missed, and 49.6 on the range-limit objects at the top level, of which 29.4 search and 18.0 luma fills | `make test-cache` (`full_load`), `make test` (`traffic` 59, 256 lines, `+PERF`) |
 | Reference read traffic on global pans, at most 1.35 frame sizes | 1.230, 1.177, 1.175 and 1.310 on the (+8, +4) to (+8, +7) pans of 1920 x 256, 1.204, 1.158, 1.153 and 1.303 on the 24-line pans, 1.224 with a still object on a (+24, -12) pixel pan | `make test` (`traffic` 50, 53, 55 and 58, `static_pan` 90), the others run by hand on 256 lines before they moved to `make test-long` |
 | Reference read traffic on a multi-object sequence, at most 2.5 frame sizes | 1.390, and 2.290 (1,080 lines) and 2.255 (256 lines) on the range-limit objects | `make test` (`traffic` 54 and 59), `make test-long` (`traffic` 59) |
-| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.11 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.62 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`) |
-| At least 95% of vectors within half a pixel | 98.8% or more on every pan, 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds | `make test` (the same tests and `static_pan`) |
+| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.11 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.89 dB) and on the pans of a detailed texture of twice the resolution (0.13 to 0.17 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`, `halfpel_pan`) |
+| At least 95% of vectors within half a pixel | 98.8% or more on every pan, among them 100% on the detailed half-pel pans with no scene cut, and 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds. Every figure is judged in every run, also in the runs listed for another miss | `make test` (the same tests and `static_pan`) |
 | FFT at least 60 dB SQNR against double precision | 69.4 dB forward at the lowest window, 74.9 dB inverse | `make test-numpy` |
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
 | Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits by the memories table, exactly the budget, after the filter's two register files. 1,802,624 bits in 285 macros synthesized before them | `make synth-top` (before), the Memories chapter (after) |
 | Standard-cell area reported per unit | 155,514.1 um^2 in all on main at 7f34674. The filter, the correlation unit and the MC fetch then shrank from 55,473 to 44,063 um^2 | `make synth-top`, `make synth-unit-<unit>` |
 | The full-size design synthesized and timed at 320 MHz | worst setup slack +1,171.0 ps at the slow corner before placement, no negative path, on main at 7f34674 | `make synth-top` |
-| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | no unit routed to the end on main at 7f34674. The ingress's detailed route left 8,108 violations after its first iteration (5,998 at 30% of the second, still running) after a global route without overflow, +873.0 ps of setup slack at WC after the clock tree and hold repaired to +0.15 ps. The statistics unit and the AXI arbiter were routed with 0 DRC and no negative slack on an earlier tree, and the whole design is floorplanned only (hold -1.9 ps at BC). Missed | `make pnr`, `make pnr-top` |
+| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | no unit routed to the end with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps). The ingress reached detailed route with hold repaired (+96.3 ps WC, +2.8 ps BC), +640.7 ps of setup slack at WC and 7,013 violations after the first iteration, nearly all on M1 to M3 between standard cells. The AXI arbiter reached detailed route with hold repaired (+77.0 ps WC, +15.3 ps BC) by 4,364 hold buffers, 31% of its area. The writer, control and the statistics unit were not laid out with the budget, and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | 98.7% of 1,057 lines, 97.2% of 1,994 branches, 64 of 69 cover points | `make coverage` |
+| Coverage at least 90% of the lines and of the branches | 98.7% of 1,061 lines, 97.3% of 2,032 branches, 66 of 70 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 226.2 times (16,062.3 s against 71.0 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 47.0 minutes on 7 cores (`taskset -c 0-6`, a layout on the eighth). Not timed on 2 cores, at least about 134 minutes there, missed | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 194.3 times (16,458.8 s against 84.7 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | 58.0 minutes on 8 cores with a layout running beside it, in a run that failed only because the labels of four new known failures did not match, after which the labels were mended and those runs and the coverage repeated. Not timed on 2 cores, at least about 137 minutes there, missed | `.ci/run` |
 
 ## Known issues
 
@@ -143,11 +143,16 @@ every `make test` and are reported as failures without failing it.
   loss builds up in the recursion (`filter_pan` 43, `band_pan` 71 to 74, 80
   and 82).
 - Textured half-pel pans whose half-pixel frames are 2 x 2 means of a
-  detailed texture gain only 0.13 to 0.16 dB, with no scene cut and every
-  vector right, because the bilinear interpolation error exceeds the noise
-  and the gain confidence keeps k near 128. Their first frame, searched
-  without peaks, leaves 0.02 to 0.03 dB below its input (`halfpel_pan` 130
-  to 133).
+  detailed texture gain only 0.13 to 0.17 dB after eight frames, with no
+  scene cut and every vector right, because the bilinear interpolation
+  error exceeds the noise and the gain confidence keeps k near 128
+  (`halfpel_pan` 130 to 133).
+- The first frame after a restart on those pans, searched without peaks and
+  so FALLBACK throughout, leaves 0.02 to 0.03 dB noisier than its input,
+  because where the smoothed error is below one sigma the zero-vector
+  prediction of the moving texture is blended in at K_MIN (`halfpel_pan`
+  130 to 133, `PSNR floor`). The FALLBACK gain reads no confidence, so the
+  half-pel confidence rule does not reach it.
 - The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
   its half-pel background (5.58 dB, every vector right), for the same reason
   (`tracked_player` 83).
@@ -160,7 +165,7 @@ every `make test` and are reported as failures without failing it.
 - Frames of 1920 x 256 back to back (`back_to_back` 401) are held off for
   about 9,375 clocks a frame from frame 10 and their peaks are late from
   frame 9, because the correlation runs about one frame behind the input.
-- The range-limit objects hold the input off for 47,595, 65,584 and 66,481
+- The range-limit objects hold the input off for 47,442, 65,835 and 66,324
   clocks in frames 2 to 4 of 256 lines and for 300,468, 286,133 and
   254,824 clocks at 1,080 lines (`traffic` 59), because the read IDs limit
   the fill at about 1.33 lines a read and the sequence needs more than the
@@ -169,12 +174,11 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 226.2 times that of `pan` seed 32
+- The processor time of `make ci` is 194.3 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time `.ci/run` on two cores would take about 134
-  minutes or more, against under 100 and past the 120 minutes that CI
-  allows, and it was not timed.
+- At that processor time (16,458.8 s) `.ci/run` on two cores would take
+  about 137 minutes or more, against under 100, and it was not timed.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
@@ -197,10 +201,14 @@ every `make test` and are reported as failures without failing it.
 - At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
   that drive macro pins directly, and the hold repair of the flow has not
   run on the whole design.
-- No unit has been routed to the end on main at 7f34674 (`make pnr`), and
-  the ingress's detailed route with its pins four tracks apart again left
-  8,108 violations after its first iteration, so the pin spacing is not
-  their cause.
+- No unit has been routed to the end with the port timing budget
+  (`make pnr`). The ingress's detailed route leaves about 7,000 violations
+  after its first iteration at placement densities of 0.60 and 0.45, nearly
+  all on M1 to M3 between standard cells, so neither the pin spacing nor
+  the density is their cause, and the cause is not yet found.
+- With inputs that may change right after the clock edge at the port, every
+  flip-flop reached from an input needs the block's clock insertion delay
+  in hold buffers, which cost the AXI arbiter 31% of its area.
 - At the min build the line buffer, the correlation unit, the filter, the
   cache and the matcher stay above 50,000 cells, so they have no layout, and
   the sub-module layouts of the search, the FFT engine and the MC fetch
@@ -217,7 +225,7 @@ every `make test` and are reported as failures without failing it.
 - The cache's pipeline model (`make model-tsh_cache_pipe`) leaves out the
   sweep, the error table and a second read ID, because it already takes
   264 s of its 300-s limit.
-- Five of the 69 listed cover points are not hit, and each is marked as
+- Four of the 70 listed cover points are not hit, and each is marked as
   missed with its reason in `dv/coverage/cover_points.list`.
 - Coverage leaves out four constant functions of the RAM wrappers
   (`dv/coverage/exclusions.list`), which run only at elaboration.
