@@ -1237,7 +1237,8 @@ read of a HI word returns the high byte of the shadow pair.
 
 The status registers (ERROR, IRQ_STATUS, FRAME_IN, FRAME_OUT, SCENE_CUTS,
 CONFIDENCE, PEAK_LATE, HIST) are not shadowed. FRAME_DONE is set when the
-last beat of a frame leaves ``m_axis``. INPUT_ERROR is set together with any of
+last beat of a frame leaves ``m_axis``, and it, the FRAME_OUT count and
+``irq`` show the frame no more than four clocks after that beat. INPUT_ERROR is set together with any of
 ERROR bits 0 to 3, and MEMORY_ERROR with any of bits 4 to 8. SCENE_CUT is set
 when a scene cut is declared. Writing 1 to a bit of ERROR or IRQ_STATUS
 clears it.

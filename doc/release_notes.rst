@@ -1407,6 +1407,27 @@ Not yet built or not yet measured
 Weaknesses found and left
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+* A fault that stops a run (a failed assertion, a scoreboard mismatch, a
+  common end check such as filtering that does not start on the third frame
+  of ``pan_restart``) still ends it before its targets are judged. The run
+  fails, but the figures of its later targets are not reported.
+
+* The half-pel confidence leaves a thin margin on the detailed half-pel
+  pans. In the first frame with peaks up to 86 of 256 blocks are still low
+  on the (−2.5, 1.5) pixel motion, where a cut needs 128 at CUT_FRAC 128,
+  and at CUT_FRAC 255 the cut of ``scene_cut`` 44 comes at the 255th block
+  in the old and the new rule alike.
+
+* Gating the FALLBACK gain of a block by the gain confidence at the zero
+  vector and at its final vector would bring the first frame of the
+  detailed half-pel pans to 0.00 dB against its input in a run of the
+  reference model, and ``band_pan`` 81 from 6.24 to 6.14 dB. It changes the
+  filter rule, so it has not been made without its own review.
+
+* The 0.45 placement density of the ingress layout did not reduce its
+  detailed route violations, which remain about 7,000 after the first
+  iteration, and their cause is not yet found.
+
 * The SRAM budget of 1.75 Mbit is read as 1.75 x 2\ :sup:`20` bits
   (1,835,008), the binary megabit of memory sizes. Against 1,750,000 bits
   the default build's 1,835,008 bits of the Memories document would be
