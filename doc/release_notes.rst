@@ -1173,23 +1173,19 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 194.3 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 230.2 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
   from ``.ci/run`` on a clean clone of the tree with an empty HOME on eight
-  cores while a layout ran beside it, which took 58.0 minutes and failed
-  only because the labels of the four ``halfpel_pan`` known failures did not
-  match their misses. The labels were mended, and the four runs and the
-  coverage report were repeated on the same build folder. It took
-  16,458.8 s of processor time against 84.7 s for ``pan`` 32. The parts
-  took: testbench builds 2,769.5 s, ``test-top`` 7,284.9 s, ``mutants``
-  3,263.4 s, ``formal`` 1,379.0 s, the cache testbench builds 807.2 s and
-  its tests 129.0 s, ``elab`` 386.7 s on its three sets, ``test-ram``
-  218.6 s, ``lint`` 118.2 s, ``test-numpy`` 48.4 s, the FFT testbench
-  45.8 s and ``test-model`` 7.8 s. Processor time grows with the load of
-  the machine, and ``pan`` 32 took 41.2 s on an idle host, so the ratio is
-  only a rough guide to another machine. ``make ci`` prints the figures and
-  reports the ratio as missed without failing. Since main at 7f34674 (13,427.3 s against
+  cores, which passed in 38.0 minutes: 16,964.5 s of processor time against
+  73.7 s for ``pan`` 32. The parts took: testbench builds 2,674.8 s,
+  ``test-top`` 8,182.6 s, ``mutants`` 3,137.0 s, ``formal`` 1,302.0 s, the
+  cache testbench builds 777.3 s and its tests 147.8 s, ``elab`` 348.8 s on
+  its three sets, ``test-ram`` 186.9 s, ``lint`` 105.7 s, ``test-numpy``
+  45.8 s, the FFT testbench 41.5 s, ``test-model`` 9.1 s and ``coverage``
+  4.9 s. Processor time grows with the load of the machine, and ``pan`` 32
+  took 41.2 s on an idle host, so the ratio is only a rough guide to another
+  machine. ``make ci`` prints the figures and reports the ratio as missed without failing. Since main at 7f34674 (13,427.3 s against
   62.8 s, 213.8 times) the testbench builds take their optimization levels
   from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
   ``-O0`` for the min, max and mutant top builds), ``elab`` reads the

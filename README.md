@@ -124,8 +124,8 @@ unit and the layout of every unit.
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
 | Coverage at least 90% of the lines and of the branches | 98.7% of 1,061 lines, 97.3% of 2,032 branches, 66 of 70 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 194.3 times (16,458.8 s against 84.7 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | 58.0 minutes on 8 cores with a layout running beside it, in a run that failed only because the labels of four new known failures did not match, after which the labels were mended and those runs and the coverage repeated. Not timed on 2 cores, at least about 137 minutes there, missed | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 230.2 times (16,964.5 s against 73.7 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 38.0 minutes on 8 cores. Not timed on 2 cores, at least about 141 minutes there, missed | `.ci/run` |
 
 ## Known issues
 
@@ -174,11 +174,11 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 194.3 times that of `pan` seed 32
+- The processor time of `make ci` is 230.2 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time (16,458.8 s) `.ci/run` on two cores would take
-  about 137 minutes or more, against under 100, and it was not timed.
+- At that processor time (16,964.5 s) `.ci/run` on two cores would take
+  about 141 minutes or more, against under 100, and it was not timed.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
