@@ -33,10 +33,6 @@ module tsh_linebuf
   typedef logic [PART_BITS-1:0] part_t;
   typedef logic [SHARED_PORTS-1:0] shared_t;
 
-  function automatic lb_slot_t next_slot(input lb_slot_t slot);
-    return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
-  endfunction
-
   function automatic lb_layout_e layout_of(input dim_t width);
     lb_layout_e result;
     if (32'(width) <= MAX_LINE_WIDTH / 4) begin
@@ -154,7 +150,7 @@ module tsh_linebuf
     end else begin
       if (line_done) begin
         written    <= written + 1'b1;
-        write_slot <= next_slot(write_slot);
+        write_slot <= lb_next_slot(write_slot);
         done_slot  <= write_slot;
       end
       if (status.release_line) begin

@@ -103,7 +103,7 @@ module tsh_matcher_issue
       lb.req_slot <= in_entry.info.slot;
       lb.req_col  <= lb_col_t'(in_entry.info.col);
     end else if (read_take) begin
-      lb.req_slot <= (lb.req_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : lb.req_slot + 1'b1;
+      lb.req_slot <= lb_next_slot(lb.req_slot);
     end
   end
 

@@ -111,7 +111,7 @@ module tsh_matcher_rows
 
       if (take_line) begin
         scan_seq  <= scan_seq + 1'b1;
-        scan_slot <= (scan_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : scan_slot + 1'b1;
+        scan_slot <= lb_next_slot(scan_slot);
         if (line_y[PHASE_BITS-1:0] == '0) begin
           row_open  <= 1'b1;
           row_tag   <= line_tag;

@@ -49,6 +49,10 @@ package tsh_pkg;
   localparam int unsigned LINE_SEQ_BITS = 16;
 
   typedef logic [LB_SLOT_BITS-1:0] lb_slot_t;
+
+  function automatic lb_slot_t lb_next_slot(input lb_slot_t slot);
+    return (slot == lb_slot_t'(LB_LINES - 1)) ? '0 : slot + 1'b1;
+  endfunction
   typedef logic [LB_COL_BITS-1:0] lb_col_t;
   typedef logic [LB_WORD_BITS-1:0] lb_word_t;
   typedef logic [LINE_SEQ_BITS-1:0] line_seq_t;

@@ -55,7 +55,7 @@ module tsh_frame_scan
 
       if (take) begin
         frame_seq  <= frame_seq + 1'b1;
-        frame_slot <= (frame_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : frame_slot + 1'b1;
+        frame_slot <= lb_next_slot(frame_slot);
         last_line  <= frame_seq;
         last_eof   <= line.eof;
         if (first_line) begin

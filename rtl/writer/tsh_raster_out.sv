@@ -94,7 +94,7 @@ module tsh_raster_out
     end else begin
       if (fetch) begin
         fetch_seq  <= fetch_seq + 1'b1;
-        fetch_slot <= (fetch_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : fetch_slot + 1'b1;
+        fetch_slot <= lb_next_slot(fetch_slot);
       end
 
       if (fetch) begin

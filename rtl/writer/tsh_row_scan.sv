@@ -160,7 +160,7 @@ module tsh_row_scan
 
       if (take_line) begin
         scan_seq  <= scan_seq + 1'b1;
-        scan_slot <= (scan_slot == lb_slot_t'(LB_LINES - 1)) ? '0 : scan_slot + 1'b1;
+        scan_slot <= lb_next_slot(scan_slot);
         last_slot <= scan_slot;
         if (!frame_active) begin
           frame_active <= 1'b1;

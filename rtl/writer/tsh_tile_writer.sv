@@ -165,7 +165,7 @@ module tsh_tile_writer
         TILE_READ: begin
           if (read_take) begin
             row  <= row + 1'b1;
-            slot <= (slot == lb_slot_t'(LB_LINES - 1)) ? '0 : slot + 1'b1;
+            slot <= lb_next_slot(slot);
             if (plane_done) begin
               slot   <= start_slot;
               chroma <= !chroma;
