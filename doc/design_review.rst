@@ -802,6 +802,7 @@ reader who had no part in them and did not see the RTL.
        (``LB_SLOT_BITS``), and the table gives that width.
      - Every top-level test with frames taller than 32 lines, the frame order
        assertions of ``tsh_writer_chk``, and ``short_relayout`` 120 to 125
+       and 127
    * - The frame done assertion allowed one clock after the end of a short
        frame is known, but the frame scanner closes it in the clock after
        the next frame's line 0 is written and ``frame_done`` follows two

@@ -907,7 +907,7 @@ CPU time on the first four lines.
      - 225.4
      - 3.1
 
-The default build runs 62 of the 95 lines of the test list. The 1080p480
+The default build runs 75 of the 118 lines of the test list. The 1080p480
 raster tests (``throughput``, ``traffic``, ``write_stall`` and ``fft_busy``)
 and the known failures run on the uninstrumented raster build of the same
 parameters, because the first reached no point that the other lines do not
@@ -1690,7 +1690,7 @@ width by height in pixels.
    * - ``short_relayout``
      - default 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
        123 (20 lines), 124 (480 to 1920, 11 lines after a full frame), min
-       125 (640 to 160)
+       125 (640 to 160), max 127 (4096 to 1024)
      - EN clear, HEIGHT 128, memory and output never stalled. A frame of
        ``+SHORT_LINES`` full lines of ``+FIRST_WIDTH`` pixels, after
        ``+LEAD`` full frames, and then 2,000 idle clocks. FMT is set to
@@ -2054,7 +2054,7 @@ width by height in pixels.
        partial strobes under traffic, more errored reference lines than
        the error table holds
    * - ``done_latency``
-     - default 126
+     - default 126, min 128, max 129
      - 128 x 128 with EN set, three frames of a (3, 1) pixel pan with noise
        of sigma 24 codes at one beat a clock, each followed by 5,800 clocks
        of blanking, output always ready. The memory raises ``awready`` in 5% of the clocks and
