@@ -49,17 +49,18 @@ export TMPDIR=/tmp
 netlist=$(mktemp /tmp/elab.XXXXXX.il)
 trap 'rm -f "$netlist"' EXIT
 
-# check runs before opt_clean as well, because opt_clean removes an undriven
-# net whose readers drive nothing, and the second check would not see it.
+# check runs on the flat netlist before opt_clean, because opt_clean removes
+# an undriven net whose readers drive nothing. Whatever check would find after
+# opt_clean it finds here as well, so only the latch check follows opt_clean.
 yosys -q ${ELAB_LOG:+-l "$ELAB_LOG"} -p "
   read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --top $top ${options[*]} ${sources[*]}
   hierarchy -check -top $top
   proc
+  flatten
   check -assert
   write_rtlil $netlist
-  flatten
   opt_clean
-  check -assert -nolatches
+  check -assert -latchonly
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_* t:\$_DLATCHSR_* t:\$_SR_*
   scc -expect 0
 "
