@@ -47,12 +47,31 @@ use sby
 engine abc pdr
 CONFIG
 
+# eqy only sets up the partitions. They are proved one at a time, those on a
+# net of the mutated line first, and the first one that fails ends the run,
+# because eqy needs every partition.
+cat > "$work/partitions.sh" <<'SCRIPT'
+names=" $1 "
+eqy -f -m mutant.eqy && [ -s mutant/summary_targets.list ] || exit 1
+while read -r target; do
+  net=${target#strategies/*.}
+  net=${net%%/*}
+  case $names in
+    *" ${net%.[0-9]*} "*) echo "0 $target" ;;
+    *) echo "1 $target" ;;
+  esac
+done < mutant/summary_targets.list | sort -k1,1n -k2 | while read -r _ target; do
+  make -C mutant -f strategies.mk "$target" && grep -q PASS "mutant/$target" || exit 1
+done
+SCRIPT
+names=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $6, $7 }' "$here/mutants.tsv" |
+  { grep -o -E '[A-Za-z_][A-Za-z0-9_]*' || true; } | sort -u | tr '\n' ' ')
+
 # registers that match by name and partitions proved equal make the
 # designs equivalent in every state
 cd "$work"
 limit=${TSH_PROOF_TIMEOUT:-600}
-if TMPDIR=/tmp timeout "$limit" eqy -f mutant.eqy > eqy.log 2>&1 &&
-    grep -q "Successfully proved designs equivalent" eqy.log; then
+if TMPDIR=/tmp timeout "$limit" bash partitions.sh "$names" > eqy.log 2>&1; then
   echo "eqy proved $top equivalent, abc pdr${unmatched:+, unmatched $unmatched}"
   exit 0
 fi
