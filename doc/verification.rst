@@ -1054,7 +1054,11 @@ proof holds only for the stated number of clocks after reset. Every property
 is also written as a concurrent assertion in the bound checker of the unit,
 so it runs in every top-level test, and every rule that a harness assumes of
 a neighbour is checked there as well. A proof that fails, errors or ends
-undecided fails the target.
+undecided fails the target. The cover tasks of ``tsh_cache_mshr`` and
+``tsh_cache_tags`` (``cover_cache``) have their trace waveforms written by
+the Yosys simulator from the solver's witness (SymbiYosys option
+``vcd_sim``), which takes less time than the solver's own writer on these
+harnesses.
 
 .. list-table::
    :header-rows: 1

@@ -7,6 +7,7 @@ prove: mode bmc
 prove: depth 8
 cover: mode cover
 cover: depth 12
+cover: vcd_sim on
 
 [engines]
 smtbmc bitwuzla

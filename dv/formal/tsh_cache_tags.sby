@@ -16,6 +16,7 @@ prove_cache: mode prove
 prove_cache: depth 2
 cover_cache: mode cover
 cover_cache: depth 16
+cover_cache: vcd_sim on
 
 [engines]
 smtbmc yices
