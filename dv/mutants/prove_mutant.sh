@@ -112,7 +112,7 @@ miter.il
 SCRIPT
 TMPDIR=/tmp timeout "$limit" yosys -q -l miter.log miter.ys > /dev/null 2>&1 ||
   { echo "prove: the miter of $top did not build, see $work/miter.log"; exit 1; }
-TMPDIR=/tmp timeout "$limit" sby -f miter.sby > sby.log 2>&1
+TMPDIR=/tmp timeout "$limit" sby -f miter.sby > sby.log 2>&1 || true
 grep -q "DONE (PASS" sby.log ||
   { tail -n 5 sby.log; echo "prove: neither eqy nor the miter proved $top equivalent"; exit 1; }
 echo "abc pdr proved $top equivalent from reset"
