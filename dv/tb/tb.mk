@@ -61,10 +61,11 @@ TB_CC ?= cc
 TB_VERILATOR_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_MODEL_OBJS = $(patsubst %.c,$(TB_BUILD_ROOT)/model/%.o,$(notdir $(TB_MODEL_SRCS)))
 
+# the generated make of each build also reads tb_objects.mk, after its own rules
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
-	-I$(TSH_ROOT)/dv/tests \
+	-MAKEFLAGS "-f $(TSH_ROOT)/dv/tb/tb_objects.mk" -I$(TSH_ROOT)/dv/tests \
 	$(TB_EXTRA_VFLAGS)
 
 tb_opt = -MAKEFLAGS "OPT_FAST=$(or $(TB_OPT_FAST_$1),$(TB_OPT_FAST)) OPT_SLOW=$(or $(TB_OPT_SLOW_$1),$(TB_OPT_SLOW))"
@@ -94,7 +95,7 @@ $(TB_BUILD_ROOT)/%/flags: tb-flags-force
 $(TB_BUILD_ROOT)/%/Vtsh_tb_top: $(TB_RTL_F) $(TB_SRCS) $(TSH_ROOT)/dv/tests/tsh_tests.svh \
 		$(TSH_ROOT)/dv/tests/tsh_tests_frames.svh \
 		$(TB_CHECKERS) $(TB_DPI_SRCS) $(TB_MODEL_OBJS) $(TB_RTL_SRCS) $(TB_BUILD_ROOT)/%/flags \
-		$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
+		$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt $(TSH_ROOT)/dv/tb/tb_objects.mk
 	@test -n "$(TB_MODEL_SRCS)" || { echo "tb: no model sources in dv/model"; exit 1; }
 	@test -n "$(TB_PARAMS_$*)" || { echo "tb: no parameter set named $*"; exit 1; }
 	mkdir -p $(TB_BUILD_ROOT)/$*
