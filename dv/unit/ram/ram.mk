@@ -2,9 +2,10 @@ RAM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RAM_BUILD := $(RAM_ROOT)/build/ram
 RAM_TIMEOUT := 300
 
-# The random stimulus draws 64-bit words and uses only part of each.
+# The random stimulus draws 64-bit words and uses only part of each. The runs
+# take a few seconds at most, so everything is compiled at -O0.
 RAM_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -j 0 \
-  --timescale 1ns/1ps $(RAM_EXTRA_FLAGS)
+  --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" $(RAM_EXTRA_FLAGS)
 
 RAM_WRAPPERS := $(addprefix $(RAM_ROOT)/rtl/common/,tsh_ram_sp.sv tsh_ram_sp_macro.sv \
   tsh_ram_1r1w.sv tsh_ram_1r1w_macro.sv) $(sort $(wildcard $(RAM_ROOT)/rtl/common/macros/*.sv))
