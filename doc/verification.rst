@@ -726,11 +726,12 @@ runs would lose about as much as its build would save.
 
 The make of every testbench build also reads ``dv/tb/tb_objects.mk``, which
 adds ``-fno-gcse`` to ``OPT_FAST`` and compiles the test module at the
-``OPT_SLOW`` level. The test module is one coroutine that holds every test,
-and at ``-O2`` it took gcc longer than the rest of the build, while its code
-takes about 2% of the processor time of a run. On the shared machine the instrumented default build
-took 541 s of processor time against 960 s without these two settings, and
-the coverage data of its runs did not change.
+``OPT_SLOW`` level. The test module is one coroutine that holds every test.
+At ``-O2`` it took more than a third of the build, while its code takes about
+2% of the processor time of a run. On the shared machine the instrumented
+default build took 541 s of processor time against 960 s without these two
+settings, and the coverage data of ``pan`` 32, ``short_lines`` 5 and
+``hist_lut`` 65 did not change.
 
 ``elab`` reads the default, min and max parameter sets (``ELAB_BUILDS``),
 which between them give every parameter each value of the seven lint
