@@ -137,8 +137,9 @@ register header for software. ``.ci/run`` installs what CI needs and calls
 The min build has 640 pixels, ``CACHE_KB`` 16 and 8 reads, and the max
 build 4096 pixels, ``CACHE_KB`` 128 and 32 reads. The raster build has the
 default parameters without the coverage instrumentation, which makes a run
-about three times slower, so the 1080p480 runs and most known failures use
-it. ``flat_still`` 89 and ``tracked_player`` 85 run on the default build.
+about 1.5 times slower. The instrumented default build runs only the 19 lines
+that the coverage merge needs, and every other line of the default
+parameters, the known failures among them, runs on the raster build.
 
 Make targets
 ------------
@@ -176,8 +177,8 @@ Verification plan, section Watchdog).
        against double precision (``test-numpy``), and the top-level tests
        against the C model (``test-top``, ``dv/tests/tests.list``). The
        top-level tests run on the default build instrumented for coverage,
-       the min and max builds, and the raster build, which runs the
-       1080p480 tests.
+       the min and max builds, and the raster build, which runs the lines of
+       the default parameters that the coverage merge does not need.
    * - ``coverage``
      - yes
      - Line and branch coverage of ``rtl/`` and the cover points of

@@ -468,10 +468,10 @@ Runs
      - yes
      - The four testbench builds and every line of the test list, the
        reference line ``pan`` default 32 first and alone. The default
-       build is instrumented for coverage. The 1080p480 runs and the known
-       failures use the raster build, which has the same parameters without
-       the instrumentation, because instrumented they take about three
-       times as long and a failed run adds nothing to the coverage merge.
+       build is instrumented for coverage and runs only the lines that the
+       coverage merge needs (see Choice of the instrumented lines). The
+       other lines of the default parameters use the raster build, which has
+       the same parameters without the instrumentation.
        The min and max builds are plain and compiled at ``-O1``, because
        their tests are few and short.
    * - ``make formal``
@@ -687,13 +687,8 @@ These runs moved to ``make test-long`` and are not run in CI:
   stays measured at two vertical phases and on a vertical and a diagonal
   24-line pan. ``make test-long`` runs all eight at 1,080 lines.
 
-The known failures (``filter_pan`` 43, ``band_pan`` 71 to 74, 80 and 82,
-and ``tracked_player`` 83) run on the raster build, because a failed run
-is left out of the coverage merge. ``tracked_player`` 84, which
-now passes, stays on the raster build beside 83. The
-half-pel correction lines ``flat_still``, ``strength_pan`` and
-``tracked_player`` 85 run on the default build, also the known failures
-among them (``flat_still`` 89 and ``tracked_player`` 85).
+The known failures run on the raster build, because a failed run is left
+out of the coverage merge (see Choice of the instrumented lines).
 
 The testbench builds take their optimization from ``OPT_FAST`` and
 ``OPT_SLOW`` alone. Verilator's make rules place the user CFLAGS after both
@@ -861,57 +856,79 @@ reason.
 Cost of the instrumentation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The instrumented build spends about three times the CPU time of the plain
-default build on the same line of the test list. The table gives the CPU
-seconds that Verilator reports at the end of each run. Both builds ran the
-lines with one job each, within a few minutes of each other, on the shared
-machine under a steady load, and the instrumented build is the one that
-``dv/coverage/tsh_coverage.vlt`` describes. Most of the counts come from
-loops over cache sets and ways that are evaluated in every clock. An
-earlier build that also instrumented the checkers took 3.9 times the plain
-CPU time on the first four lines.
+The instrumented build spends about 1.5 times the processor time of the
+raster build on the same line of the test list. The table gives the
+processor time (user and system) that ``dv/tb/run_tests.sh`` reports. The
+two builds of each line ran at the same time on the shared machine, at a
+load average of about 17 on its 8 cores, and printed the same ``PASS`` and
+``measure`` lines.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Plain build (s)
+   * - Line
+     - Raster build (s)
      - Instrumented build (s)
      - Ratio
-   * - ``pan`` default 30
-     - 6.9
-     - 24.7
-     - 3.6
-   * - ``random`` default 101
-     - 9.7
-     - 26.2
-     - 2.7
-   * - ``read_error`` default 12
-     - 4.6
-     - 15.9
-     - 3.5
-   * - ``scene_cut`` default 13
-     - 12.5
-     - 45.5
-     - 3.6
-   * - ``first_frame_layout`` default 24
-     - 6.5
-     - 15.2
-     - 2.3
-   * - ``write_stall`` default 60
-     - 32.4
-     - 97.9
-     - 3.0
-   * - All six
-     - 72.6
-     - 225.4
-     - 3.1
+   * - ``pan`` 32
+     - 57.9
+     - 86.7
+     - 1.50
+   * - ``random`` 102
+     - 34.3
+     - 53.3
+     - 1.55
+   * - ``narrow`` 71
+     - 35.4
+     - 55.3
+     - 1.56
+   * - All three
+     - 127.6
+     - 195.3
+     - 1.53
 
-The default build runs 62 of the 95 lines of the test list. The 1080p480
-raster tests (``throughput``, ``traffic``, ``write_stall`` and ``fft_busy``)
-and the known failures run on the uninstrumented raster build of the same
-parameters, because the first reached no point that the other lines do not
-reach (see Results) and a failed run is left out of the merge.
+Choice of the instrumented lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of the default parameters runs on the instrumented default build only
+when the coverage merge needs it. The lines of the default build are a set
+whose data, merged, hits every line, branch and cover point (in every
+instance) that the data of all lines of the default parameters hits
+together. The set starts with the reference line ``pan`` default 32 and the
+lines that alone hit a point, takes the line that adds the most points per
+second of processor time until every point is hit, and then drops each line
+that the others make redundant, costliest first. Every other line of the
+default parameters runs on the raster build with the same seed and
+plusargs, so its stimulus, checks and targets are those of the instrumented
+run. A failed run is left out of the merge, so the known failures run on
+the raster build. A new line of the default parameters is added on the
+default build, and the set is chosen again from a run in which every line
+of the default parameters ran instrumented.
+
+The set was chosen from the data of ``make ci`` at 9e6509a, in which 75
+lines ran on the default build and the 73 that passed hit 4,225 of the 4,505
+points of their data. 19 of those lines hit the same 4,225 points, so the
+merge of their data gives the same figures, and they took 747 s of the
+4,089 s of processor time of the 75. The 19 lines are ``pan`` 32, 36, 37
+and 64, ``scene_cut`` 44, ``cut_errors`` 72, ``write_error`` 25,
+``status_random`` 60, ``random`` 101, ``aux_errors`` 48, ``ctrl_toggle`` 10,
+``fallback`` 41, ``read_error`` 42, ``done_latency`` 126, ``base_midframe``
+9, ``restart_layout`` 2, ``long_lines`` 6, ``truncated_long`` 7 and
+``registers`` 17. The other 56 lines, among them the known failures
+``flat_still`` 89 and ``tracked_player`` 85, took 3,342 s there.
+
+On this tree, two at a time at a load average of about 17, the 19 lines
+took 722 s on the default build and their merge reached 98.7% of 1,060 line
+points and 97.3% of 2,018 branch points of rtl/, with the same cover points
+hit and, in every unit, the same number of points missed as the merge of
+the 73 runs at 9e6509a. The 56 lines took 2,164 s on the raster build and
+gave the same ``PASS``, ``FAIL`` and ``measure`` lines as on the default
+build at 9e6509a.
+
+42 of the points are hit by only one of the 19 lines, against 19 by only
+one of the 73 passing runs, so a change of the RTL or of a test is more
+likely to leave a point to the raster lines alone. A merge that then misses
+a point calls for the set to be chosen again.
 
 Results
 ~~~~~~~
@@ -1527,14 +1544,14 @@ width by height in pixels.
      - Further checks
      - Covers
    * - ``en_clear``
-     - default 1
+     - raster 1
      - 128 x 128 with EN clear, three frames, random input gaps and output
        ready
      - No AXI read or write is accepted
      - Frame processing with EN clear
    * - ``first_frame_layout``
-     - default 1 (128 x 128), min 22 (640 x 136), max 23 (4096 x 128),
-       default 24 (1920 x 200)
+     - raster 1 (128 x 128), min 22 (640 x 136), max 23 (4096 x 128),
+       raster 24 (1920 x 200)
      - One frame with EN set, size from ``+WIDTH`` and ``+HEIGHT``
      - Every tile sample, decimated sample and vector record read back
        against the output pixels
@@ -1547,14 +1564,14 @@ width by height in pixels.
      - Layout of the third frame in buffer 2 and slot 0, read back as above
      - Buffer rotation and slot parity, restart by RESTART
    * - ``bypass``
-     - default 3
+     - raster 3
      - 256 x 128 with EN and BYPASS, four frames, random timing, busy
        memory
      - none
      - BYPASS processing and BYPASS_ACTIVE, frames searched with their
        vector fields written
    * - ``filter_pan``
-     - default 4 (6, 2), 43 (5, 3)
+     - raster 4 (6, 2), 43 (5, 3)
      - 256 x 128 at the 1080p480 line ratio with blanking that leaves the
        correlation time for each frame, nine frames of a pan in half pixels
        per frame (``+VX``, ``+VY``) with noise of sigma 32 codes, busy
@@ -1566,8 +1583,8 @@ width by height in pixels.
      - Noise and vector targets after eight filtered frames, CONFIDENCE and
        PEAK_LATE on a pan
    * - ``band_pan``
-     - default 70 (6, 2) and 81 (−2, 5), raster 71 (5, 3), 72 (1, 1),
-       73 (−3, 5), 74 (15, −7, 512 x 256), 80 (9, 0) and 82 (−7, −3)
+     - raster 70 (6, 2), 71 (5, 3), 72 (1, 1), 73 (−3, 5), 74 (15, −7,
+       512 x 256), 80 (9, 0), 81 (−2, 5) and 82 (−7, −3)
      - 256 x 128 unless given, nine frames of the band-limited texture
        panned by ``+VX`` and ``+VY`` half pixels per frame with noise of
        sigma 32 codes, and the timing, memory and polling of ``filter_pan``.
@@ -1596,7 +1613,7 @@ width by height in pixels.
      - Noise and vector targets on a high-detail half-pel pan with the
        reset tuning
    * - ``tracked_player``
-     - raster 83 (7, 3), 84 (8, 4), default 85 ((5, 3), object (−6, −2))
+     - raster 83 (7, 3), 84 (8, 4), 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
        and ``+VY`` half pixels per frame with noise of sigma 32 codes, and a
        96 x 64 object from another part of the texture, starting at
@@ -1618,7 +1635,7 @@ width by height in pixels.
        half-pel correction where an object moving against the pan leaves
        large errors at its edges
    * - ``flat_still``
-     - default 89
+     - raster 89
      - 256 x 128, nine frames of a still flat picture (luma and chroma
        2048) with noise of sigma 32 codes, and the timing, memory and
        polling of ``filter_pan``. The bilinear prediction averages the
@@ -1630,7 +1647,7 @@ width by height in pixels.
        correction (``measure psnr``, ``measure vectors``)
      - The coring of the half-pel correction on a flat picture
    * - ``strength_pan``
-     - default 86 (K_MIN 0, K_MAX 0, CHROMA_GAIN 0), 87 (128, 128, 255),
+     - raster 86 (K_MIN 0, K_MAX 0, CHROMA_GAIN 0), 87 (128, 128, 255),
        88 (0, 255, 255)
      - The band-limited (2.5, 1.5) pixel pan of ``band_pan`` on 256 x 128,
        nine frames, STRENGTH written from ``+K_MIN``, ``+K_MAX`` and
@@ -1646,9 +1663,10 @@ width by height in pixels.
        correction active, including K_MAX = 0, where the corrected
        prediction still follows *cur*
    * - ``pan``
-     - default 30 (6, 2), 31 (5, −3), 32 (512 x 256, (−4, 3)), 33 (12, 0),
-       34 (−12, 0), 35 (0, 8), 36 (0, −8), 37 (96, 48), 38 (−96, −48),
-       64 (0, 64), min 39 (640 x 128, (7, −1)), max 40 (4096 x 128, (−3, 1))
+     - default 32 (512 x 256, (−4, 3)), 36 (0, −8), 37 (96, 48), 64 (0, 64),
+       raster 30 (6, 2), 31 (5, −3), 33 (12, 0), 34 (−12, 0), 35 (0, 8),
+       38 (−96, −48), 91 (512 x 256, (1, −1)), min 39 (640 x 128, (7, −1)),
+       max 40 (4096 x 128, (−3, 1))
      - 256 x 128 unless given, four to six frames of a textured pan in half
        pixels per frame with noise of sigma 32 codes, 1080p480 line ratio
        with blanking for the correlation, output ready 90%, busy memory
@@ -1668,7 +1686,7 @@ width by height in pixels.
      - Static-background fallback, seams between blocks with different
        vectors
    * - ``short_lines``
-     - default 5
+     - raster 5
      - 128 x 128, lines of 5, 1, 31 and 12 beats in frame 1 and ten random
        short lines in frame 3
      - none
@@ -1688,7 +1706,7 @@ width by height in pixels.
        for at most its padding plus 4 clocks. Waits are reported per frame.
      - Truncated frame followed by a long one, early start of frame
    * - ``short_relayout``
-     - default 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
+     - raster 120 (1920 to 480, 7 lines), 121 (1 line), 122 (9 lines),
        123 (20 lines), 124 (480 to 1920, 11 lines after a full frame), min
        125 (640 to 160)
      - EN clear, HEIGHT 128, memory and output never stalled. A frame of
@@ -1704,7 +1722,7 @@ width by height in pixels.
        (``measure frame``, ``measure hold-off``).
      - Short frame followed by a frame in another line buffer layout
    * - ``reg_midframe``
-     - default 8
+     - raster 8
      - 256 x 128, output ready 60% with long stalls, busy memory.
        STRENGTH, MOTION, SCENE and one NOISE_LUT entry written at line 64 of
        four frames, FMT changed during frame 2.
@@ -1719,13 +1737,13 @@ width by height in pixels.
      - The LO write lands before the fifth start of frame
      - Base rewritten mid-frame, split base pair
    * - ``ctrl_toggle``
-     - default 10, 110
+     - default 10, raster 110
      - 128 x 128, ten frames with one to three CTRL writes each at random
        lines, random EN, BYPASS and RESTART
      - none
      - Restart rules, rotation across frames with EN clear
    * - ``reset_traffic``
-     - default 11, 111
+     - raster 11, 111
      - Reset at line 70 of frame 1 with frames queued, then a frame without
        ``tuser``, three frames, a second reset and a wider format
      - Memory image checked from the last reset
@@ -1744,7 +1762,7 @@ width by height in pixels.
        checkers print.
      - Throughput target with two searched frames
    * - ``narrow``
-     - default 70 (640 x 256), 71 (128 x 256, ``+BELOW``), 79 (128 x 128,
+     - raster 70 (640 x 256), 71 (128 x 256, ``+BELOW``), 79 (128 x 128,
        ``+BELOW``)
      - Eleven frames of a (6, 2) half-pixel pan with noise of sigma 32
        codes at the 1080p480 line period scaled to the width and at least
@@ -1860,7 +1878,7 @@ width by height in pixels.
      - The zero vector of still blocks in a window whose first peak is a
        fast pan, at the sustained rate and within the traffic target
    * - ``read_error``
-     - default 12 (SLVERR), 42 (DECERR, ``+RESP=3``)
+     - raster 12 (SLVERR), default 42 (DECERR, ``+RESP=3``)
      - 256 x 128, five frames of a (3, 1) pixel pan, random timing, busy
        memory. The error response on tiles (5, 6) and (6, 6) of reference
        buffer 0, which frames 1 and 4 read, SLVERR on block rows 10 and 11
@@ -1872,7 +1890,7 @@ width by height in pixels.
      - Read errors on reference lines and on the previous vector field,
        without a hang
    * - ``scene_cut``
-     - default 13 (``+CUT_FRAC=16``), 44 (``+CUT_FRAC=255``)
+     - raster 13 (``+CUT_FRAC=16``), default 44 (``+CUT_FRAC=255``)
      - 256 x 128, ten frames of a (6, 2) half-pixel pan with noise of sigma
        32 codes, another scene from frame 5, so that the cut is declared in
        the first block row or at the last block but one. Frame 6 starts
@@ -1900,7 +1918,7 @@ width by height in pixels.
      - A frame restarted by a scene cut reads nothing, SLVERR on a
        reference read in the frame after it
    * - ``pan_restart``
-     - default 45
+     - raster 45
      - 512 x 256, 21 frames of a (24, 8) half-pixel pan with noise of sigma
        32 codes, another scene from frame 10, busy memory, SCENE_CUTS,
        CONFIDENCE, STATUS and IRQ_STATUS polled
@@ -1910,7 +1928,7 @@ width by height in pixels.
        vectors (``measure psnr``, ``measure vectors``)
      - Fast pan from reset and after a cut, filtering from the third frame
    * - ``histogram``
-     - default 46 (σ 6), 60 (σ 9, ``+SIGMA=9 +FRAMES=24 +SNAPSHOT``)
+     - raster 46 (σ 6), 60 (σ 9, ``+SIGMA=9 +FRAMES=24 +SNAPSHOT``)
      - 256 x 128, six frames unless given of a flat luma of 2176 with noise
        of sigma σ codes, NOISE_LUT at σ codes, K_MIN and K_MAX 128 so that no
        frame is filtered, LAMBDA 255 (and CONF_GAIN 255 with
@@ -1925,7 +1943,7 @@ width by height in pixels.
      - Histogram of a static noisy scene, HIST read mid-frame and in the
        clock of the publication
    * - ``hist_sigma``
-     - default 73 to 75 (flat, σ 16, 32 and 48), 76 to 78 (textured,
+     - raster 73 to 75 (flat, σ 16, 32 and 48), 76 to 78 (textured,
        σ 16, 32 and 48)
      - 256 x 128, four frames of a still scene with noise of sigma σ codes,
        either a flat luma of 2176 or the texture at a quarter of its
@@ -1940,7 +1958,7 @@ width by height in pixels.
      - Histogram of temporal differences at the noise level the product
        runs at, on flat and textured scenes
    * - ``peak_late``
-     - default 47
+     - raster 47
      - 256 x 128, eight frames of a (6, 2) half-pixel pan, blanking for the
        correlation after the first three and none after the others,
        PEAK_LATE, CONFIDENCE and ERROR polled
@@ -1948,7 +1966,7 @@ width by height in pixels.
        (``measure peaks``)
      - PEAK_LATE and CONFIDENCE with peaks late
    * - ``stats_pan``
-     - default 61, 62 (``+LATE +HEIGHT=128``)
+     - raster 61, 62 (``+LATE +HEIGHT=128``)
      - 512 x 256 unless given, eight frames of a (6, 2) half-pixel pan with
        noise of sigma 32 codes, blanking for the correlation, or frames back
        to back from frame 2 with ``+LATE``, busy memory, CONFIDENCE and
@@ -1970,7 +1988,7 @@ width by height in pixels.
        aux errors``)
      - DEC and SPEC read errors, SPEC write errors, no retry
    * - ``status_traffic``
-     - default 49
+     - raster 49
      - 256 x 128, ten frames with EN set, random timing, busy memory, a
        short line, a long line and a short frame, SLVERR on writes of block
        rows 4 to 7 of VEC slot 1 once frame 3 has written them, every status
@@ -1980,12 +1998,12 @@ width by height in pixels.
      - Status registers under traffic, write-1-to-clear with partial
        strobes
    * - ``fast_pan``
-     - default 14
+     - raster 14
      - 256 x 128, five frames of a (70, −30) pixel pan
      - none
      - A steady pan faster than the vector range
    * - ``objects``
-     - default 15
+     - raster 15
      - 256 x 128, five frames of a (2, 0) pan with two moving rectangles
      - none
      - Blocks with different vectors on a small frame
@@ -1998,7 +2016,7 @@ width by height in pixels.
      - Blocks with different vectors where a row of vector records takes a
        second burst
    * - ``short_frames``
-     - default 16
+     - raster 16
      - 128 x 128, output ready 30% with long stalls, nine frames of at most
        three lines between full frames
      - No start of frame is accepted while four frames are inside
@@ -2010,7 +2028,7 @@ width by height in pixels.
        and reserved bits, byte strobes, RESTART cleared by the commit
      - Register map and APB errors
    * - ``random``
-     - default 101 to 105, min 201, max 301
+     - default 101, raster 102 to 105, min 201, max 301
      - Random format from 128 x 128 to 256 x 160 and eight frames with a
        random pan and noise, each frame cut, extended, given an off-length
        line or random pixels with 10% probability, then one full frame.
@@ -2020,7 +2038,7 @@ width by height in pixels.
      - none
      - Input checks, shadow commit and restart rules under random traffic
    * - ``write_error``
-     - default 25 (SLVERR), 26 (DECERR, ``+RESP=3``)
+     - default 25 (SLVERR), raster 26 (DECERR, ``+RESP=3``)
      - 512 x 128, six frames with EN set, random timing, busy memory,
        IRQ_ENABLE with MEMORY_ERROR only. The response of ``+RESP`` on tiles
        8 to 15 of tile row 3 in reference buffer 1 and on block rows 4 to 7
@@ -2082,7 +2100,7 @@ width by height in pixels.
        last window after the input frame are reported (``measure fft``).
      - FFT engine share of the frame time
    * - ``hist_lut``
-     - default 65
+     - raster 65
      - The scene of ``histogram`` with σ 6, six frames, and a NOISE_LUT
        written while the frame before is in progress, so that each frame
        commits its own. Even frames take a sigma of half a code, under

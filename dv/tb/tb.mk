@@ -30,11 +30,10 @@ TB_COVERAGE_VFLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0 \
 	$(TSH_ROOT)/dv/coverage/tsh_coverage.vlt
 
 # parameter sets: MAX_LINE_WIDTH CACHE_KB MAX_OUTSTANDING_READS
-# The 1080p480 runs and the known failures use the raster build, which has the
-# default parameters without the coverage instrumentation. Instrumented they
-# run about three times slower, the 1080p480 runs reach no line, branch or
-# cover point that the shorter runs of the default build miss, and a failed
-# run is left out of the coverage merge.
+# The raster build has the default parameters without the coverage
+# instrumentation, which makes a run about 1.5 times slower. Only the lines
+# that the coverage merge needs run on the instrumented default build, and the
+# other lines of the default parameters run on the raster build.
 TB_BUILDS ?= default raster min max
 TB_PARAMS_default := 1920 64 24
 TB_PARAMS_raster := 1920 64 24
