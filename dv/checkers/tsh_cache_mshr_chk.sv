@@ -234,10 +234,12 @@ module tsh_cache_mshr_chk
             line_way[line] == take_partner_way))) begin
         take_held = 1'b1;
       end
-      for (int other = line + 1; other < LINES; other++) begin
-        if (line_busy[line] && line_busy[other] && line_chroma[line] == line_chroma[other] &&
-            line_set[line] == line_set[other] && line_way[line] == line_way[other]) begin
-          shared_line = 1'b1;
+      if (line_busy[line]) begin
+        for (int other = line + 1; other < LINES; other++) begin
+          if (line_busy[other] && line_chroma[line] == line_chroma[other] &&
+              line_set[line] == line_set[other] && line_way[line] == line_way[other]) begin
+            shared_line = 1'b1;
+          end
         end
       end
     end

@@ -200,26 +200,33 @@ module tsh_cache_mshr_ghost
     tail_line  = '0;
     next_found = '0;
     next_line  = '0;
-    for (int read = 0; read < MSHRS; read++) begin
-      for (int line = 0; line < LINES; line++) begin
-        if (owned[line] && owner[line] == read_index_t'(read) &&
-            run_t'(position[line]) == read_done[read]) begin
-          head_found[read] = 1'b1;
-          head_line[read]  = line_index_t'(line);
-        end
-        if (owned[line] && owner[line] == read_index_t'(read) &&
-            run_t'(position[line]) + 1'b1 == read_lines[read]) begin
-          tail_found[read] = 1'b1;
-          tail_line[read]  = line_index_t'(line);
+
+    // The inner loops run only for an owned line, because they are evaluated in every clock and
+    // few lines are owned at a time. Each read still meets its lines in increasing order, so the
+    // highest matching line is kept.
+    for (int line = 0; line < LINES; line++) begin
+      if (owned[line]) begin
+        for (int read = 0; read < MSHRS; read++) begin
+          if (owner[line] == read_index_t'(read) && run_t'(position[line]) == read_done[read]) begin
+            head_found[read] = 1'b1;
+            head_line[read]  = line_index_t'(line);
+          end
+          if (owner[line] == read_index_t'(read) &&
+              run_t'(position[line]) + 1'b1 == read_lines[read]) begin
+            tail_found[read] = 1'b1;
+            tail_line[read]  = line_index_t'(line);
+          end
         end
       end
     end
     for (int line = 0; line < LINES; line++) begin
-      for (int later = 0; later < LINES; later++) begin
-        if (owned[line] && owned[later] && owner[later] == owner[line] &&
-            position[later] == position[line] + 1'b1 && position[line] != '1) begin
-          next_found[line] = 1'b1;
-          next_line[line]  = line_index_t'(later);
+      if (owned[line] && position[line] != '1) begin
+        for (int later = 0; later < LINES; later++) begin
+          if (owned[later] && owner[later] == owner[line] &&
+              position[later] == position[line] + 1'b1) begin
+            next_found[line] = 1'b1;
+            next_line[line]  = line_index_t'(later);
+          end
         end
       end
     end
