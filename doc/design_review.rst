@@ -834,3 +834,94 @@ reader who had no part in them and did not see the RTL.
        The writer document and the interface specification's exception
        for short frames state it.
      - None
+
+FALLBACK gain
+-------------
+
+The gate of the FALLBACK gain by the gain confidences of its two
+predictions was reviewed twice from its written text, the requirements and
+the plan, each time by a reader who had no part in it and did not see the
+RTL. The reference model was written from the same text. The first review
+took the rule that gated every FALLBACK block, and the second the amended
+rule that gates only the blocks of a window without a valid peak or
+without a passed zero test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The first frame after a restart on a detailed textured half-pel pan
+       is searched without peaks, so every block is FALLBACK, and its
+       output is 0.02 to 0.03 dB noisier than its input, because a
+       misregistered prediction of the texture is blended in at K_MIN
+       wherever its smoothed error is below one sigma.
+     - high
+     - Each side of a gated FALLBACK block is raised by the gain confidence
+       at its own vector, *q* for *M* and the new zero gain confidence
+       *q*\ :sub:`0` for *Z*. The frame now leaves at 0.00 dB against its
+       input.
+     - ``halfpel_pan`` 130 to 133, whose floor check covers every frame
+   * - Gating every FALLBACK block turns the occlusion fallback into nearly
+       a PASS. A FALLBACK block has *q* below 128 and, because its final
+       cost is at most the cost at zero, *q*\ :sub:`0` of at most 145, so
+       every pixel has *k* of 64 or more. A still textured background
+       beside a receding object fell from 6.93 dB to 0.03 dB in one frame
+       of the reviewer's model.
+     - high
+     - The blocks of a window that has a valid peak and passes the zero
+       test keep the plain gains. Only the other FALLBACK blocks are gated.
+     - ``occlusion`` 140, whose FALLBACK blocks at the edge of a receding
+       object in a zero-test window keep their gain
+   * - The zero test also passes where the first entry lies at or next to
+       the zero vector, as on pans below about 2 pixels a frame, and at
+       PEAK_FRAC 0 in every window with a valid peak, so the reason first
+       given for leaving such windows ungated, that their content is at
+       rest, was false. In the reviewer's model the later frames of the
+       restarted half-pel pan stay 0.12 to 0.16 dB below their input.
+     - high
+     - The specification gives the true reason and states where the test
+       passes. A gate per 8 × 4 quadrant at the zero and final vectors,
+       which both reviewers prefer, would cover these blocks. It needs
+       quadrant sums from the SAD datapath and is not built, and the case
+       stands among the weaknesses of the release notes.
+     - ``halfpel_pan`` 130 to 133 show no frame below its input. No test
+       builds a slow pan whose FALLBACK blocks take a misregistered *Z*
+   * - A checker that takes the Z or M side from the RTL's own carried
+       choice, or the confidences from the descriptor, cannot catch a
+       swapped multiplexer, a choice taken one stage early or *q*\ :sub:`0`
+       filled from *q*, because *q* = *q*\ :sub:`0` = 0 in every block of
+       the restart frame.
+     - medium
+     - The filter checker makes its own Z or M choice from *s*\ :sub:`0`
+       < *s* and computes the gain of that side, and a second assertion
+       compares the descriptor's confidences with its job's record. Five
+       cover points mark gated and ungated blocks, *q* ≠ *q*\ :sub:`0` and
+       0 < *q*\ :sub:`0` < 255.
+     - ``tsh_filter_chk`` in every top-level run, the cover points in
+       ``occlusion`` 140
+   * - The plan counted ZERO_SAD as known only for a kept zero candidate,
+       where the specification also counts a final vector of zero, and its
+       checker conditions read "and" where "or" was meant.
+     - low
+     - ZERO_SAD is known when the zero vector is a kept candidate or the
+       final vector. *q*\ :sub:`0` of a block without it is 0, and the
+       matcher checker's orderings against *q* hold only where it is known.
+     - ``tsh_matcher_chk`` in every top-level run
+   * - The choice of *Z* or *M* follows the errors alone, so a pixel can
+       take the side with the higher gain.
+     - low
+     - None in the rule. The specification states that the choice is
+       deliberate.
+     - None
+   * - The specification named the first peak where the window's first
+       entry was meant, left the frame after a DEC or SPEC error out of the
+       windows without a valid peak, and did not say which PEAK_FRAC the
+       zero test takes.
+     - low
+     - The text names the first entry, lists those frames and says that the
+       gate reads the same answer of its own window as the admission.
+     - None
