@@ -563,6 +563,14 @@ the confidence would filter that error into the output, and on detailed
 textures the output would then be noisier than the input. The block mode,
 the vector record, the statistics and the scene cut take the confidence.
 
+The zero gain confidence *q*\ :sub:`0` = 255 − min(255,
+(*x*\ :sub:`0` × CONF_GAIN) >> 10), with *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
+and the block's *E*, is the gain confidence of the zero vector. ZERO_SAD is a
+SAD without the LAMBDA term (see Search), and *x*\ :sub:`0` has no half-pel
+term. Only a FALLBACK block uses *q*\ :sub:`0` (see Filter). Its window admits
+the fallback, so the zero vector is its first candidate, which is always kept,
+and its ZERO_SAD is always known.
+
 The window admits the zero-vector fallback when any of these holds for the
 frame:
 
@@ -657,18 +665,34 @@ error of one σ. With *k*\ :sub:`lo` = min(128, K_MIN) and
    *k*\ (*t*) = *k*\ :sub:`lo` + (((*k*\ :sub:`hi` − *k*\ :sub:`lo`) ×
    clamp(*t* − 256, 0, 512)) >> 9)
 
-For a FILTER block the luma gain is *k* = *k*\ (*t*) + (((128 − *k*\ (*t*)) ×
-(255 − *q*)) >> 8), with *q* the block's gain confidence (see Confidence and
-block mode), and the prediction is *M*. For a FALLBACK block
-the zero-vector error *e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same
-way into *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside
-the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside,
-and column 16 or row 8 outside the frame takes column 15 or row 7.
-Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128, and the prediction is
-chosen by *s*\ :sub:`0` < *s* as below. Otherwise, where
-*s*\ :sub:`0` < *s* the prediction is *Z* and *k* = *k*\ (*t*\ :sub:`0`), and
-elsewhere the prediction is *M* and *k* = *k*\ (*t*). A PASS block, and
-every block of a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
+A confidence γ of the block raises a gain κ to
+
+   *G*\ (κ, γ) = κ + (((128 − κ) × (255 − γ)) >> 8)
+
+For a FILTER block the luma gain is *k* = *G*\ (*k*\ (*t*), *q*), with *q* the
+block's gain confidence (see Confidence and block mode), and the prediction
+is *M*. For a FALLBACK block the zero-vector error
+*e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same way into
+*s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside the
+block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside, and
+column 16 or row 8 outside the frame takes column 15 or row 7. Each pixel
+takes the prediction *Z* where *s*\ :sub:`0` < *s* and *M* elsewhere, and its
+luma gain is
+
+* 128 where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, whichever prediction it takes;
+* otherwise *G*\ (*k*\ (*t*\ :sub:`0`), *q*\ :sub:`0`) where it takes *Z*,
+  with *q*\ :sub:`0` the block's zero gain confidence;
+* otherwise *G*\ (*k*\ (*t*), *q*) where it takes *M*.
+
+The prediction follows *s*\ :sub:`0` < *s* alone, whatever the gains, and the
+pixels of one block can take different ones. A smoothed error below one σ
+does not show that a prediction is registered, because a misregistered
+prediction of a texture can match the current frame closely in places, so
+each side is gated by the block's SAD at its own vector. A FALLBACK block
+has low confidence, so *q* is below 128 and a pixel that takes *M* below the
+bound has a gain of at least κ + ((128 − κ) >> 1), with κ = *k*\ (*t*). A
+PASS block, and every block of a frame with BYPASS set, has *k* = 128 and
+*k*\ :sub:`c` = 128.
 
 A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
 half-pel block, and its luma prediction is corrected. The bilinear
