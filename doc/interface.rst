@@ -567,8 +567,9 @@ The zero gain confidence *q*\ :sub:`0` = 255 − min(255,
 (*x*\ :sub:`0` × CONF_GAIN) >> 10), with *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
 and the block's *E*, is the gain confidence of the zero vector. ZERO_SAD is a
 SAD without the LAMBDA term (see Search), and *x*\ :sub:`0` has no half-pel
-term. Only a FALLBACK block uses *q*\ :sub:`0` (see Filter). Its window admits
-the fallback, so the zero vector is its first candidate, which is always kept,
+term. A block whose ZERO_SAD is not known has *q*\ :sub:`0` = 0. Only a
+FALLBACK block uses *q*\ :sub:`0` (see Filter). Its window admits the
+fallback, so the zero vector is its first candidate, which is always kept,
 and its ZERO_SAD is always known.
 
 The window admits the zero-vector fallback when any of these holds for the
@@ -676,23 +677,35 @@ is *M*. For a FALLBACK block the zero-vector error
 *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside the
 block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside, and
 column 16 or row 8 outside the frame takes column 15 or row 7. Each pixel
-takes the prediction *Z* where *s*\ :sub:`0` < *s* and *M* elsewhere, and its
-luma gain is
+takes the prediction *Z* where *s*\ :sub:`0` < *s* and *M* elsewhere. The
+choice follows the two errors alone and never the gains, so a pixel can take
+the side with the higher gain.
+
+A FALLBACK block is gated unless its own window has a valid peak and passes
+the zero test (see Correlation peaks). The luma gain of a pixel is
 
 * 128 where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, whichever prediction it takes;
-* otherwise *G*\ (*k*\ (*t*\ :sub:`0`), *q*\ :sub:`0`) where it takes *Z*,
-  with *q*\ :sub:`0` the block's zero gain confidence;
-* otherwise *G*\ (*k*\ (*t*), *q*) where it takes *M*.
+* otherwise, in a gated block, *G*\ (*k*\ (*t*\ :sub:`0`), *q*\ :sub:`0`)
+  where it takes *Z* and *G*\ (*k*\ (*t*), *q*) where it takes *M*, with *q*
+  and *q*\ :sub:`0` the block's gain confidence and zero gain confidence;
+* otherwise *k*\ (*t*\ :sub:`0`) where it takes *Z* and *k*\ (*t*) where it
+  takes *M*.
 
-The prediction follows *s*\ :sub:`0` < *s* alone, whatever the gains, and the
-pixels of one block can take different ones. A smoothed error below one σ
-does not show that a prediction is registered, because a misregistered
-prediction of a texture can match the current frame closely in places, so
-each side is gated by the block's SAD at its own vector. A FALLBACK block
-has low confidence, so *q* is below 128 and a pixel that takes *M* below the
-bound has a gain of at least κ + ((128 − κ) >> 1), with κ = *k*\ (*t*). A
-PASS block, and every block of a frame with BYPASS set, has *k* = 128 and
-*k*\ :sub:`c` = 128.
+A gated block has no zero test that confirms the zero vector and at most a
+weak peak, as in the first frame after a restart, which has no valid peak.
+There a smoothed error below one σ does not show that a prediction
+is registered, because a misregistered prediction of a texture can match the
+current frame closely in places, so each side is gated by the block's SAD at
+its own vector. A window that passes the zero test holds content at rest,
+such as a still background beside a moving object, where *Z* is registered,
+so its FALLBACK blocks keep the plain gains.
+
+A FALLBACK block has low confidence, so *q* is below 128. Its final cost is
+at most the cost at the zero vector, so ZERO_SAD ≥ SAD − LAMBDA ×
+(\|\ *vx*\| + \|\ *vy*\|) and *q*\ :sub:`0` is low as well. At the reset
+values of K_MIN, LAMBDA and CONF_GAIN, *q*\ :sub:`0` ≤ 145, and every pixel of
+a gated block below the bound has *k* ≥ 64. A PASS block, and every block of
+a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
 
 A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
 half-pel block, and its luma prediction is corrected. The bilinear
