@@ -97,10 +97,14 @@ record of every block of a frame with EN set goes to a four-entry queue
 towards the writer when the block starts.
 
 Filtered blocks move through the later stages as descriptors (column, first
-slot, mode, gain confidence, edge flags and whether row 8 exists). The gain
-confidence *q* comes from the record and differs from its confidence only
-for a half-pel vector (interface specification, section Confidence and
-block mode). Pass blocks
+slot, mode, both gain confidences, edge flags and whether row 8 exists).
+The gain confidence *q* comes from the record and differs from its
+confidence only for a half-pel vector (interface specification, section
+Confidence and block mode). The zero gain confidence *q*\ :sub:`0` comes from
+the record as well and gates the pixels of a FALLBACK block that take *Z*.
+For a FALLBACK block whose record has the zero test bit set, the gate puts
+255 in both confidences instead, which leaves every *k* of the block
+unraised, because 255 − γ is then 0. Pass blocks
 move through them too, so that the output stage retires all blocks in
 order. A pass block whose job still brings prediction rows, which is the case
 in a bypass frame, has them taken and dropped by the row engine.
@@ -226,11 +230,14 @@ are there. Each lane of the group then runs through ten stages:
      - (*k*\ :sub:`hi` − *k*\ :sub:`lo`) times the clamped *t*, and *M* + *c*
        and *cur* − *M* − *c* in luma
    * - 5
-     - *k*\ (*t*) and 128 − *k*\ (*t*)
+     - *k*\ (*t*) and 128 − *k*\ (*t*), with *t*\ :sub:`0` in place of *t*
+       where the pixel takes *Z*
    * - 6
-     - (128 − *k*\ (*t*)) · (255 − *q*), with *q* the gain confidence
+     - (128 − *k*\ (*t*)) · (255 − γ), with γ the gain confidence of the
+       prediction the pixel takes, *q* for *M* and *q*\ :sub:`0` for *Z*
    * - 7
-     - *k* of the block's mode
+     - *k* = *k*\ (*t*) plus the product >> 8, or 128 for a FALLBACK pixel
+       whose *t* and *t*\ :sub:`0` both reach 768
    * - 8
      - *k* · (*cur* − *p*) in luma, *k* · CHROMA_GAIN
    * - 9
@@ -240,7 +247,9 @@ are there. Each lane of the group then runs through ten stages:
 
 No stage holds a multiply and the add after it. The frame's *k*\ :sub:`lo`,
 *k*\ :sub:`hi` − *k*\ :sub:`lo` and CHROMA_GAIN and the block's mode,
-half-pel flag and gain confidence travel in a control pipeline beside the lanes.
+half-pel flag and gain confidences travel in a control pipeline beside the
+lanes. Each lane carries its own choice of *Z* or *M* from stage 3 to the
+gating product.
 The half-pel flag is set by the gate for a FILTER block whose record vector
 has an odd component. The four groups of
 a row are gathered into one word and written back to the row's slot.
@@ -387,6 +396,18 @@ clocks later and the luma and chroma gains.
        outside half-pel blocks
    * - ``luma_gain_range``, ``chroma_gain_range``
      - *k* and *k*\ :sub:`c` never above 128
+   * - ``descriptor_confidences``
+     - The two confidences of a block at issue are those of its job's
+       record, or 255 for a FALLBACK block with the zero test bit set
+   * - ``luma_gain_model``
+     - The luma *k* of every lane equals the specification's gain, computed
+       in the checker from the smoothed errors and ρ at issue, K_MIN and
+       K_MAX of the block's frame and the confidences of its job's record,
+       with the choice of *Z* or *M* made by the checker
+   * - ``output_model``
+     - Every output sample of a block without the half-pel correction equals
+       the blend of the checker's prediction with the checker's *k* and
+       *k*\ :sub:`c`
    * - ``processed_monotonic``, ``processed_behind_written``
      - ``processed`` grows by at most eight per clock and never passes
        ``written``

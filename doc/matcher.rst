@@ -187,7 +187,11 @@ kept are zero. The window admits the fallback when it is late or not ready,
 has no valid peak, answers ``rsp_zero_admit`` or has a first peak below
 PEAK_WEAK_HEIGHT (8,192). A window that does not admit it answered with a
 valid first peak, which is always present, so every searched block keeps at
-least one candidate.
+least one candidate. The block's zero test bit is set when its own window is
+usable with a valid first peak and answers ``rsp_zero_admit``, which is then
+the zero test of the phase plane alone. The bit travels with the block to
+its record, and the filter gates the gain of a FALLBACK block only where it
+is clear.
 
 The block is marked as given a valid peak when its own window is usable
 with a valid first peak or the side or near neighbour gives its first peak.
@@ -363,7 +367,7 @@ Decision and jobs
 Results are taken into a two-entry queue as soon as they arrive, so that a
 finished engine slot does not wait for the chroma lookups of an earlier block.
 They come in request order. The decision stage forms the confidence and the
-gain confidence in the steps below, one per clock. The first step holds the
+two gain confidences in the steps below, one per clock. The first step holds the
 add of *E* and a subtract behind it, as before, and every later step one
 add, subtract or compare, with the multiply in a stage of its own.
 
@@ -373,16 +377,19 @@ add, subtract or compare, with the multiply in a stage of its own.
    * - Step
      - Work
    * - Excess
-     - *E* = 9σ as σ + 8σ, then *x* = max(0, SAD − *E*) and
+     - *E* = 9σ as σ + 8σ, then *x* = max(0, SAD − *E*),
        *y* = max(0, *F* − *E*), with *F* the SAD at the reference vector from
-       ``rsp_reference``
+       ``rsp_reference``, and *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
    * - Gain scale
      - The gain penalty (*x* × CONF_GAIN) >> 10, and 9\ *y* as *y* + 8\ *y*
    * - Half-pel excess
-     - *u* = max(0, *x* − (9\ *y* >> 4)), and the gain confidence
-       255 − min(255, gain penalty)
+     - *u* = max(0, *x* − (9\ *y* >> 4)), the gain confidence
+       255 − min(255, gain penalty), and the zero penalty
+       (*x*\ :sub:`0` × CONF_GAIN) >> 10 on the same multiplier
    * - Limit
-     - The excess min(*x*, 4\ *u*) for a half-pel vector, *x* otherwise
+     - The excess min(*x*, 4\ *u*) for a half-pel vector, *x* otherwise, and
+       the zero gain confidence 255 − min(255, zero penalty), or 0 when the
+       zero SAD is not known
    * - Scale
      - The penalty (excess × CONF_GAIN) >> 10 on the same multiplier
    * - Confidence
@@ -415,9 +422,14 @@ before its chroma lookups.
      - full
 
 A zero record still carries the block's tag, row and column. A full record
-has the final vector, VALID, the confidence, the gain confidence, cost, SAD,
-zero SAD, mean luma and activity. Only the filter reads the gain
-confidence. The vector record and the statistics take the confidence.
+has the final vector, VALID, the confidence, the gain confidence, the zero
+gain confidence, cost, SAD, zero SAD, the zero test bit, mean luma and
+activity. Only the
+filter reads the two gain confidences. The vector record and the statistics
+take the confidence. A FALLBACK block always has a known zero SAD, because
+its window admits the fallback and the zero vector is then its first
+candidate. The zero gain confidence of a block without one is 0, so that no
+use of it can trust a SAD that was never evaluated.
 
 For a FILTER or FALLBACK block the stage then makes its chroma lookups, in
 this order and each held until ``ready``: the MC region, 20 × 10 at
@@ -538,6 +550,12 @@ Checker
      - A full record has FILTER mode exactly when its confidence is at least
        128, and a gain confidence no higher than its confidence, equal to it
        unless the vector is half-pel. A zero record has gain confidence 0
+   * - Zero gain confidence
+     - A FALLBACK job has a known zero SAD. A record without one, or a zero
+       record, has zero gain confidence 0, and every other record entering
+       the job queue has 255 − min(255, (max(0, ZERO_SAD − 9σ) × CONF_GAIN)
+       >> 10) at its own σ. A block whose own window passed the zero test
+       admits the fallback
    * - Row above
      - No block is searched before the final record of its above-right
        neighbour (above for the last column) has passed ``final_jobs``, and

@@ -2201,6 +2201,24 @@ depend on the cache's tags or MSHRs.
    * - ``tsh_filter_cover``
      - ``confidence_gates_k``
      - Confidence gating raises k of a block that is not a fallback
+   * - ``tsh_filter_chk``
+     - ``gated_confidences_differ``
+     - A gated FALLBACK block has different gain and zero gain confidences
+   * - ``tsh_filter_chk``
+     - ``gated_zero_confidence_inside``
+     - A gated FALLBACK block has a zero gain confidence between 0 and 255
+   * - ``tsh_filter_chk``
+     - ``plain_fallback``
+     - A FALLBACK block of a window that passed the zero test is filtered
+       with the plain gains
+   * - ``tsh_filter_chk``
+     - ``zero_and_own_below_bound``
+     - One gated FALLBACK block has pixels below the bound that take *Z* and
+       others that take *M*
+   * - ``tsh_filter_chk``
+     - ``one_error_high``
+     - A pixel of a gated FALLBACK block has exactly one of *t* and
+       *t*\ :sub:`0` at 768 or above
    * - ``tsh_fft_cover``
      - ``shift_at_window_load``
      - A window is transformed with a non-zero load shift

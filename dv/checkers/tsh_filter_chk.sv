@@ -24,6 +24,11 @@ module tsh_filter_chk
     input logic [SAMPLE_BITS-1:0] lane_smooth_zero[LANES],
     input logic [7:0] issue_low,
     input logic [7:0] issue_span,
+    input logic [15:0] lane_rho[LANES],
+    input block_seq_t issue_seq,
+    input ctx_tag_t issue_tag,
+    input logic [7:0] issue_confidence,
+    input logic [7:0] issue_zero_confidence,
     input logic out_valid,
     input pixel_t lane_out[LANES],
 
@@ -56,6 +61,11 @@ module tsh_filter_chk
   localparam int unsigned COMMIT_BITS = 8;
   localparam int unsigned DIFF_BITS = SAMPLE_BITS + 1;
   localparam int unsigned CORRECTION_STAGE = 2;
+  localparam int unsigned GAIN_STAGE = 7;
+  localparam int unsigned NORM_MAX = 4095;
+  localparam int unsigned NORM_KNEE = 256;
+  localparam int unsigned NORM_HIGH = 768;
+  localparam int unsigned RAMP_MAX = 512;
 
   default clocking @(posedge clk);
   endclocking
@@ -186,6 +196,203 @@ module tsh_filter_chk
     assert property (chroma_gain_valid |-> chroma_gain[lane*8+:8] <= GAIN_ONE)
     else $error("lane %0d chroma k %0d", lane, chroma_gain[lane*8+:8]);
   end
+
+  // gate confidences by block from the record, 255 for a FALLBACK block of a
+  // window that passed the zero test
+  localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
+
+  logic [7:0] own_confidence_of[SEQ_COUNT];
+  logic [7:0] zero_confidence_of[SEQ_COUNT];
+  logic gated_of[SEQ_COUNT];
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      gated_of[jobs.seq] <= jobs.mode == MODE_FALLBACK && !jobs.record.zero_test;
+      if (jobs.mode == MODE_FALLBACK && jobs.record.zero_test) begin
+        own_confidence_of[jobs.seq]  <= 8'd255;
+        zero_confidence_of[jobs.seq] <= 8'd255;
+      end else begin
+        own_confidence_of[jobs.seq]  <= jobs.record.gain_confidence;
+        zero_confidence_of[jobs.seq] <= jobs.record.zero_gain_confidence;
+      end
+    end
+  end
+
+  descriptor_confidences :
+  assert property (issue |-> issue_confidence == own_confidence_of[issue_seq]
+      && issue_zero_confidence == zero_confidence_of[issue_seq])
+  else
+    $error(
+        "block %0d issued with confidences %0d and %0d, record gives %0d and %0d",
+        issue_seq,
+        issue_confidence,
+        issue_zero_confidence,
+        own_confidence_of[issue_seq],
+        zero_confidence_of[issue_seq]
+    );
+
+  // luma gain of each lane from the issue values: k(t) raised by the
+  // confidence of the prediction the pixel takes
+  function automatic int unsigned normalized(input logic [SAMPLE_BITS-1:0] smooth,
+                                             input logic [15:0] rho);
+    int unsigned scaled;
+    scaled = (int'(smooth) * int'(rho)) >> 8;
+    return (scaled > NORM_MAX) ? NORM_MAX : scaled;
+  endfunction
+
+  function automatic int unsigned ramp(input int unsigned t, input int unsigned low,
+                                       input int unsigned high);
+    int unsigned over;
+    over = (t <= NORM_KNEE) ? 0 : (t - NORM_KNEE > RAMP_MAX) ? RAMP_MAX : t - NORM_KNEE;
+    return low + (((high - low) * over) >> 9);
+  endfunction
+
+  function automatic logic [7:0] raised(input int unsigned gain, input logic [7:0] confidence);
+    return 8'(gain + (((int'(GAIN_ONE) - gain) * (255 - int'(confidence))) >> 8));
+  endfunction
+
+  function automatic sample_t blend(input sample_t p, input sample_t cur, input int unsigned k);
+    int difference;
+    difference = int'(cur) - int'(p);
+    return sample_t'(int'(p) + ((int'(k) * difference + 64) >>> 7));
+  endfunction
+
+  int unsigned frame_low;
+  int unsigned frame_high;
+
+  assign frame_low = (ctx.ctx[issue_tag].k_min > GAIN_ONE) ? GAIN_ONE : ctx.ctx[issue_tag].k_min;
+  assign frame_high = (ctx.ctx[issue_tag].k_max > GAIN_ONE) ? GAIN_ONE :
+      (ctx.ctx[issue_tag].k_max < frame_low) ? frame_low : ctx.ctx[issue_tag].k_max;
+
+  logic [7:0] gain_pipe[LANE_STAGES][LANES];
+  logic zero_side_pipe[LANE_STAGES][LANES];
+  logic half_pipe[LANE_STAGES];
+  logic [7:0] chroma_gain_pipe[LANE_STAGES];
+  logic [LANES-1:0] zero_below;
+  logic [LANES-1:0] own_below;
+  logic [LANES-1:0] one_high;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned t;
+      int unsigned t_zero;
+      logic high;
+      t = normalized(lane_smooth[lane], lane_rho[lane]);
+      t_zero = normalized(lane_smooth_zero[lane], lane_rho[lane]);
+      high = t >= NORM_HIGH && t_zero >= NORM_HIGH;
+      zero_below[lane] = issue_fallback && !high && lane_smooth_zero[lane] < lane_smooth[lane];
+      own_below[lane] = issue_fallback && !high && !(lane_smooth_zero[lane] < lane_smooth[lane]);
+      one_high[lane] = issue_fallback && ((t >= NORM_HIGH) != (t_zero >= NORM_HIGH));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned t;
+      int unsigned t_zero;
+      logic zero_side;
+      t = normalized(lane_smooth[lane], lane_rho[lane]);
+      t_zero = normalized(lane_smooth_zero[lane], lane_rho[lane]);
+      zero_side = issue_fallback && lane_smooth_zero[lane] < lane_smooth[lane];
+      if (issue_fallback && t >= NORM_HIGH && t_zero >= NORM_HIGH) begin
+        gain_pipe[0][lane] <= GAIN_ONE;
+      end else if (zero_side) begin
+        gain_pipe[0][lane] <=
+            raised(ramp(t_zero, frame_low, frame_high), zero_confidence_of[issue_seq]);
+      end else begin
+        gain_pipe[0][lane] <= raised(ramp(t, frame_low, frame_high), own_confidence_of[issue_seq]);
+      end
+      zero_side_pipe[0][lane] <= zero_side;
+    end
+    half_pipe[0] <= issue_half;
+    chroma_gain_pipe[0] <= ctx.ctx[issue_tag].chroma_gain;
+    for (int stage = 1; stage < LANE_STAGES; stage++) begin
+      gain_pipe[stage] <= gain_pipe[stage-1];
+      zero_side_pipe[stage] <= zero_side_pipe[stage-1];
+      half_pipe[stage] <= half_pipe[stage-1];
+      chroma_gain_pipe[stage] <= chroma_gain_pipe[stage-1];
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gain
+    int unsigned chroma_k;
+    pixel_t expected;
+
+    luma_gain_model :
+    assert property (luma_gain_valid |-> luma_gain[lane*8+:8] == gain_pipe[GAIN_STAGE-1][lane])
+    else
+      $error(
+          "lane %0d luma k %0d, expected %0d on the %s side",
+          lane,
+          luma_gain[lane*8+:8],
+          gain_pipe[GAIN_STAGE-1][lane],
+          zero_side_pipe[GAIN_STAGE-1][lane] ? "zero" : "own"
+      );
+
+    // half-pel blocks move the luma prediction, which correction_range covers
+    assign chroma_k = ((int'(gain_pipe[LANE_STAGES-1][lane])
+        * int'(chroma_gain_pipe[LANE_STAGES-1])) >> 6 > GAIN_ONE) ? GAIN_ONE
+        : (int'(gain_pipe[LANE_STAGES-1][lane]) * int'(chroma_gain_pipe[LANE_STAGES-1])) >> 6;
+    assign expected.y = blend(
+        mc_pipe[LANE_STAGES-1][lane].y,
+        cur_pipe[LANE_STAGES-1][lane].y,
+        gain_pipe[LANE_STAGES-1][lane]
+    );
+    assign expected.c = blend(
+        mc_pipe[LANE_STAGES-1][lane].c, cur_pipe[LANE_STAGES-1][lane].c, chroma_k
+    );
+
+    output_model :
+    assert property (out_valid && !half_pipe[LANE_STAGES-1] |-> lane_out[lane] == expected)
+    else
+      $error(
+          "lane %0d output y %0d c %0d, expected y %0d c %0d",
+          lane,
+          lane_out[lane].y,
+          lane_out[lane].c,
+          expected.y,
+          expected.c
+      );
+  end
+
+  // gated FALLBACK blocks, and both predictions below the bound in one block
+  logic block_seen;
+  block_seq_t block_seq;
+  logic block_zero_below;
+  logic block_own_below;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_seen <= 1'b0;
+    end else if (issue) begin
+      block_seen <= 1'b1;
+      block_seq  <= issue_seq;
+      if (!block_seen || issue_seq != block_seq) begin
+        block_zero_below <= zero_below != '0;
+        block_own_below  <= own_below != '0;
+      end else begin
+        block_zero_below <= block_zero_below || zero_below != '0;
+        block_own_below  <= block_own_below || own_below != '0;
+      end
+    end
+  end
+
+  gated_confidences_differ :
+  cover property (issue && gated_of[issue_seq] && issue_confidence != issue_zero_confidence);
+
+  gated_zero_confidence_inside :
+  cover property (issue && gated_of[issue_seq] && issue_zero_confidence != '0
+      && issue_zero_confidence != 8'd255);
+
+  plain_fallback :
+  cover property (issue && issue_fallback && !gated_of[issue_seq]);
+
+  zero_and_own_below_bound :
+  cover property (issue && gated_of[issue_seq] && block_seen && issue_seq == block_seq
+      && (block_zero_below || zero_below != '0) && (block_own_below || own_below != '0));
+
+  one_error_high :
+  cover property (issue && gated_of[issue_seq] && one_high != '0);
 
   issue_known :
   assert property (issue |-> !$isunknown({issue_fallback, issue_half}))

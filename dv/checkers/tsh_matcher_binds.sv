@@ -22,7 +22,11 @@ bind tsh_matcher tsh_matcher_chk #(
     .gather_take        (gather_valid && gather_ready),
     .gather_searched    (gather_info.searched),
     .gather_zero_kept   (gather_candidates.keep[0]),
-    .gather_window_admit(gather_candidates.zero_admit)
+    .gather_window_admit(gather_candidates.zero_admit),
+    .gather_zero_test   (gather_candidates.zero_test),
+    .decide_push        (u_decide.u_jobs.push),
+    .decide_record      (u_decide.job.record),
+    .decide_sigma       (u_decide.held.sigma)
 );
 
 bind tsh_matcher_vec tsh_matcher_vec_chk #(

@@ -24,7 +24,13 @@ module tsh_matcher_chk
     input logic gather_take,
     input logic gather_searched,
     input logic gather_zero_kept,
-    input logic gather_window_admit
+    input logic gather_window_admit,
+    input logic gather_zero_test,
+
+    // job entering the decision queue, with the sigma of its block
+    input logic decide_push,
+    input block_record_t decide_record,
+    input logic [NOISE_SIGMA_BITS-1:0] decide_sigma
 );
 
   localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
@@ -216,6 +222,34 @@ module tsh_matcher_chk
       (jobs.mode == MODE_FILTER) == (jobs.record.confidence >= 8'd128));
   a_zero_record_gain :
   assert property (jobs.valid && !jobs.record.valid |-> jobs.record.gain_confidence == '0);
+
+  // zero gain confidence
+  function automatic logic [7:0] gain_of_sad(input sad_t sad, input int unsigned expected,
+                                             input logic [7:0] conf_gain);
+    longint unsigned excess;
+    longint unsigned penalty;
+    excess  = (longint'(sad) > longint'(expected)) ? longint'(sad) - longint'(expected) : 0;
+    penalty = (excess * longint'(conf_gain)) >> 10;
+    return 8'(255 - ((penalty > 255) ? 255 : penalty));
+  endfunction
+
+  a_fallback_zero_sad :
+  assert property (jobs.valid && jobs.mode == MODE_FALLBACK |-> jobs.record.zero_sad_valid);
+  a_zero_gain_unknown :
+  assert property (jobs.valid && !(jobs.record.valid && jobs.record.zero_sad_valid) |->
+      jobs.record.zero_gain_confidence == '0);
+  a_zero_gain_confidence :
+  assert property (decide_push && decide_record.valid && decide_record.zero_sad_valid |->
+      decide_record.zero_gain_confidence == gain_of_sad(
+      decide_record.zero_sad, 9 * int'(decide_sigma), ctx.ctx[decide_record.tag].conf_gain
+  ))
+  else
+    $error(
+        "zero gain confidence %0d for zero SAD %0d at sigma %0d",
+        decide_record.zero_gain_confidence,
+        decide_record.zero_sad,
+        decide_sigma
+    );
 
   // block order of jobs, searches and each lookup group
   //
@@ -486,6 +520,10 @@ module tsh_matcher_chk
 
   c_rest_zero :
   cover property (gather_take && gather_searched && gather_zero_kept && !gather_window_admit);
+
+  // a window that passed the zero test admits the fallback
+  a_zero_test_admits :
+  assert property (gather_take && gather_zero_test |-> gather_searched && gather_window_admit);
 
   // ref_done reports frames in order, so its tag only needs to be legal
   /* verilator lint_off UNUSEDSIGNAL */

@@ -17,6 +17,7 @@ module tsh_filter_lane_formal
     input gain_t               low,
     input gain_t               span,
     input logic          [7:0] confidence,
+    input logic          [7:0] zero_confidence,
     input gain_t               chroma_gain
 );
 
@@ -32,6 +33,7 @@ module tsh_filter_lane_formal
     gain_t      low;
     gain_t      span;
     logic [7:0] confidence;
+    logic [7:0] zero_confidence;
     gain_t      chroma_gain;
   } entry_t;
 
@@ -56,6 +58,7 @@ module tsh_filter_lane_formal
   assign entry.low = low;
   assign entry.span = span;
   assign entry.confidence = confidence;
+  assign entry.zero_confidence = zero_confidence;
   assign entry.chroma_gain = chroma_gain;
 
   // block parameters follow their pixel through the stages
@@ -82,23 +85,24 @@ module tsh_filter_lane_formal
   pixel_t out;
 
   tsh_filter_lane u_lane (
-      .clk           (clk),
-      .cur           (cur),
-      .own           (own),
-      .zero          (zero),
-      .smooth        (smooth),
-      .smooth_zero   (smooth_zero),
-      .smooth_signed (smooth_signed),
-      .rho           (rho),
-      .coring        (coring),
-      .fallback_s2   (pipe[2].fallback),
-      .half_s2       (pipe[2].half),
-      .span_s3       (pipe[3].span),
-      .low_s4        (pipe[4].low),
-      .confidence_s5 (pipe[5].confidence),
-      .fallback_s6   (pipe[6].fallback),
-      .chroma_gain_s7(pipe[7].chroma_gain),
-      .out           (out)
+      .clk               (clk),
+      .cur               (cur),
+      .own               (own),
+      .zero              (zero),
+      .smooth            (smooth),
+      .smooth_zero       (smooth_zero),
+      .smooth_signed     (smooth_signed),
+      .rho               (rho),
+      .coring            (coring),
+      .fallback_s2       (pipe[2].fallback),
+      .half_s2           (pipe[2].half),
+      .span_s3           (pipe[3].span),
+      .low_s4            (pipe[4].low),
+      .confidence_s5     (pipe[5].confidence),
+      .zero_confidence_s5(pipe[5].zero_confidence),
+      .fallback_s6       (pipe[6].fallback),
+      .chroma_gain_s7    (pipe[7].chroma_gain),
+      .out               (out)
   );
 
   // the lane has no reset, so the check starts once the pipeline is full

@@ -127,6 +127,16 @@ module tsh_filter_gate
     end
   end
 
+  // a confidence of 255 leaves k unraised, the plain gain of a FALLBACK block in a
+  // window that passed the zero test
+  logic plain_fallback;
+  logic [7:0] own_confidence;
+  logic [7:0] zero_confidence;
+
+  assign plain_fallback  = head.mode == MODE_FALLBACK && head.record.zero_test;
+  assign own_confidence  = plain_fallback ? 8'd255 : head.record.gain_confidence;
+  assign zero_confidence = plain_fallback ? 8'd255 : head.record.zero_gain_confidence;
+
   block_t block_in;
   logic block_empty;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -148,7 +158,8 @@ module tsh_filter_gate
           left_edge: head.record.col == '0,
           row_end: head.row_end,
           frame_end: head.frame_end,
-          confidence: head.record.gain_confidence,
+          confidence: own_confidence,
+          zero_confidence: zero_confidence,
           drop: 1'b0
       };
 

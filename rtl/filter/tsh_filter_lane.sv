@@ -19,6 +19,7 @@ module tsh_filter_lane
     input gain_t       span_s3,
     input gain_t       low_s4,
     input logic  [7:0] confidence_s5,
+    input logic  [7:0] zero_confidence_s5,
     input logic        fallback_s6,
     input gain_t       chroma_gain_s7,
 
@@ -115,6 +116,7 @@ module tsh_filter_lane
   pixel_t predicted;
   logic [SPAN_BITS-1:0] s3_over;
   logic s3_both_high;
+  logic s3_use_zero;
   pixel_t s3_pred;
   diff_t s3_diff_y;
   diff_t s3_diff_c;
@@ -159,6 +161,7 @@ module tsh_filter_lane
       s3_over <= SPAN_BITS'(norm_used - NORM_KNEE);
     end
     s3_both_high  <= both_high;
+    s3_use_zero   <= use_zero;
     s3_pred       <= predicted;
     s3_diff_y     <= diff_t'({1'b0, s2_cur.y}) - diff_t'({1'b0, predicted.y});
     s3_diff_c     <= diff_t'({1'b0, s2_cur.c}) - diff_t'({1'b0, predicted.c});
@@ -168,6 +171,7 @@ module tsh_filter_lane
   // stage 4: k span, corrected luma prediction
   logic [GAIN_BITS+SPAN_BITS-1:0] s4_ramp;
   logic s4_both_high;
+  logic s4_use_zero;
   pixel_t s4_pred;
   diff_t s4_diff_y;
   diff_t s4_diff_c;
@@ -175,6 +179,7 @@ module tsh_filter_lane
   always_ff @(posedge clk) begin
     s4_ramp      <= (GAIN_BITS + SPAN_BITS)'(span_s3) * (GAIN_BITS + SPAN_BITS)'(s3_over);
     s4_both_high <= s3_both_high;
+    s4_use_zero  <= s3_use_zero;
     s4_pred.y    <= sample_t'(diff_t'({1'b0, s3_pred.y}) + s3_correction);
     s4_pred.c    <= s3_pred.c;
     s4_diff_y    <= s3_diff_y - s3_correction;
@@ -185,6 +190,7 @@ module tsh_filter_lane
   gain_t  s5_gain;
   gain_t  s5_headroom;
   logic   s5_both_high;
+  logic   s5_use_zero;
   pixel_t s5_pred;
   diff_t  s5_diff_y;
   diff_t  s5_diff_c;
@@ -196,21 +202,25 @@ module tsh_filter_lane
     s5_gain      <= ramp_gain;
     s5_headroom  <= GAIN_ONE - ramp_gain;
     s5_both_high <= s4_both_high;
+    s5_use_zero  <= s4_use_zero;
     s5_pred      <= s4_pred;
     s5_diff_y    <= s4_diff_y;
     s5_diff_c    <= s4_diff_c;
   end
 
-  // stage 6: confidence gating product
+  // stage 6: gating product with the confidence of the chosen prediction
   logic [2*GAIN_BITS-1:0] s6_gate;
+  logic [7:0] gate_confidence;
   gain_t s6_gain;
   logic s6_both_high;
   pixel_t s6_pred;
   diff_t s6_diff_y;
   diff_t s6_diff_c;
 
+  assign gate_confidence = s5_use_zero ? zero_confidence_s5 : confidence_s5;
+
   always_ff @(posedge clk) begin
-    s6_gate      <= (2 * GAIN_BITS)'(s5_headroom) * (2 * GAIN_BITS)'(8'd255 - confidence_s5);
+    s6_gate      <= (2 * GAIN_BITS)'(s5_headroom) * (2 * GAIN_BITS)'(8'd255 - gate_confidence);
     s6_gain      <= s5_gain;
     s6_both_high <= s5_both_high;
     s6_pred      <= s5_pred;
@@ -225,8 +235,8 @@ module tsh_filter_lane
   diff_t  s7_diff_c;
 
   always_ff @(posedge clk) begin
-    if (fallback_s6) begin
-      s7_gain <= s6_both_high ? GAIN_ONE : s6_gain;
+    if (fallback_s6 && s6_both_high) begin
+      s7_gain <= GAIN_ONE;
     end else begin
       s7_gain <= s6_gain + gain_t'(s6_gate >> 8);
     end

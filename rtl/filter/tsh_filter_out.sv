@@ -64,6 +64,7 @@ module tsh_filter_out
     gain_t                 span;
     gain_t                 low;
     logic [7:0]            confidence;
+    logic [7:0]            zero_confidence;
     gain_t                 chroma_gain;
   } lane_ctrl_t;
 
@@ -260,6 +261,7 @@ module tsh_filter_out
           span: high - low,
           low: low,
           confidence: block.confidence,
+          zero_confidence: block.zero_confidence,
           chroma_gain: chroma_gain
       };
 
@@ -278,15 +280,16 @@ module tsh_filter_out
     end
 
     always_ff @(posedge clk) begin
-      ctrl[stage].group       <= ctrl[stage-1].group;
-      ctrl[stage].slot        <= ctrl[stage-1].slot;
-      ctrl[stage].col         <= ctrl[stage-1].col;
-      ctrl[stage].fallback    <= ctrl[stage-1].fallback;
-      ctrl[stage].half        <= ctrl[stage-1].half;
-      ctrl[stage].span        <= ctrl[stage-1].span;
-      ctrl[stage].low         <= ctrl[stage-1].low;
-      ctrl[stage].confidence  <= ctrl[stage-1].confidence;
-      ctrl[stage].chroma_gain <= ctrl[stage-1].chroma_gain;
+      ctrl[stage].group           <= ctrl[stage-1].group;
+      ctrl[stage].slot            <= ctrl[stage-1].slot;
+      ctrl[stage].col             <= ctrl[stage-1].col;
+      ctrl[stage].fallback        <= ctrl[stage-1].fallback;
+      ctrl[stage].half            <= ctrl[stage-1].half;
+      ctrl[stage].span            <= ctrl[stage-1].span;
+      ctrl[stage].low             <= ctrl[stage-1].low;
+      ctrl[stage].confidence      <= ctrl[stage-1].confidence;
+      ctrl[stage].zero_confidence <= ctrl[stage-1].zero_confidence;
+      ctrl[stage].chroma_gain     <= ctrl[stage-1].chroma_gain;
     end
   end
 
@@ -294,23 +297,24 @@ module tsh_filter_out
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tsh_filter_lane u_lane (
-        .clk           (clk),
-        .cur           (lane_cur[lane]),
-        .own           (lane_own[lane]),
-        .zero          (lane_zero[lane]),
-        .smooth        (lane_smooth[lane]),
-        .smooth_zero   (lane_smooth_zero[lane]),
-        .smooth_signed (lane_smooth_signed[lane]),
-        .rho           (lookup_rho[lane]),
-        .coring        (lookup_coring[lane]),
-        .fallback_s2   (ctrl[2].fallback),
-        .half_s2       (ctrl[2].half),
-        .span_s3       (ctrl[3].span),
-        .low_s4        (ctrl[4].low),
-        .confidence_s5 (ctrl[5].confidence),
-        .fallback_s6   (ctrl[6].fallback),
-        .chroma_gain_s7(ctrl[7].chroma_gain),
-        .out           (lane_out[lane])
+        .clk               (clk),
+        .cur               (lane_cur[lane]),
+        .own               (lane_own[lane]),
+        .zero              (lane_zero[lane]),
+        .smooth            (lane_smooth[lane]),
+        .smooth_zero       (lane_smooth_zero[lane]),
+        .smooth_signed     (lane_smooth_signed[lane]),
+        .rho               (lookup_rho[lane]),
+        .coring            (lookup_coring[lane]),
+        .fallback_s2       (ctrl[2].fallback),
+        .half_s2           (ctrl[2].half),
+        .span_s3           (ctrl[3].span),
+        .low_s4            (ctrl[4].low),
+        .confidence_s5     (ctrl[5].confidence),
+        .zero_confidence_s5(ctrl[5].zero_confidence),
+        .fallback_s6       (ctrl[6].fallback),
+        .chroma_gain_s7    (ctrl[7].chroma_gain),
+        .out               (lane_out[lane])
     );
   end
 

@@ -76,6 +76,7 @@ package tsh_filter_pkg;
     logic       row_end;
     logic       frame_end;
     logic [7:0] confidence;
+    logic [7:0] zero_confidence;
     logic       drop;
   } block_t;
 

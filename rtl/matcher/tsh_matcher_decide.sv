@@ -101,14 +101,17 @@ module tsh_matcher_decide
   logic result_error;
   sad_t excess;
   sad_t reference_excess;
+  sad_t zero_excess;
   logic [REFERENCE_BITS-1:0] reference_scaled;
   sad_t half_excess;
   sad_t limited_excess;
   sad_t scale_operand;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] scaled;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] gain_penalty;
+  logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] zero_penalty;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] penalty;
   logic [7:0] gain_confidence;
+  logic [7:0] zero_gain_confidence;
   logic [7:0] confidence;
   logic half_pel;
 
@@ -162,8 +165,14 @@ module tsh_matcher_decide
   assign expected = (EXPECTED_BITS'(held.sigma) << 3) + EXPECTED_BITS'(held.sigma);
   assign half_pel = result_mv.x[0] || result_mv.y[0];
 
-  // one multiplier scales the plain excess, then the limited one
-  assign scale_operand = (state == DECIDE_GAIN_SCALE) ? excess : limited_excess;
+  // one multiplier scales the plain excess, the zero excess, then the limited one
+  always_comb begin
+    case (state)
+      DECIDE_GAIN_SCALE: scale_operand = excess;
+      DECIDE_HALF_EXCESS: scale_operand = zero_excess;
+      default: scale_operand = limited_excess;
+    endcase
+  end
   assign scaled = (PRODUCT_BITS-CONFIDENCE_SHIFT)'((PRODUCT_BITS'(scale_operand) *
       PRODUCT_BITS'(cfg[held.info.tag].conf_gain)) >> CONFIDENCE_SHIFT);
 
@@ -184,6 +193,8 @@ module tsh_matcher_decide
       excess <= (result_sad > SAD_BITS'(expected)) ? result_sad - SAD_BITS'(expected) : '0;
       reference_excess <= (result_reference > SAD_BITS'(expected)) ?
           result_reference - SAD_BITS'(expected) : '0;
+      zero_excess <= (result_zero_sad > SAD_BITS'(expected)) ?
+          result_zero_sad - SAD_BITS'(expected) : '0;
     end
     if (state == DECIDE_GAIN_SCALE) begin
       gain_penalty <= scaled;
@@ -194,8 +205,12 @@ module tsh_matcher_decide
       half_excess <= (REFERENCE_BITS'(excess) > (reference_scaled >> 4)) ?
           SAD_BITS'(REFERENCE_BITS'(excess) - (reference_scaled >> 4)) : '0;
       gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
+      zero_penalty <= scaled;
     end
     if (state == DECIDE_LIMIT) begin
+      // an unknown zero SAD is never trusted
+      zero_gain_confidence <= !result_zero_sad_valid ? '0 :
+          8'd255 - ((zero_penalty > 255) ? 8'd255 : zero_penalty[7:0]);
       limited_excess <= (half_pel && {half_excess, 2'b00} < (SAD_BITS + 2)'(excess)) ?
           SAD_BITS'({half_excess, 2'b00}) : excess;
     end
@@ -230,10 +245,12 @@ module tsh_matcher_decide
       record.fallback = mode == MODE_FALLBACK;
       record.confidence = confidence;
       record.gain_confidence = gain_confidence;
+      record.zero_gain_confidence = zero_gain_confidence;
       record.cost = result_cost;
       record.sad = result_sad;
       record.zero_sad = result_zero_sad;
       record.zero_sad_valid = result_zero_sad_valid;
+      record.zero_test = held.zero_test;
       record.mean_luma = held.mean_luma;
       record.activity = held.activity;
     end

@@ -358,6 +358,7 @@ module tsh_matcher_gather
   // own window answer
   logic own_usable;
   logic own_admit;
+  logic own_zero_test;
   peak_t [PEAKS_PER_WINDOW-1:0] own_peaks;
   logic [PEAK_HEIGHT_BITS-1:0] threshold;
   logic side_ok;
@@ -488,6 +489,9 @@ module tsh_matcher_gather
           answer.zero_admit || answer.peaks[0].height < WEAK_HEIGHT ||
           !(answer.peaks[0].valid || answer.peaks[1].valid || answer.peaks[2].valid ||
             answer.peaks[3].valid);
+      // the table's admit bit is the zero test once the window has a valid peak
+      own_zero_test <= !held.window.no_peaks && answer.ready && !late_row[held.window.wx] &&
+          answer.peaks[0].valid && answer.zero_admit;
       own_peaks <= answer.peaks;
       own_late <= own_late_now;
       threshold <= PEAK_HEIGHT_BITS'(threshold_product >> 8);
@@ -535,6 +539,7 @@ module tsh_matcher_gather
       out_info.late_window <= own_late;
       out_candidates.keep <= held.info.searched ? keep : '0;
       out_candidates.zero_admit <= held.info.searched && own_admit;
+      out_candidates.zero_test <= held.info.searched && own_zero_test;
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
         out_candidates.list[k] <= keep[k] ? list[k] : '0;
       end

@@ -288,6 +288,7 @@ module tsh_matcher_issue
       out_entry.info <= in_entry.info;
       out_entry.failed <= 1'b0;
       out_entry.zero_admit <= in_entry.candidates.zero_admit;
+      out_entry.zero_test <= in_entry.candidates.zero_test;
       out_entry.above_mv <= in_entry.neighbours.above_mv;
       out_entry.above_usable <= in_entry.neighbours.above_usable;
     end
@@ -296,6 +297,7 @@ module tsh_matcher_issue
           info: in_entry.info,
           failed: in_entry.info.searched,
           zero_admit: 1'b0,
+          zero_test: 1'b0,
           above_mv: in_entry.neighbours.above_mv,
           above_usable: in_entry.neighbours.above_usable,
           mean_luma: '0,

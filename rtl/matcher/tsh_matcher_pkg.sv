@@ -77,6 +77,7 @@ package tsh_matcher_pkg;
     logic [MAX_CANDIDATES-1:0] keep;
     mv_t [MAX_CANDIDATES-1:0] list;
     logic zero_admit;
+    logic zero_test;
   } candidates_t;
 
   typedef struct packed {
@@ -116,6 +117,7 @@ package tsh_matcher_pkg;
     block_info_t info;
     logic failed;
     logic zero_admit;
+    logic zero_test;
     mv_t above_mv;
     logic above_usable;
     sample_t mean_luma;
