@@ -67,12 +67,15 @@ clear. The restart rule alone decides the RESTARTED bit.
        predictor, search with the SAD at its reference vector, confidence
        and gain confidence, mode, and the reads of every block with their
        errors. The confidence takes the half-pel excess where the final
-       vector is half-pel, and the gain confidence is kept for the filter.
+       vector is half-pel, and the gain confidence and the zero gain
+       confidence are kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
        frame edges, smoothing, ρ, *t*, *k*, gating by the gain confidence,
-       fallback, the correction of half-pel blocks, chroma gain and output.
+       fallback with *Z* gated by the zero gain confidence and *M* by the
+       gain confidence, the correction of half-pel blocks, chroma gain and
+       output.
        PASS blocks and frames with BYPASS set leave unchanged.
    * - Statistics
      - ``tsh_stats_block``, ``tsh_stats_end_frame``
@@ -487,8 +490,10 @@ sample from the image bit by bit.
        K_MAX out of order or above 128, gating by the gain confidence and
        the chroma gain
    * - Fallback gain
-     - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), and the
-       noise bound at and below 768
+     - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), the
+       noise bound at and below 768 at any confidence, and *Z* raised by
+       *q*\ :sub:`0` and *M* by *q* at 0, 127, high values and 255, each
+       with the other confidence at the opposite end
    * - Half-pel correction
      - Which modes and vectors are corrected, the floor of the signed
        smoothing at both signs and at ±4095, the coring by *τ* at, one past
@@ -520,6 +525,17 @@ sample from the image bit by bit.
        1 code the gain confidence is 100 or less, and the blocks stay FILTER
        with no low-confidence block. The last column, whose prediction is
        clamped at the edge, has confidence 197 there.
+   * - Fallback gain gating
+     - Vertical stripes whose current frame keeps columns 0 to 5 of every
+       block and moves the others by one pixel, in the frame after a
+       restart, so that every block searches the zero vector alone and
+       ends at (−2, 0) in FALLBACK mode. The kept columns take *Z* and the
+       moving ones *M*. At LAMBDA 4 the ZERO_SAD lies above the SAD and
+       *q*\ :sub:`0` is 0 against *q* of 99. At LAMBDA 255, below a block row
+       whose content all moves, the predictor (−2, 0) holds the blocks on
+       that vector although ZERO_SAD lies below their SAD, and
+       *q*\ :sub:`0` is 176 against *q* of 100. Luma and chroma of both
+       kinds of pixel are checked against the gains worked out by hand.
    * - Read error blocks
      - One errored tile on flat frames. Exactly the eight blocks whose
        search reads touch it pass with ERROR records, and the pixels next
@@ -601,6 +617,6 @@ sample from the image bit by bit.
        RESTART, FMT limited after the merge, and a HI base write without
        strobes forming the pair
 
-The self-test was run with gcc 12 and passed all 49 cases. It was also run
+The self-test was run with gcc 12 and passed all 50 cases. It was also run
 built with the address and undefined-behaviour sanitizers, with no report,
 and built and run as C++.

@@ -776,6 +776,10 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
         tsh_confidence(result->search.sad, result->search.reference_sad, sigma,
                        tsh_half_pel_vector(result->vx, result->vy), ctx->conf_gain);
     result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
+    result->zero_gain_confidence =
+        result->search.zero_sad_valid
+            ? tsh_gain_confidence(result->search.zero_sad, sigma, ctx->conf_gain)
+            : 0;
     result->mode =
         tsh_search_mode(result->confidence, result->vx, result->vy, result->admits_fallback);
 
@@ -803,6 +807,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
       result->vy = 0;
       result->confidence = 0;
       result->gain_confidence = 0;
+      result->zero_gain_confidence = 0;
       result->record = RECORD_ERROR;
     } else {
       result->record = ((tsh_vec_record_t)(uint8_t)(int8_t)result->vx) |

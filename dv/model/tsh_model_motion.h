@@ -178,7 +178,8 @@ int tsh_gain_of_error(unsigned t, int k_min, int k_max);
 int tsh_filter_gain(int k_of_t, int gain_confidence);
 int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
-int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int *use_zero);
+int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max,
+                      int gain_confidence, int zero_gain_confidence, int *use_zero);
 int tsh_half_pel_block(int mode, int vx, int vy);
 int tsh_core(int smoothed, unsigned sigma);
 int tsh_half_pel_correction(int smoothed, int error);
@@ -190,6 +191,7 @@ typedef struct {
   int vy;
   int confidence;
   int gain_confidence;
+  int zero_gain_confidence;
   int admits_fallback;
   tsh_vec_record_t record;
   tsh_search_result_t search;

@@ -840,6 +840,7 @@ int main(void)
       {"integer pan", case_integer_pan},
       {"half-pel pan", case_half_pel_pan},
       {"half-pel pan confidence", case_half_pel_pan_confidence},
+      {"fallback gain gating", case_fallback_gate},
       {"read error blocks", case_read_error_blocks},
       {"error table full", case_error_table_full},
       {"read error ranges", case_read_errors},

@@ -923,18 +923,34 @@ void case_fallback(void)
 {
   int use_zero;
 
-  EXPECT("zero smaller", tsh_fallback_gain(20, 10, 2048, 16, 128, &use_zero), 16);
+  /* at full confidence the gains are k(t0) and k(t) */
+  EXPECT("zero smaller", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 255, &use_zero), 16);
   EXPECT("zero smaller takes Z", use_zero, 1);
-  EXPECT("zero larger", tsh_fallback_gain(10, 20, 2048, 16, 128, &use_zero), 16);
+  EXPECT("zero larger", tsh_fallback_gain(10, 20, 2048, 16, 128, 255, 255, &use_zero), 16);
   EXPECT("zero larger takes M", use_zero, 0);
-  tsh_fallback_gain(10, 10, 2048, 16, 128, &use_zero);
+  tsh_fallback_gain(10, 10, 2048, 16, 128, 255, 255, &use_zero);
   EXPECT("equal takes M", use_zero, 0);
-  EXPECT("zero gain from t0", tsh_fallback_gain(400, 50, 2048, 16, 128, &use_zero), 47);
-  EXPECT("own gain from t", tsh_fallback_gain(50, 400, 2048, 16, 128, &use_zero), 47);
-  EXPECT("both above the bound", tsh_fallback_gain(400, 300, 2048, 16, 128, &use_zero), 128);
+  EXPECT("zero gain from t0", tsh_fallback_gain(400, 50, 2048, 16, 128, 255, 255, &use_zero), 47);
+  EXPECT("own gain from t", tsh_fallback_gain(50, 400, 2048, 16, 128, 255, 255, &use_zero), 47);
+  EXPECT("both above the bound", tsh_fallback_gain(400, 300, 2048, 16, 128, 0, 0, &use_zero), 128);
   EXPECT("both above the bound takes Z", use_zero, 1);
-  EXPECT("both at the bound", tsh_fallback_gain(96, 96, 2048, 0, 0, &use_zero), 128);
-  EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, &use_zero), 0);
+  EXPECT("both at the bound", tsh_fallback_gain(96, 96, 2048, 0, 0, 255, 255, &use_zero), 128);
+  EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, 255, 255, &use_zero), 0);
+  EXPECT("one below the bound, q0 0", tsh_fallback_gain(96, 95, 2048, 0, 0, 255, 0, &use_zero),
+         127);
+
+  /* Z takes q0 and M takes q */
+  EXPECT("Z at high q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 0, 200, &use_zero), 40);
+  EXPECT("Z at low q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 0, &use_zero), 127);
+  EXPECT("Z at q0 127", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 127, &use_zero), 72);
+  EXPECT("M at q 127", tsh_fallback_gain(10, 20, 2048, 16, 128, 127, 0, &use_zero), 72);
+  EXPECT("M at q 0", tsh_fallback_gain(10, 20, 2048, 16, 128, 0, 255, &use_zero), 127);
+  EXPECT("M from t at q 100", tsh_fallback_gain(72, 400, 2048, 16, 128, 100, 255, &use_zero),
+         111);
+  EXPECT("Z from t0 at q0 176", tsh_fallback_gain(400, 72, 2048, 16, 128, 0, 176, &use_zero),
+         98);
+  EXPECT("k of one at the top of the range",
+         tsh_fallback_gain(10, 20, 2048, 128, 128, 0, 0, &use_zero), 128);
 }
 
 void case_half_pel_arithmetic(void)
@@ -1062,6 +1078,7 @@ void case_convex(void)
     int use_zero;
     int k_zero = tsh_fallback_gain(random_below(4096), random_below(4096),
                                    tsh_noise_scale(random_below(4096)), (int)random_below(256),
+                                   (int)random_below(256), (int)random_below(256),
                                    (int)random_below(256), &use_zero);
     int k_chroma = tsh_chroma_gain(k, (int)random_below(256));
     int low = p < cur ? p : cur;
@@ -1391,4 +1408,88 @@ void case_half_pel_pan_confidence(void)
       EXPECT("pixel at k 128", frame_pixels[y * 128 + x], picture_half_pel(x, y, 1));
   }
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
+}
+
+/* Vertical stripes of 2000 and 2000 + B, and a current frame whose columns 0 to 5 of every
+   block stay and lie e_z above the reference while columns 6 to 15 move by one pixel and lie
+   e above it. The frame after the restart has no peak, so every block searches zero alone
+   and ends at (-2, 0) with low confidence, which makes it FALLBACK. Inside the block the
+   still columns 1 to 4 take Z with s0 = e_z against s = B, and the moving columns 7 to 14
+   take M with s = e against s0 = B. */
+static unsigned stripes(int x, int stripe)
+{
+  return 2000u + (unsigned)(stripe * (x & 1));
+}
+
+static unsigned picture_gate(int x, int y, int seed, int stripe, int still, int moving)
+{
+  (void)y;
+  if (!seed)
+    return 2048u << 12 | stripes(x, stripe);
+  if (x % 16 < 6)
+    return 2148u << 12 | (stripes(x, stripe) + (unsigned)still);
+  return 2148u << 12 | (stripes(x + 1, stripe) + (unsigned)moving);
+}
+
+/* B 40, e_z 16, e 6: ZERO_SAD 3968 and SAD 2400 give q0 0 and q 99 at sigma 8 codes */
+static unsigned picture_gate_low(int x, int y, int seed)
+{
+  return picture_gate(x, y, seed, 40, 16, 6);
+}
+
+/* B 10, e_z 2, e 9 below block row 0, whose content all moves and matches exactly. LAMBDA
+   255 keeps the blocks below it on their predictor (-2, 0) although ZERO_SAD 896 lies below
+   their SAD 1200, so q0 is 176 and q 100 at sigma 4 codes. */
+static unsigned picture_gate_high(int x, int y, int seed)
+{
+  if (seed && y < 8)
+    return 2148u << 12 | stripes(x + 1, 10);
+  return picture_gate(x, y, seed, 10, 2, 9);
+}
+
+static void expect_gate_pixels(const char *what, int first_row, unsigned still, unsigned still_c,
+                               unsigned moving, unsigned moving_c, int stripe)
+{
+  int errors = case_errors;
+  int x;
+  int y;
+
+  for (y = first_row * 8; y < 128 && errors == case_errors; y++) {
+    if (y % 8 == 0 || y % 8 == 7)
+      continue;
+    for (x = 16; x < 112 && errors == case_errors; x++) {
+      if (x % 16 >= 1 && x % 16 <= 4)
+        expect_pixel(what, x, y, stripes(x, stripe) + still, still_c);
+      if (x % 16 >= 7 && x % 16 <= 14)
+        expect_pixel(what, x, y, stripes(x + 1, stripe) + moving, moving_c);
+    }
+  }
+}
+
+void case_fallback_gate(void)
+{
+  const uint32_t low_motion = (TSH_MOTION_RESET & 0xFF00FFFFu) | 128u << 16;
+  const uint32_t high_motion = (TSH_MOTION_RESET & 0xFF0000FFu) | 255u << 8 | 255u << 16;
+  int bx;
+  int by;
+
+  /* Z at k = G(72, 0) = 127 and M at k = G(16, 99) = 84 */
+  ramp_pair(0x7F00000000ull, picture_gate_low, 128, low_motion);
+  for (by = 0; by < 16; by++) {
+    for (bx = 1; bx < 7; bx++)
+      EXPECT("record at low q0", record_at(0x7F10080000ull, bx, by), 0x630100FEu);
+  }
+  expect_gate_pixels("low q0", 0, 16, 2147, 4, 2114, 40);
+  EXPECT("undefined bytes at low q0", tsh_model_undefined_reads(), 0);
+
+  /* Z at k = G(16, 176) = 50 and M at k = G(86, 100) = 111 */
+  ramp_pair(0x8000000000ull, picture_gate_high, 64, high_motion);
+  for (bx = 1; bx < 7; bx++)
+    EXPECT("record of block row 0", record_at(0x8010080000ull, bx, 0), 0xFF0100FEu);
+  for (by = 1; by < 16; by++) {
+    for (bx = 1; bx < 7; bx++)
+      EXPECT("record at high q0", record_at(0x8010080000ull, bx, by), 0x640100FEu);
+  }
+  expect_gate_pixels("high q0", 1, 1, 2087, 8, 2135, 10);
+  EXPECT("undefined bytes at high q0", tsh_model_undefined_reads(), 0);
 }

@@ -61,6 +61,7 @@ void case_seams(void);
 void case_error_edges(void);
 void case_filter_arithmetic(void);
 void case_fallback(void);
+void case_fallback_gate(void);
 void case_half_pel_arithmetic(void);
 void case_rounding(void);
 void case_convex(void);
