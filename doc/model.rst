@@ -67,15 +67,16 @@ clear. The restart rule alone decides the RESTARTED bit.
        predictor, search with the SAD at its reference vector, confidence
        and gain confidence, mode, and the reads of every block with their
        errors. The confidence takes the half-pel excess where the final
-       vector is half-pel, and the gain confidence and the zero gain
-       confidence are kept for the filter.
+       vector is half-pel. The gain confidence, the zero gain confidence and
+       whether the own window gates the FALLBACK gain are kept for the
+       filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
        frame edges, smoothing, ρ, *t*, *k*, gating by the gain confidence,
-       fallback with *Z* gated by the zero gain confidence and *M* by the
-       gain confidence, the correction of half-pel blocks, chroma gain and
-       output.
+       fallback, with *Z* gated by the zero gain confidence and *M* by the
+       gain confidence where the window gates it, the correction of half-pel
+       blocks, chroma gain and output.
        PASS blocks and frames with BYPASS set leave unchanged.
    * - Statistics
      - ``tsh_stats_block``, ``tsh_stats_end_frame``
@@ -491,9 +492,10 @@ sample from the image bit by bit.
        the chroma gain
    * - Fallback gain
      - The choice of *Z* and *M*, *k*\ (*t*\ :sub:`0`) and *k*\ (*t*), the
-       noise bound at and below 768 at any confidence, and *Z* raised by
-       *q*\ :sub:`0` and *M* by *q* at 0, 127, high values and 255, each
-       with the other confidence at the opposite end
+       noise bound at and below 768 at any confidence, in a gated block *Z*
+       raised by *q*\ :sub:`0` and *M* by *q* at 0, 127, high values and 255,
+       each with the other confidence at the opposite end, and the plain
+       gains of an ungated block at confidence 0
    * - Half-pel correction
      - Which modes and vectors are corrected, the floor of the signed
        smoothing at both signs and at ±4095, the coring by *τ* at, one past
@@ -529,7 +531,8 @@ sample from the image bit by bit.
      - Vertical stripes whose current frame keeps columns 0 to 5 of every
        block and moves the others by one pixel, in the frame after a
        restart, so that every block searches the zero vector alone and
-       ends at (−2, 0) in FALLBACK mode. The kept columns take *Z* and the
+       ends at (−2, 0) in FALLBACK mode, gated because no window has a valid
+       peak. The kept columns take *Z* and the
        moving ones *M*. At LAMBDA 4 the ZERO_SAD lies above the SAD and
        *q*\ :sub:`0` is 0 against *q* of 99. At LAMBDA 255, below a block row
        whose content all moves, the predictor (−2, 0) holds the blocks on
@@ -576,8 +579,9 @@ sample from the image bit by bit.
        window, missing, for a past frame, left over, or not ready after
        the window was found complete
    * - Zero-vector candidate
-     - The zero vector first where the window has no peak, no zero
-       candidate where a pan fails the zero test, the temporal candidate or
+     - The zero vector first and the FALLBACK gain gated where the window
+       has no peak, no zero candidate and the gain gated where a pan fails
+       the zero test, the temporal candidate or
        the first peak first instead, a zero temporal candidate, and ZERO_SAD
        not known where the zero vector is not a candidate, also when an
        integer step evaluates it, and the SAD of a final zero vector
@@ -611,7 +615,10 @@ sample from the image bit by bit.
      - ZERO_SAD at and one past SAD + 5σ, a final zero vector, a ZERO_SAD
        not known and a known one of 65535, PASS and FALLBACK blocks, and the
        fallback of a window with no valid peak, a first peak at 8,191 and
-       8,192, and a zero test passed
+       8,192, and a zero test passed. The FALLBACK gain is left ungated by a
+       valid peak, the first or a later one, with the zero test passed at a
+       high or a low first peak, and gated without the zero test or without
+       a valid peak.
    * - Byte strobes
      - ERROR and IRQ_STATUS cleared byte by byte, CTRL keeping a pending
        RESTART, FMT limited after the merge, and a HI base write without

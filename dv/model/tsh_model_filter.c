@@ -133,19 +133,21 @@ int tsh_blend(int prediction, int cur, int k)
   return prediction + tsh_floor_shift(k * (cur - prediction) + 64, 7);
 }
 
-/* the prediction follows s0 < s even where both errors exceed the bound */
-int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max,
+/* the prediction follows s0 < s alone, also where both errors exceed the bound */
+int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int gated,
                       int gain_confidence, int zero_gain_confidence, int *use_zero)
 {
   unsigned t = tsh_normalized_error(s, rho);
   unsigned t0 = tsh_normalized_error(s0, rho);
+  int k;
 
   *use_zero = s0 < s;
   if (t >= TSH_T_BOUND && t0 >= TSH_T_BOUND)
     return TSH_K_ONE;
-  if (*use_zero)
-    return tsh_filter_gain(tsh_gain_of_error(t0, k_min, k_max), zero_gain_confidence);
-  return tsh_filter_gain(tsh_gain_of_error(t, k_min, k_max), gain_confidence);
+  k = tsh_gain_of_error(*use_zero ? t0 : t, k_min, k_max);
+  if (!gated)
+    return k;
+  return tsh_filter_gain(k, *use_zero ? zero_gain_confidence : gain_confidence);
 }
 
 /* half-pel correction of a FILTER block */
@@ -344,8 +346,8 @@ void filter_block_row(const tsh_context_t *ctx, int by, int has_next, const tsh_
         } else {
           int use_zero;
           k = tsh_fallback_gain(s, (unsigned)tsh_smooth(grid_zero, i, j), rho, ctx->k_min,
-                                ctx->k_max, block->gain_confidence, block->zero_gain_confidence,
-                                &use_zero);
+                                ctx->k_max, block->gated, block->gain_confidence,
+                                block->zero_gain_confidence, &use_zero);
           if (use_zero) {
             luma = zero.luma[j][i];
             chroma = zero.chroma[j][i];

@@ -610,6 +610,12 @@ int tsh_window_admits(const tsh_window_peaks_t *peaks)
          peaks->peak[0].height < TSH_LOW_PEAK_HEIGHT;
 }
 
+/* only a window whose zero test confirms the zero vector leaves its FALLBACK gains ungated */
+int tsh_window_gates(const tsh_window_peaks_t *peaks)
+{
+  return !window_has_peak(peaks) || !peaks->zero_pass;
+}
+
 /* the nearer side, or the other one at the edge of the window grid */
 static int nearest_window(int index, int count, int position)
 {
@@ -663,7 +669,8 @@ int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int p
 
 /* zero when admitted or at rest, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
-                           int previous_error, tsh_candidates_t *list, int *admits_fallback)
+                           int previous_error, tsh_candidates_t *list, int *admits_fallback,
+                           int *gated)
 {
   tsh_window_peaks_t answer[3];
   const tsh_window_peaks_t *peaks = &answer[0];
@@ -671,6 +678,7 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
 
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
+  *gated = tsh_window_gates(peaks);
 
   /* rest adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
@@ -765,7 +773,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     tsh_gather_candidates(ctx, block.x0, block.y0, motion->previous[index],
                           (motion->previous_state[index] & RECORD_READ_ERROR) != 0, &candidates,
-                          &result->admits_fallback);
+                          &result->admits_fallback, &result->gated);
 
     /* search */
     tsh_predictor(by > 0 ? above_records : NULL, motion->blocks_x, bx, &px, &py);

@@ -54,6 +54,7 @@ typedef struct {
 /* the entry of window (wx, wy) in the table that the frame with context ctx searches with */
 void tsh_model_window_peaks(const tsh_context_t *ctx, int wx, int wy, tsh_window_peaks_t *peaks);
 int tsh_window_admits(const tsh_window_peaks_t *peaks);
+int tsh_window_gates(const tsh_window_peaks_t *peaks);
 
 /* one peak request of a block, and whether its answer can give candidates */
 typedef struct {
@@ -178,7 +179,7 @@ int tsh_gain_of_error(unsigned t, int k_min, int k_max);
 int tsh_filter_gain(int k_of_t, int gain_confidence);
 int tsh_chroma_gain(int k, int chroma_gain);
 int tsh_blend(int prediction, int cur, int k);
-int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max,
+int tsh_fallback_gain(unsigned s, unsigned s0, unsigned rho, int k_min, int k_max, int gated,
                       int gain_confidence, int zero_gain_confidence, int *use_zero);
 int tsh_half_pel_block(int mode, int vx, int vy);
 int tsh_core(int smoothed, unsigned sigma);
@@ -193,6 +194,7 @@ typedef struct {
   int gain_confidence;
   int zero_gain_confidence;
   int admits_fallback;
+  int gated;
   tsh_vec_record_t record;
   tsh_search_result_t search;
 } tsh_block_result_t;
@@ -208,7 +210,8 @@ void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int v
                        tsh_prediction_t *out);
 int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error);
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
-                           int previous_error, tsh_candidates_t *list, int *admits_fallback);
+                           int previous_error, tsh_candidates_t *list, int *admits_fallback,
+                           int *gated);
 
 /* motion state of the searched frame at the input */
 typedef struct {

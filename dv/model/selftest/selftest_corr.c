@@ -515,6 +515,7 @@ void case_zero_candidate(void)
   tsh_candidates_t list;
   tsh_search_result_t result;
   int admits;
+  int gated;
 
   /* ZERO_SAD of a search whose list holds no zero vector */
   list.count = 1;
@@ -545,8 +546,10 @@ void case_zero_candidate(void)
   /* frame 1 follows the restarted frame, so it has no peak, no previous record and no rest */
   begin_frame(1);
   EXPECT("frame 1 never at rest", tsh_block_at_rest(tsh_model_context(), 0, 1), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits,
+                        &gated);
   EXPECT("no peak admits", admits, 1);
+  EXPECT("no peak gates", gated, 1);
   EXPECT("zero first", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("no temporal candidate in frame 1", list.count, 1);
   rest_of_frame(1);
@@ -558,22 +561,23 @@ void case_zero_candidate(void)
   EXPECT("peak of the pan y", entry.peak[0].y, 0);
   EXPECT("zero test of the pan", entry.zero_pass, 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 128), 0, &list,
-                        &admits);
+                        &admits, &gated);
   EXPECT("window with a peak", admits, 0);
+  EXPECT("window that fails the zero test gates", gated, 1);
   EXPECT("confident record near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("first peak second x", list.vx[1], 16);
   EXPECT("first peak second y", list.vy[1], 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 127), 0, &list,
-                        &admits);
+                        &admits, &gated);
   EXPECT("unconfident record not at rest", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(3, 0, 255), 0, &list,
-                        &admits);
+                        &admits, &gated);
   EXPECT("confident record 3 away not at rest", has_zero(&list), 0);
   EXPECT("no temporal candidate in frame 2", has_vector(&list, 3, 0), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits, &gated);
   EXPECT("invalid record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(8, 0, 255), 1, &list,
-                        &admits);
+                        &admits, &gated);
   EXPECT("errored record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
   rest_of_frame(2);
 
@@ -581,26 +585,27 @@ void case_zero_candidate(void)
   begin_frame(3);
   table_entry(0, &entry);
   EXPECT("peak of frame 3", entry.peak[0].valid && entry.peak[0].x == 16, 1);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits,
+                        &gated);
   EXPECT("window of frame 3 with a peak", admits, 0);
   EXPECT("temporal first x", list.vx[0], 10);
   EXPECT("temporal first y", list.vy[0], -4);
   EXPECT("no zero candidate", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits, &gated);
   EXPECT("temporal 3 away not at rest", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits, &gated);
   EXPECT("temporal 3 below not at rest", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits, &gated);
   EXPECT("temporal near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("temporal near zero merged", list.vx[1], 16);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits, &gated);
   EXPECT("temporal at a corner at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("corner temporal kept", list.vx[1] == -2 && list.vy[1] == 2, 1);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits, &gated);
   EXPECT("errored record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("errored record gives no temporal", list.vx[1], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4) & 0xFFFFu, 0, &list,
-                        &admits);
+                        &admits, &gated);
   EXPECT("invalid record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("rest leaves the fallback to the window", admits, 0);
   rest_of_frame(3);

@@ -464,6 +464,7 @@ void case_candidates(void)
   tsh_context_t ctx;
   tsh_candidates_t list;
   int admits;
+  int gated;
 
   tsh_model_init(640, 64, 24);
   memset(&ctx, 0, sizeof(ctx));
@@ -473,23 +474,24 @@ void case_candidates(void)
   ctx.previous_searched = 1;
   ctx.temporal = 1;
 
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits, &gated);
   EXPECT("temporal kept", list.count, 2);
   EXPECT("temporal x", list.vx[1], 10);
   EXPECT("temporal y", list.vy[1], -4);
   EXPECT("no peaks admit the fallback", admits, 1);
+  EXPECT("no peaks gate the fallback", gated, 1);
 
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits, &gated);
   EXPECT("invalid temporal", list.count, 1);
-  tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits);
+  tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits, &gated);
   EXPECT("temporal merged with zero", list.count, 1);
-  tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits);
+  tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits, &gated);
   EXPECT("temporal clamped x", list.vx[1], 96);
   EXPECT("temporal clamped y", list.vy[1], 48);
   EXPECT("ERROR before a read error", reg_read(TSH_REG_ERROR), 0);
 
   /* AUX_READ comes from the read of the row, not from the block */
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits, &gated);
   EXPECT("errored temporal", list.count, 1);
   EXPECT("ERROR after an errored record", reg_read(TSH_REG_ERROR), 0);
 }
@@ -519,6 +521,20 @@ void case_still_rule(void)
   peaks.zero_pass = 1;
   peaks.peak[0].height = 30000;
   EXPECT("zero test admits", tsh_window_admits(&peaks), 1);
+
+  /* FALLBACK gains are gated unless a valid peak and the zero test confirm the zero vector */
+  EXPECT("zero test leaves ungated", tsh_window_gates(&peaks), 0);
+  peaks.peak[0].height = 100;
+  EXPECT("zero test with a low peak leaves ungated", tsh_window_gates(&peaks), 0);
+  peaks.zero_pass = 0;
+  EXPECT("low peak without the zero test gates", tsh_window_gates(&peaks), 1);
+  peaks.peak[0].height = 30000;
+  EXPECT("high peak without the zero test gates", tsh_window_gates(&peaks), 1);
+  memset(&peaks, 0, sizeof(peaks));
+  peaks.zero_pass = 1;
+  EXPECT("zero test without a valid peak gates", tsh_window_gates(&peaks), 1);
+  peaks.peak[2].valid = 1;
+  EXPECT("a later valid peak and the zero test leave ungated", tsh_window_gates(&peaks), 0);
 }
 
 /* confidence and mode */
@@ -924,33 +940,42 @@ void case_fallback(void)
   int use_zero;
 
   /* at full confidence the gains are k(t0) and k(t) */
-  EXPECT("zero smaller", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 255, &use_zero), 16);
+  EXPECT("zero smaller", tsh_fallback_gain(20, 10, 2048, 16, 128, 1, 255, 255, &use_zero), 16);
   EXPECT("zero smaller takes Z", use_zero, 1);
-  EXPECT("zero larger", tsh_fallback_gain(10, 20, 2048, 16, 128, 255, 255, &use_zero), 16);
+  EXPECT("zero larger", tsh_fallback_gain(10, 20, 2048, 16, 128, 1, 255, 255, &use_zero), 16);
   EXPECT("zero larger takes M", use_zero, 0);
-  tsh_fallback_gain(10, 10, 2048, 16, 128, 255, 255, &use_zero);
+  tsh_fallback_gain(10, 10, 2048, 16, 128, 1, 255, 255, &use_zero);
   EXPECT("equal takes M", use_zero, 0);
-  EXPECT("zero gain from t0", tsh_fallback_gain(400, 50, 2048, 16, 128, 255, 255, &use_zero), 47);
-  EXPECT("own gain from t", tsh_fallback_gain(50, 400, 2048, 16, 128, 255, 255, &use_zero), 47);
-  EXPECT("both above the bound", tsh_fallback_gain(400, 300, 2048, 16, 128, 0, 0, &use_zero), 128);
+  EXPECT("zero gain from t0", tsh_fallback_gain(400, 50, 2048, 16, 128, 1, 255, 255, &use_zero),
+         47);
+  EXPECT("own gain from t", tsh_fallback_gain(50, 400, 2048, 16, 128, 1, 255, 255, &use_zero), 47);
+  EXPECT("both above the bound", tsh_fallback_gain(400, 300, 2048, 16, 128, 1, 0, 0, &use_zero),
+         128);
   EXPECT("both above the bound takes Z", use_zero, 1);
-  EXPECT("both at the bound", tsh_fallback_gain(96, 96, 2048, 0, 0, 255, 255, &use_zero), 128);
-  EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, 255, 255, &use_zero), 0);
-  EXPECT("one below the bound, q0 0", tsh_fallback_gain(96, 95, 2048, 0, 0, 255, 0, &use_zero),
+  EXPECT("both at the bound", tsh_fallback_gain(96, 96, 2048, 0, 0, 1, 255, 255, &use_zero), 128);
+  EXPECT("one below the bound", tsh_fallback_gain(96, 95, 2048, 0, 0, 1, 255, 255, &use_zero), 0);
+  EXPECT("one below the bound, q0 0", tsh_fallback_gain(96, 95, 2048, 0, 0, 1, 255, 0, &use_zero),
          127);
 
   /* Z takes q0 and M takes q */
-  EXPECT("Z at high q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 0, 200, &use_zero), 40);
-  EXPECT("Z at low q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 0, &use_zero), 127);
-  EXPECT("Z at q0 127", tsh_fallback_gain(20, 10, 2048, 16, 128, 255, 127, &use_zero), 72);
-  EXPECT("M at q 127", tsh_fallback_gain(10, 20, 2048, 16, 128, 127, 0, &use_zero), 72);
-  EXPECT("M at q 0", tsh_fallback_gain(10, 20, 2048, 16, 128, 0, 255, &use_zero), 127);
-  EXPECT("M from t at q 100", tsh_fallback_gain(72, 400, 2048, 16, 128, 100, 255, &use_zero),
+  EXPECT("Z at high q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 1, 0, 200, &use_zero), 40);
+  EXPECT("Z at low q0", tsh_fallback_gain(20, 10, 2048, 16, 128, 1, 255, 0, &use_zero), 127);
+  EXPECT("Z at q0 127", tsh_fallback_gain(20, 10, 2048, 16, 128, 1, 255, 127, &use_zero), 72);
+  EXPECT("M at q 127", tsh_fallback_gain(10, 20, 2048, 16, 128, 1, 127, 0, &use_zero), 72);
+  EXPECT("M at q 0", tsh_fallback_gain(10, 20, 2048, 16, 128, 1, 0, 255, &use_zero), 127);
+  EXPECT("M from t at q 100", tsh_fallback_gain(72, 400, 2048, 16, 128, 1, 100, 255, &use_zero),
          111);
-  EXPECT("Z from t0 at q0 176", tsh_fallback_gain(400, 72, 2048, 16, 128, 0, 176, &use_zero),
+  EXPECT("Z from t0 at q0 176", tsh_fallback_gain(400, 72, 2048, 16, 128, 1, 0, 176, &use_zero),
          98);
+  EXPECT("ungated Z", tsh_fallback_gain(20, 10, 2048, 16, 128, 0, 0, 0, &use_zero), 16);
+  EXPECT("ungated Z takes Z", use_zero, 1);
+  EXPECT("ungated M", tsh_fallback_gain(10, 20, 2048, 16, 128, 0, 0, 0, &use_zero), 16);
+  EXPECT("ungated M from t", tsh_fallback_gain(72, 400, 2048, 16, 128, 0, 0, 0, &use_zero), 86);
+  EXPECT("ungated Z from t0", tsh_fallback_gain(400, 72, 2048, 16, 128, 0, 0, 0, &use_zero), 86);
+  EXPECT("ungated above the bound",
+         tsh_fallback_gain(400, 300, 2048, 16, 128, 0, 255, 255, &use_zero), 128);
   EXPECT("k of one at the top of the range",
-         tsh_fallback_gain(10, 20, 2048, 128, 128, 0, 0, &use_zero), 128);
+         tsh_fallback_gain(10, 20, 2048, 128, 128, 1, 0, 0, &use_zero), 128);
 }
 
 void case_half_pel_arithmetic(void)
@@ -1078,8 +1103,8 @@ void case_convex(void)
     int use_zero;
     int k_zero = tsh_fallback_gain(random_below(4096), random_below(4096),
                                    tsh_noise_scale(random_below(4096)), (int)random_below(256),
-                                   (int)random_below(256), (int)random_below(256),
-                                   (int)random_below(256), &use_zero);
+                                   (int)random_below(256), (int)random_below(2),
+                                   (int)random_below(256), (int)random_below(256), &use_zero);
     int k_chroma = tsh_chroma_gain(k, (int)random_below(256));
     int low = p < cur ? p : cur;
     int high = p < cur ? cur : p;
