@@ -1667,6 +1667,17 @@ width by height in pixels.
        (``measure fallback``)
      - Static-background fallback, seams between blocks with different
        vectors
+   * - ``occlusion``
+     - default 140
+     - 256 x 128, nine frames of a still textured background with noise of
+       sigma 32 codes beside a 56-pixel-wide object whose texture recedes by
+       4 pixels a frame behind fixed edges in columns 4 and 12 of the
+       blocks they cross, 1080p480 line ratio, busy memory
+     - The edge blocks of the last two vector fields hold FALLBACK blocks
+       (``measure occlusion``). The PSNR gain of their still and object
+       columns is reported for every filtered frame, without a target.
+     - FALLBACK blocks of a window that has a valid peak and passes the zero
+       test, whose gains are not gated by the confidences
    * - ``short_lines``
      - default 5
      - 128 x 128, lines of 5, 1, 31 and 12 beats in frame 1 and ten random

@@ -2370,6 +2370,7 @@ task automatic run_test(input string name);
     "short_relayout": test_short_relayout();
     "done_latency": test_done_latency();
     "halfpel_pan": test_halfpel_pan();
+    "occlusion": test_occlusion();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2411,6 +2412,7 @@ task automatic check_test(input string name);
     "short_relayout": check_short_relayout();
     "done_latency": check_done_latency();
     "halfpel_pan": check_halfpel_pan();
+    "occlusion": check_occlusion();
     default: ;
   endcase
 endtask

@@ -364,3 +364,94 @@ task automatic check_halfpel_pan();
   end
   if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
 endtask
+
+// A still textured background beside an object whose texture recedes by OCCLUSION_SHIFT
+// pixels a frame behind fixed edges, which lie in columns 4 and 12 of the blocks they cross.
+// The background fills most of the window, so its phase plane has a valid peak and passes
+// the zero test, and the edge blocks that end on the object's vector with low confidence
+// are FALLBACK blocks whose gains are not gated.
+localparam int OCCLUSION_FRAMES = 9;
+localparam int OCCLUSION_LEFT = 36;
+localparam int OCCLUSION_WIDTH = 56;
+localparam int OCCLUSION_SHIFT = 4;
+
+function automatic tsh_frame occlusion_frame(input int index, input int noise);
+  tsh_frame frame;
+  frame = panned(index, 0, 0, noise);
+  frame.add_object(OCCLUSION_LEFT, 0, OCCLUSION_WIDTH, frame_height, index * OCCLUSION_SHIFT, 0);
+  return frame;
+endfunction
+
+function automatic bit occlusion_edge_block(input int bx);
+  return bx == OCCLUSION_LEFT / BLOCK_WIDTH || bx == (OCCLUSION_LEFT + OCCLUSION_WIDTH) / BLOCK_WIDTH;
+endfunction
+
+task automatic test_occlusion();
+  configure(256, 128, 1'b1);
+  peak_raster(frame_width, frame_height);
+  busy_memory();
+  for (int k = 0; k < OCCLUSION_FRAMES; k++) send(occlusion_frame(k, 32));
+endtask
+
+// luma PSNR gain of output frame k over the still or the object columns of the edge blocks
+task automatic measure_occlusion(input int index, input bit object, output real gain);
+  logic [BEAT_BITS-1:0] frame_beats[$];
+  tsh_frame noisy;
+  tsh_frame clean;
+  real input_error;
+  real output_error;
+  int beats_per_line;
+  output_frame(index, frame_beats);
+  beats_per_line = frame_width / BEAT_PIXELS;
+  if (frame_beats.size() != beats_per_line * frame_height) begin
+    tb_fail($sformatf("output frame %0d has %0d beats", index, frame_beats.size()));
+  end
+  noisy = occlusion_frame(index, 32);
+  clean = occlusion_frame(index, 0);
+  input_error  = 0.0;
+  output_error = 0.0;
+  for (int y = 0; y < frame_height; y++) begin
+    for (int x = 0; x < frame_width; x++) begin
+      int truth;
+      int sent;
+      int seen;
+      bit on_object;
+      if (!occlusion_edge_block(x / BLOCK_WIDTH)) continue;
+      on_object = x >= OCCLUSION_LEFT && x < OCCLUSION_LEFT + OCCLUSION_WIDTH;
+      if (on_object != object) continue;
+      truth = int'(clean.pixel(x, y) & CODE_MAX);
+      sent = int'(noisy.pixel(x, y) & CODE_MAX);
+      seen = int'(frame_beats[y*beats_per_line+x/BEAT_PIXELS][PIXEL_BITS*(x%BEAT_PIXELS)+:SAMPLE_BITS]);
+      input_error += real'((sent - truth) * (sent - truth));
+      output_error += real'((seen - truth) * (seen - truth));
+    end
+  end
+  gain = 10.0 * $log10(input_error / output_error);
+endtask
+
+// edge blocks of the last two frames whose records show low confidence off the zero vector
+task automatic check_occlusion();
+  int fallback;
+  real still;
+  real moving;
+  for (int k = 1; k < OCCLUSION_FRAMES; k++) begin
+    measure_occlusion(k, 1'b0, still);
+    measure_occlusion(k, 1'b1, moving);
+    $display("measure occlusion frame %0d: edge blocks gain %0.2f dB on the still columns, %0.2f dB on the object columns",
+             k, still, moving);
+  end
+  fallback = 0;
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int by = 0; by < frame_height / BLOCK_HEIGHT; by++) begin
+      for (int bx = 0; bx < frame_width / BLOCK_WIDTH; bx++) begin
+        logic [31:0] record;
+        if (!occlusion_edge_block(bx)) continue;
+        record = vec_record(vec_base + slot * VEC_SLOT_BYTES, bx, by);
+        if (record[16] && record[31:24] < 8'd128 && record[15:0] != 16'h0000) fallback++;
+      end
+    end
+  end
+  $display("measure occlusion: %0d of %0d edge blocks of the last two frames FALLBACK", fallback,
+           4 * (frame_height / BLOCK_HEIGHT));
+  if (fallback == 0) tb_fail("no FALLBACK edge block in the last two frames");
+endtask
