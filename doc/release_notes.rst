@@ -1083,9 +1083,9 @@ Targets missed
   confidence stays low and keeps *k* near 128 (see the interface
   specification, section Confidence and block mode). Their first frame,
   which is searched without peaks and has every block in FALLBACK mode,
-  leaves 0.02 to 0.03 dB below its input, because the FALLBACK gain follows
-  the smoothed errors of two misregistered predictions and reads neither
-  confidence. Before the half-pel rule of the confidence, each frame with
+  leaves 0.00 dB against its input, because the gain of each of its pixels
+  is gated by the gain confidence of the prediction it takes (see the
+  interface specification, section Filter). Before the half-pel rule of the confidence, each frame with
   peaks was declared a scene cut and the gain was −0.02 to −0.04 dB.
 
 * The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
@@ -1414,11 +1414,10 @@ Weaknesses found and left
   and at CUT_FRAC 255 the cut of ``scene_cut`` 44 comes at the 255th block
   in the old and the new rule alike.
 
-* Gating the FALLBACK gain of a block by the gain confidence at the zero
-  vector and at its final vector would bring the first frame of the
-  detailed half-pel pans to 0.00 dB against its input in a run of the
-  reference model, and ``band_pan`` 81 from 6.24 to 6.14 dB. It changes the
-  filter rule, so it has not been made without its own review.
+* The first frame after a restart on the detailed half-pel pans lies only
+  0.0001 to 0.0007 dB above its input in a run of the reference model
+  (``halfpel_pan`` 130 to 133), so the check that no frame is noisier than
+  its input has little margin there.
 
 * The 0.45 placement density of the ingress layout did not reduce its
   detailed route violations, which remain about 7,000 after the first

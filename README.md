@@ -147,12 +147,6 @@ every `make test` and are reported as failures without failing it.
   scene cut and every vector right, because the bilinear interpolation
   error exceeds the noise and the gain confidence keeps k near 128
   (`halfpel_pan` 130 to 133).
-- The first frame after a restart on those pans, searched without peaks and
-  so FALLBACK throughout, leaves 0.02 to 0.03 dB noisier than its input,
-  because where the smoothed error is below one sigma the zero-vector
-  prediction of the moving texture is blended in at K_MIN (`halfpel_pan`
-  130 to 133, `PSNR floor`). The FALLBACK gain reads no confidence, so the
-  half-pel confidence rule does not reach it.
 - The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
   its half-pel background (5.58 dB, every vector right), for the same reason
   (`tracked_player` 83).
