@@ -437,8 +437,8 @@ The candidate list holds up to eight vectors in this order:
    32-byte beat that holds the record was read without error and its VALID
    bit is set;
 #. the window's peaks (see Correlation peaks) in the table's order;
-#. the first peak of the horizontally nearest window;
-#. the first peak of the vertically nearest window.
+#. the first entry of the horizontally nearest window;
+#. the first entry of the vertically nearest window.
 
 A searched frame *N* has temporal candidates when frames *N* − 1 and
 *N* − 2 in input order were both searched (see Frame processing). The
@@ -577,7 +577,7 @@ frame:
 
 * it has no valid peak;
 * its phase plane passes the zero test (see Correlation peaks);
-* the height of its first peak is below 8,192, a quarter of a perfect
+* the height of its first entry is below 8,192, a quarter of a perfect
   match.
 
 The last case covers flat content and pure noise. The windowed phase plane
@@ -681,8 +681,11 @@ takes the prediction *Z* where *s*\ :sub:`0` < *s* and *M* elsewhere. The
 choice follows the two errors alone and never the gains, so a pixel can take
 the side with the higher gain.
 
-A FALLBACK block is gated unless its own window has a valid peak and passes
-the zero test (see Correlation peaks). The luma gain of a pixel is
+A FALLBACK block is gated unless the answer of its own window, the same
+answer that decided its admission, has a valid peak and passes the zero
+test. The zero test is the entry's own result, taken with the PEAK_FRAC of
+the frame before the searched one (see Zero test), not with that of the
+searched frame. The luma gain of a pixel is
 
 * 128 where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, whichever prediction it takes;
 * otherwise, in a gated block, *G*\ (*k*\ (*t*\ :sub:`0`), *q*\ :sub:`0`)
@@ -696,15 +699,19 @@ weak peak, as in the first frame after a restart, which has no valid peak.
 There a smoothed error below one σ does not show that a prediction
 is registered, because a misregistered prediction of a texture can match the
 current frame closely in places, so each side is gated by the block's SAD at
-its own vector. A window that passes the zero test holds content at rest,
-such as a still background beside a moving object, where *Z* is registered,
-so its FALLBACK blocks keep the plain gains.
+its own vector. The blocks of a window that passes the zero test keep the
+plain gains, because a still background beside a moving object passes it,
+and a gate there would take the occlusion fallback away where *Z* is
+registered. Note that the test also passes where the first entry lies at or
+next to the zero vector, as on pans below about 2 pixels a frame, and at
+PEAK_FRAC 0 in every window with a valid peak.
 
 A FALLBACK block has low confidence, so *q* is below 128. Its final cost is
 at most the cost at the zero vector, so ZERO_SAD ≥ SAD − LAMBDA ×
 (\|\ *vx*\| + \|\ *vy*\|) and *q*\ :sub:`0` is low as well. At the reset
 values of K_MIN, LAMBDA and CONF_GAIN, *q*\ :sub:`0` ≤ 145, and every pixel of
-a gated block below the bound has *k* ≥ 64. A PASS block, and every block of
+a gated block that does not have both *t* and *t*\ :sub:`0` at 768 or above
+has *k* ≥ 64. A PASS block, and every block of
 a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
 
 A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
@@ -749,9 +756,10 @@ vector with a height, in descending order of height, and a zero test. Frame
 *N* + 1 uses them. A peak is a candidate when it is valid and its height is
 at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with the PEAK_FRAC of the
 searched frame, where *h*\ :sub:`1` is the height of the window's first
-peak. A window has no valid peak for a frame
-when its predecessor was restarted, when a DEC or SPEC read of the window
-returned an error, or when the window is late.
+entry. A window has no valid peak for frame *N* + 1 when frame *N* was
+restarted, when a DEC or SPEC read of the window returned an error in frame
+*N*, when a DEC read or a SPEC write of the window returned an error in frame
+*N* − 1 (see Restarts, errors and readiness), or when the window is late.
 
 Each block asks for the entries of its own window and of its two nearest
 windows, and every answer is taken from the entry as it stands. Every block
@@ -1000,7 +1008,7 @@ The phase plane passes the zero test when h at (0, 0) is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with *h*\ :sub:`1` the height of the first
 entry and PEAK_FRAC committed for frame *N*. Whether the window admits the
 zero-vector fallback follows from this, its valid peaks and the height of
-its first peak (see Confidence and block mode).
+its first entry (see Confidence and block mode).
 
 Restarts, errors and readiness
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1070,7 +1078,7 @@ as long as NOISE_LUT holds the true noise. Content that moved adds its own
 difference to ZERO_SAD and leaves the block out once that exceeds the
 margin. The zero vector is evaluated for a flat static block because its
 window admits the fallback, either through the zero test or, for flat
-content, through its low first peak, or because the block is at rest.
+content, through its low first entry, or because the block is at rest.
 
 The confidence statistics are the number of blocks of the frame with low
 confidence, taken at the search (a block with a read error counts with
