@@ -1083,10 +1083,11 @@ Targets missed
   confidence stays low and keeps *k* near 128 (see the interface
   specification, section Confidence and block mode). Their first frame,
   which is searched without peaks and has every block in FALLBACK mode,
-  leaves 0.02 to 0.03 dB below its input, because the FALLBACK gain follows
-  the smoothed errors of two misregistered predictions and reads neither
-  confidence. Before the half-pel rule of the confidence, each frame with
-  peaks was declared a scene cut and the gain was −0.02 to −0.04 dB.
+  leaves at its input (0.00 dB), because the gain of a FALLBACK block in a
+  window without a valid peak is gated by the gain confidences of its two
+  predictions (see the interface specification, section Filter). Before the
+  half-pel rule of the confidence, each frame with peaks was declared a
+  scene cut and the gain was −0.02 to −0.04 dB.
 
 * The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
   its half-pel background (5.58 dB, every vector right), for the same reason
@@ -1414,11 +1415,19 @@ Weaknesses found and left
   and at CUT_FRAC 255 the cut of ``scene_cut`` 44 comes at the 255th block
   in the old and the new rule alike.
 
-* Gating the FALLBACK gain of a block by the gain confidence at the zero
-  vector and at its final vector would bring the first frame of the
-  detailed half-pel pans to 0.00 dB against its input in a run of the
-  reference model, and ``band_pan`` 81 from 6.24 to 6.14 dB. It changes the
-  filter rule, so it has not been made without its own review.
+* The FALLBACK gain is gated by window, not by region. The blocks of a
+  window with a valid peak that passes the zero test keep the plain gains,
+  so that a still background beside a moving object keeps its fallback
+  (``occlusion`` 140). The zero test also passes where the first entry lies
+  at or next to the zero vector, as on pans below about 2 pixels a frame,
+  and at PEAK_FRAC 0, and there a misregistered zero-vector prediction is
+  still blended in at K_MIN. Gating every FALLBACK block with the
+  confidences of each 8 × 4 quadrant at the zero and the final vector would
+  cover both cases, at the cost of quadrant sums from the SAD datapath, more
+  penalties in the decision stage and 48 more record bits. It is not built.
+  A window whose first entry is weak and fails the zero test is gated, also
+  where a still region beside a moving object is registered at the zero
+  vector.
 
 * The 0.45 placement density of the ingress layout did not reduce its
   detailed route violations, which remain about 7,000 after the first

@@ -2815,9 +2815,9 @@ Not verified yet
   1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
   on half-pel pans of the band-limited texture, with 99.9% or more of
   their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
-  0.16 dB on half-pel pans of a texture on a grid of twice the resolution,
-  with no scene cut and every vector right, and their first filtered frame
-  is 0.02 to 0.03 dB noisier than its input (``PSNR floor``).
+  0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
+  with no scene cut and every vector right, and no frame of them leaves
+  below its input.
   ``tracked_player`` raster 83 misses the gain of the
   half-pel background, ``tracked_player`` default 85 the gain of the object
   moving against the pan and of the background, and ``flat_still``

@@ -147,12 +147,12 @@ every `make test` and are reported as failures without failing it.
   scene cut and every vector right, because the bilinear interpolation
   error exceeds the noise and the gain confidence keeps k near 128
   (`halfpel_pan` 130 to 133).
-- The first frame after a restart on those pans, searched without peaks and
-  so FALLBACK throughout, leaves 0.02 to 0.03 dB noisier than its input,
-  because where the smoothed error is below one sigma the zero-vector
-  prediction of the moving texture is blended in at K_MIN (`halfpel_pan`
-  130 to 133, `PSNR floor`). The FALLBACK gain reads no confidence, so the
-  half-pel confidence rule does not reach it.
+- The FALLBACK blocks of a window that has a valid peak and passes the zero
+  test keep gains that read no confidence. The zero test also passes on
+  pans below about 2 pixels a frame and at PEAK_FRAC 0, so such blocks can
+  leave noisier than their input where the zero-vector prediction is
+  misregistered. A gate per 8 x 4 quadrant of the block would cover them
+  and is not built.
 - The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
   its half-pel background (5.58 dB, every vector right), for the same reason
   (`tracked_player` 83).
