@@ -2816,7 +2816,8 @@ Not verified yet
   on half-pel pans of the band-limited texture, with 99.9% or more of
   their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
   0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
-  with no scene cut and every vector right.
+  with no scene cut and every vector right, and no frame of them leaves
+  below its input.
   ``tracked_player`` raster 83 misses the gain of the
   half-pel background, ``tracked_player`` default 85 the gain of the object
   moving against the pan and of the background, and ``flat_still``
