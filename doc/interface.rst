@@ -437,8 +437,8 @@ The candidate list holds up to eight vectors in this order:
    32-byte beat that holds the record was read without error and its VALID
    bit is set;
 #. the window's peaks (see Correlation peaks) in the table's order;
-#. the first peak of the horizontally nearest window;
-#. the first peak of the vertically nearest window.
+#. the first entry of the horizontally nearest window;
+#. the first entry of the vertically nearest window.
 
 A searched frame *N* has temporal candidates when frames *N* − 1 and
 *N* − 2 in input order were both searched (see Frame processing). The
@@ -563,12 +563,21 @@ the confidence would filter that error into the output, and on detailed
 textures the output would then be noisier than the input. The block mode,
 the vector record, the statistics and the scene cut take the confidence.
 
+The zero gain confidence *q*\ :sub:`0` = 255 − min(255,
+(*x*\ :sub:`0` × CONF_GAIN) >> 10), with *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
+and the block's *E*, is the gain confidence of the zero vector. ZERO_SAD is a
+SAD without the LAMBDA term (see Search), and *x*\ :sub:`0` has no half-pel
+term. A block whose ZERO_SAD is not known has *q*\ :sub:`0` = 0. Only a
+FALLBACK block uses *q*\ :sub:`0` (see Filter). Its window admits the
+fallback, so the zero vector is its first candidate, which is always kept,
+and its ZERO_SAD is always known.
+
 The window admits the zero-vector fallback when any of these holds for the
 frame:
 
 * it has no valid peak;
 * its phase plane passes the zero test (see Correlation peaks);
-* the height of its first peak is below 8,192, a quarter of a perfect
+* the height of its first entry is below 8,192, a quarter of a perfect
   match.
 
 The last case covers flat content and pure noise. The windowed phase plane
@@ -657,18 +666,53 @@ error of one σ. With *k*\ :sub:`lo` = min(128, K_MIN) and
    *k*\ (*t*) = *k*\ :sub:`lo` + (((*k*\ :sub:`hi` − *k*\ :sub:`lo`) ×
    clamp(*t* − 256, 0, 512)) >> 9)
 
-For a FILTER block the luma gain is *k* = *k*\ (*t*) + (((128 − *k*\ (*t*)) ×
-(255 − *q*)) >> 8), with *q* the block's gain confidence (see Confidence and
-block mode), and the prediction is *M*. For a FALLBACK block
-the zero-vector error *e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same
-way into *s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside
-the block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside,
-and column 16 or row 8 outside the frame takes column 15 or row 7.
-Where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, *k* = 128, and the prediction is
-chosen by *s*\ :sub:`0` < *s* as below. Otherwise, where
-*s*\ :sub:`0` < *s* the prediction is *Z* and *k* = *k*\ (*t*\ :sub:`0`), and
-elsewhere the prediction is *M* and *k* = *k*\ (*t*). A PASS block, and
-every block of a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
+A confidence γ of the block raises a gain κ to
+
+   *G*\ (κ, γ) = κ + (((128 − κ) × (255 − γ)) >> 8)
+
+For a FILTER block the luma gain is *k* = *G*\ (*k*\ (*t*), *q*), with *q* the
+block's gain confidence (see Confidence and block mode), and the prediction
+is *M*. For a FALLBACK block the zero-vector error
+*e*\ :sub:`0` = \|\ *cur* − *Z*\| is smoothed in the same way into
+*s*\ :sub:`0` and *t*\ :sub:`0`, except that every position outside the
+block's columns 0 to 16 and rows 0 to 8 takes the nearest one inside, and
+column 16 or row 8 outside the frame takes column 15 or row 7. Each pixel
+takes the prediction *Z* where *s*\ :sub:`0` < *s* and *M* elsewhere. The
+choice follows the two errors alone and never the gains, so a pixel can take
+the side with the higher gain.
+
+A FALLBACK block is gated unless the answer of its own window, the same
+answer that decided its admission, has a valid peak and passes the zero
+test. The zero test is the entry's own result, taken with the PEAK_FRAC of
+the frame before the searched one (see Zero test), not with that of the
+searched frame. The luma gain of a pixel is
+
+* 128 where *t* ≥ 768 and *t*\ :sub:`0` ≥ 768, whichever prediction it takes;
+* otherwise, in a gated block, *G*\ (*k*\ (*t*\ :sub:`0`), *q*\ :sub:`0`)
+  where it takes *Z* and *G*\ (*k*\ (*t*), *q*) where it takes *M*, with *q*
+  and *q*\ :sub:`0` the block's gain confidence and zero gain confidence;
+* otherwise *k*\ (*t*\ :sub:`0`) where it takes *Z* and *k*\ (*t*) where it
+  takes *M*.
+
+A gated block has no zero test that confirms the zero vector and at most a
+weak peak, as in the first frame after a restart, which has no valid peak.
+There a smoothed error below one σ does not show that a prediction
+is registered, because a misregistered prediction of a texture can match the
+current frame closely in places, so each side is gated by the block's SAD at
+its own vector. The blocks of a window that passes the zero test keep the
+plain gains, because a still background beside a moving object passes it,
+and a gate there would take the occlusion fallback away where *Z* is
+registered. Note that the test also passes where the first entry lies at or
+next to the zero vector, as on pans below about 2 pixels a frame, and at
+PEAK_FRAC 0 in every window with a valid peak.
+
+A FALLBACK block has low confidence, so *q* is below 128. Its final cost is
+at most the cost at the zero vector, so ZERO_SAD ≥ SAD − LAMBDA ×
+(\|\ *vx*\| + \|\ *vy*\|) and *q*\ :sub:`0` is low as well. At the reset
+values of K_MIN, LAMBDA and CONF_GAIN, *q*\ :sub:`0` ≤ 145, and every pixel of
+a gated block that does not have both *t* and *t*\ :sub:`0` at 768 or above
+has *k* ≥ 64. A PASS block, and every block of
+a frame with BYPASS set, has *k* = 128 and *k*\ :sub:`c` = 128.
 
 A FILTER block whose final vector has an odd *vx* or an odd *vy* is a
 half-pel block, and its luma prediction is corrected. The bilinear
@@ -712,9 +756,10 @@ vector with a height, in descending order of height, and a zero test. Frame
 *N* + 1 uses them. A peak is a candidate when it is valid and its height is
 at least (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with the PEAK_FRAC of the
 searched frame, where *h*\ :sub:`1` is the height of the window's first
-peak. A window has no valid peak for a frame
-when its predecessor was restarted, when a DEC or SPEC read of the window
-returned an error, or when the window is late.
+entry. A window has no valid peak for frame *N* + 1 when frame *N* was
+restarted, when a DEC or SPEC read of the window returned an error in frame
+*N*, when a DEC read or a SPEC write of the window returned an error in frame
+*N* − 1 (see Restarts, errors and readiness), or when the window is late.
 
 Each block asks for the entries of its own window and of its two nearest
 windows, and every answer is taken from the entry as it stands. Every block
@@ -963,7 +1008,7 @@ The phase plane passes the zero test when h at (0, 0) is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8, with *h*\ :sub:`1` the height of the first
 entry and PEAK_FRAC committed for frame *N*. Whether the window admits the
 zero-vector fallback follows from this, its valid peaks and the height of
-its first peak (see Confidence and block mode).
+its first entry (see Confidence and block mode).
 
 Restarts, errors and readiness
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1033,7 +1078,7 @@ as long as NOISE_LUT holds the true noise. Content that moved adds its own
 difference to ZERO_SAD and leaves the block out once that exceeds the
 margin. The zero vector is evaluated for a flat static block because its
 window admits the fallback, either through the zero test or, for flat
-content, through its low first peak, or because the block is at rest.
+content, through its low first entry, or because the block is at rest.
 
 The confidence statistics are the number of blocks of the frame with low
 confidence, taken at the search (a block with a read error counts with

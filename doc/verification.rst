@@ -1698,6 +1698,17 @@ width by height in pixels.
        (``measure fallback``)
      - Static-background fallback, seams between blocks with different
        vectors
+   * - ``occlusion``
+     - default 140
+     - 256 x 128, nine frames of a still textured background with noise of
+       sigma 32 codes beside a 56-pixel-wide object whose texture recedes by
+       4 pixels a frame behind fixed edges in columns 4 and 12 of the
+       blocks they cross, 1080p480 line ratio, busy memory
+     - The edge blocks of the last two vector fields hold FALLBACK blocks
+       (``measure occlusion``). The PSNR gain of their still and object
+       columns is reported for every filtered frame, without a target.
+     - FALLBACK blocks of a window that has a valid peak and passes the zero
+       test, whose gains are not gated by the confidences
    * - ``short_lines``
      - raster 5
      - 128 x 128, lines of 5, 1, 31 and 12 beats in frame 1 and ten random
@@ -2232,6 +2243,24 @@ depend on the cache's tags or MSHRs.
    * - ``tsh_filter_cover``
      - ``confidence_gates_k``
      - Confidence gating raises k of a block that is not a fallback
+   * - ``tsh_filter_chk``
+     - ``gated_confidences_differ``
+     - A gated FALLBACK block has different gain and zero gain confidences
+   * - ``tsh_filter_chk``
+     - ``gated_zero_confidence_inside``
+     - A gated FALLBACK block has a zero gain confidence between 0 and 255
+   * - ``tsh_filter_chk``
+     - ``plain_fallback``
+     - A FALLBACK block of a window that passed the zero test is filtered
+       with the plain gains
+   * - ``tsh_filter_chk``
+     - ``zero_and_own_below_bound``
+     - One gated FALLBACK block has pixels below the bound that take *Z* and
+       others that take *M*
+   * - ``tsh_filter_chk``
+     - ``one_error_high``
+     - A pixel of a gated FALLBACK block has exactly one of *t* and
+       *t*\ :sub:`0` at 768 or above
    * - ``tsh_fft_cover``
      - ``shift_at_window_load``
      - A window is transformed with a non-zero load shift
@@ -2817,9 +2846,9 @@ Not verified yet
   1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
   on half-pel pans of the band-limited texture, with 99.9% or more of
   their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
-  0.16 dB on half-pel pans of a texture on a grid of twice the resolution,
-  with no scene cut and every vector right, and their first filtered frame
-  is 0.02 to 0.03 dB noisier than its input (``PSNR floor``).
+  0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
+  with no scene cut and every vector right, and no frame of them leaves
+  below its input.
   ``tracked_player`` raster 83 misses the gain of the
   half-pel background, ``tracked_player`` default 85 the gain of the object
   moving against the pan and of the background, and ``flat_still``
