@@ -11,10 +11,13 @@ PNR_UNIT_STAGE ?= finish
 PNR_TOP_STAGE ?= grt
 
 # A unit as its own top has every interface signal as a pin, and the pins of
-# the arbiter and the writer need a wider die perimeter than their cells do.
+# the arbiter, the writer and control need a wider die perimeter than their
+# cells do. The 2,385 pins of control at four tracks apart need 458 um of
+# perimeter, which 40% gives as 390 um and 25% as 491 um.
 pnr_utilization.tsh_axi_arb := 14
 pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
+pnr_utilization.tsh_ctrl := 25
 
 # At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
 # pins on one die edge beside three of its macros. Four tracks spread the
