@@ -21,9 +21,9 @@ pnr_utilization.tsh_ctrl := 25
 
 # At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
 # pins on one die edge beside three of its macros. Four tracks spread the
-# pins over all four edges.
+# pins over all four edges. The writer has no macro and keeps two tracks,
+# because its 5,582 pins at four tracks would need a die of 5% utilization.
 pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
-pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
 
 # The ingress's first detailed route iteration left 7,955 violations, nearly
