@@ -11,16 +11,19 @@ PNR_UNIT_STAGE ?= finish
 PNR_TOP_STAGE ?= grt
 
 # A unit as its own top has every interface signal as a pin, and the pins of
-# the arbiter and the writer need a wider die perimeter than their cells do.
+# the arbiter, the writer and control need a wider die perimeter than their
+# cells do. The 2,385 pins of control at four tracks apart need 458 um of
+# perimeter, which 40% gives as 390 um and 25% as 491 um.
 pnr_utilization.tsh_axi_arb := 14
 pnr_utilization.tsh_writer := 15
 pnr_utilization.tsh_stats := 35
+pnr_utilization.tsh_ctrl := 25
 
 # At its minimum of two tracks the pin placer put 995 of the ingress's 1,322
 # pins on one die edge beside three of its macros. Four tracks spread the
-# pins over all four edges.
+# pins over all four edges. The writer has no macro and keeps two tracks,
+# because its 5,582 pins at four tracks would need a die of 5% utilization.
 pnr_pins.tsh_ingress := -min_distance 4 -min_distance_in_tracks
-pnr_pins.tsh_writer := -min_distance 4 -min_distance_in_tracks
 pnr_pins.tsh_ctrl := -min_distance 4 -min_distance_in_tracks
 
 # The ingress's first detailed route iteration left 7,955 violations, nearly
