@@ -588,22 +588,16 @@ Implementation
      - Make target
    * - SRAM macro capacity
      - at most 1.75 Mbit, read as 1,835,008 bits (1.75 x 2\ :sup:`20`)
-     - 1,835,008 bits by the table of the Memories document on this
-       tree, with the filter's prediction ring and luma columns in 22
-       register-file macros, exactly the budget and not yet synthesized.
-       1,802,624 bits in 285 macros on main at 7f34674, before those
-       register files
-     - the Memories document, and ``make synth-top`` (main at 7f34674)
+     - 1,835,008 bits in 307 macros on main at a56081a, exactly the
+       budget, which the table of the Memories document gives as well
+     - ``make synth-top``, and the Memories document
    * - Worst setup slack of the whole design at the slow corner, before
        placement, 320 MHz, data pins only
      - at least 0
-     - +1,171.0 ps over 39 logic levels on main at 7f34674, from the
-       cache's frame height register (``u_cache/height``) to the luma
-       port's error flag (``u_cache/u_luma_port/u_wait.errored``), with
-       every unit met. On main at 87e3039 the worst path between two
-       units, from the cache's luma tags
-       (``u_cache/u_luma_tags/decide_base``) to the matcher's prefetch
-       queue, had +1,114.3 ps. Mapped with the ABC speed script
+     - +1,013.1 ps over 45 logic levels on main at a56081a, from the
+       cache's frame width register (``u_cache/width``) to the luma port's
+       error flag (``u_cache/u_luma_port/u_wait.errored``), with every
+       unit met. Mapped with the ABC speed script
      - ``make synth-top``
    * - Worst setup slack of the filter with its register files, slow
        corner, before placement
@@ -622,13 +616,14 @@ Implementation
        or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners,
        port timing budget of the interface specification
      - routed, no DRC, no negative setup or hold slack
-     - no unit routed to the end. The ingress (68a025e) and the AXI
-       arbiter (f732b1e) reached detailed routing with hold repaired and
-       no negative slack after the global route, and left 7,955 and 2,420
-       violations after the first iteration. The ingress at a placement
-       density of 0.45 (884baac) left 7,013 and is still routing, and the
-       writer, control and the statistics unit have not been laid out with
-       the budget (see Layout and Known issues)
+     - no unit routed to the end. Every unit that reached the global
+       route with the budget met setup and hold at both corners there:
+       the statistics unit (a56081a) by +886.8 / +1,606.5 ps of setup and
+       +84.4 / +18.9 ps of hold (WC / BC), control (4e5deac) by +588.5 /
+       +1,277.2 and +99.9 / +23.5 ps, the ingress and the AXI arbiter as
+       in Layout. Each detailed route was ended before its last iteration,
+       the statistics unit at 255 violations halfway through its third
+       (see Layout and Known issues)
      - ``make pnr``
 
 Verification and CI
@@ -677,15 +672,16 @@ Synthesis
 ---------
 
 The table gives the standard-cell area per unit at the slow corner, before
-placement, from one run of ``make synth-top`` on main at 7f34674, the tree
-before the area changes of the filter, the correlation unit and the MC
-fetch. That run synthesizes the whole design with the unit hierarchy kept
-and maps it with the ABC speed script. Every unit met 320 MHz. The flow
-flattens a unit whose own logic is below its keep size into the top, so the
-rows of the filter, the matcher, the ingress, control, the writer and the
-arbiter add up the rows of their sub-units in the report
-(``syn/summary.py --instances``). The total is the report's own, which the
-rounded rows miss by 0.2 um\ :sup:`2`.
+placement, from one run of ``make synth-top`` on main at a56081a, the tree
+before the gate of the FALLBACK gain, which adds 17 flip-flops to a block
+record and a few gates to the matcher and the filter. That run synthesizes
+the whole design with the unit hierarchy kept and maps it with the ABC
+speed script. Every unit met 320 MHz, and the worst setup slack is
++1,013.1 ps over 45 levels, from ``u_cache/width`` to the luma port's
+``u_wait.errored``. The flow flattens a unit whose own logic is below its
+keep size into the top, so the rows of the filter, the matcher, the
+ingress, control, the writer and the arbiter add up the rows of their
+sub-units in the report (``syn/summary.py --instances``).
 
 .. list-table::
    :header-rows: 1
@@ -697,56 +693,56 @@ rounded rows miss by 0.2 um\ :sup:`2`.
      - Macros
      - Macro bits
    * - tsh_cache
-     - 52,242.9
-     - 443,519
+     - 52,291.4
+     - 440,467
      - 37,704
      - 78
      - 500,352
    * - tsh_filter
-     - 27,501.1
-     - 199,983
-     - 32,560
-     - 4
-     - 32,768
+     - 17,283.2
+     - 127,324
+     - 18,313
+     - 26
+     - 65,152
    * - tsh_corr
-     - 15,409.4
-     - 119,234
+     - 14,433.9
+     - 109,592
      - 14,141
      - 34
      - 155,648
    * - tsh_mcfetch
-     - 12,478.6
-     - 92,021
-     - 13,528
+     - 12,501.2
+     - 92,263
+     - 13,438
      - 7
      - 28,672
    * - tsh_matcher
-     - 10,806.9
-     - 77,307
-     - 13,052
+     - 10,970.0
+     - 78,582
+     - 13,246
      - 4
      - 5,888
    * - tsh_linebuf
-     - 8,450.2
-     - 84,528
+     - 8,504.9
+     - 85,718
      - 2,961
      - 120
      - 983,040
    * - tsh_search
-     - 7,286.5
-     - 56,288
-     - 5,561
+     - 7,357.4
+     - 56,859
+     - 5,719
      - 0
      - 0
    * - tsh_fft
-     - 6,579.7
-     - 52,736
+     - 6,586.0
+     - 52,904
      - 4,023
      - 32
      - 47,104
    * - tsh_ingress
-     - 4,318.7
-     - 30,644
+     - 4,317.9
+     - 30,635
      - 5,738
      - 5
      - 40,960
@@ -757,20 +753,20 @@ rounded rows miss by 0.2 um\ :sup:`2`.
      - 0
      - 0
    * - tsh_writer
-     - 3,496.2
-     - 26,278
-     - 4,044
+     - 3,666.3
+     - 27,972
+     - 4,094
      - 0
      - 0
    * - tsh_stats
-     - 1,688.7
-     - 12,804
-     - 1,733
+     - 1,711.5
+     - 13,175
+     - 1,751
      - 1
      - 8,192
    * - tsh_axi_arb
-     - 1,216.8
-     - 9,438
+     - 1,217.0
+     - 9,407
      - 1,375
      - 0
      - 0
@@ -781,60 +777,20 @@ rounded rows miss by 0.2 um\ :sup:`2`.
      - 0
      - 0
    * - Total
-     - 155,514.1
-     - 1,233,650
-     - 141,140
-     - 285
-     - 1,802,624
+     - 144,879.3
+     - 1,153,768
+     - 127,223
+     - 307
+     - 1,835,008
 
-The filter's prediction ring (12 x 784) and columns 1 to 15 of its luma
-store (27 x 180) have since moved into register-file macros (18 and 4
-``fakeregfile_32x46``). The correlation unit's three peak row stores share
-one column read each, and the MC fetch's luma response queue no longer
-holds column 19. Each unit synthesized alone (``make synth-unit-<unit>``),
-with the ABC speed script at the slow corner, gives the figures below
-before and after these changes.
-The whole design has not been synthesized again since.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Area (um\ :sup:`2`)
-     - Cells
-     - Flip-flops
-   * - tsh_filter, before
-     - 27,651.8
-     - 200,148
-     - 32,982
-   * - tsh_filter, after
-     - 17,374.1
-     - 127,276
-     - 18,681
-   * - tsh_corr, before
-     - 15,412.4
-     - 119,480
-     - 14,140
-   * - tsh_corr, after
-     - 14,395.0
-     - 109,644
-     - 14,140
-   * - tsh_mcfetch, before
-     - 12,408.8
-     - 91,373
-     - 13,528
-   * - tsh_mcfetch, after
-     - 12,293.8
-     - 90,395
-     - 13,348
-
-The filter has 4 macros of 32,768 bits in all before and 26 of 65,152 bits
-after, and its worst setup slack is +1,616.8 ps before and +1,648.1 ps after
-(``make synth-unit-tsh_filter``). The correlation unit's DEC staging buffer
-(16 x 256, exactly 4,096 bits) stays in flip-flops, about 21,800 cells,
-because the RAM wrapper keeps arrays of at most 4,096 bits in flip-flops
-and the SRAM budget has no room left. The tiling run of ``make test-ram``
-checks the two new shapes of the filter, and 168 checks passed.
+The 307 macros hold 1,835,008 bits, which is the SRAM budget read as
+1.75 × 2\ :sup:`20` bits. The filter's 26 macros include its prediction ring
+and luma store in register-file macros (18 and 4 ``fakeregfile_32x46``).
+The correlation unit's DEC staging buffer (16 x 256, exactly 4,096 bits)
+stays in flip-flops, about 21,800 cells, because the RAM wrapper keeps
+arrays of at most 4,096 bits in flip-flops and the SRAM budget has no room
+left. The tiling run of ``make test-ram`` checks the shapes of the filter's
+macros.
 
 Layout
 ------
@@ -875,15 +831,14 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
    * - tsh_ingress
      - whole, default, placement density 0.45
      - 884baac
-     - detailed route running, in its second iteration when this table
-       was written. Global route without overflow at 15.8% of the
-       resource
+     - detailed route, ended in its second iteration. Global route
+       without overflow at 15.8% of the resource
      - 32,382
      - 4,647.5
      - +640.7 / +1,289.8
      - +96.3 / +2.8
      - 1,478, hold repaired
-     - 7,013 after the first iteration, still routing
+     - 7,013 after the first iteration
    * - tsh_ingress
      - whole, default, placement density 0.60
      - 68a025e
@@ -907,35 +862,41 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - 4,364, hold repaired (+0.019 ps)
      - 2,420 after the first iteration, 1,549 at 60% of the second
    * - tsh_writer
-     - whole, default
-     -
-     - not run with the port timing budget
-     -
-     -
-     -
-     -
+     - whole, default, 15% utilization
+     - a56081a
+     - stopped at pin placement (PPL-0024), 3,284 positions for 5,582
+       pins at four tracks apart. At the default spacing there are 6,560
+       (bbc0168, pin placement only). Not laid out since
+     - 29,017
+     - 3,729.9
+     - +1,859.4 / +2,191.7 at the floorplan
+     - +1.2 / −6.8 at the floorplan, before repair
      -
      -
    * - tsh_ctrl
-     - whole, default
-     -
-     - not run with the port timing budget
-     -
-     -
-     -
-     -
-     -
-     -
+     - whole, default, 25% utilization
+     - 4e5deac
+     - detailed route, ended by the memory guard in its second iteration.
+       Global route without overflow at 16.0% of the resource. At 40% it
+       stopped at pin placement (2,000 positions for 2,385 pins)
+     - 27,156
+     - 3,819.6
+     - +588.5 / +1,277.2
+     - +99.9 / +23.5
+     - 375, hold repaired (+0.394 ps)
+     - 7,793 after the first iteration
    * - tsh_stats
      - whole, default
-     -
-     - not run with the port timing budget
-     -
-     -
-     -
-     -
-     -
-     -
+     - a56081a
+     - detailed route, ended by the memory guard halfway through its third
+       iteration. Global route without overflow at 9.6% of the resource
+     - 13,953
+     - 1,860.6
+     - +886.8 / +1,606.5
+     - +84.4 / +18.9
+     - 1,113, hold repaired (+0.372 ps)
+     - 2,801 after the first iteration, 272 after the second, 255 halfway
+       through the third
    * - tsh_search
      - sub-modules (55,529 cells at every size)
      -
@@ -1275,25 +1236,34 @@ Not yet built or not yet measured
   macro. The placement steps buffer such nets.
 
 * No unit has been routed to the end with the port timing budget
-  (``make pnr``). The ingress's detailed route leaves thousands of
-  violations after its first iteration, after a global route without
-  overflow: 7,691 with its pins two tracks apart (87e3039), 8,108 with them
-  four tracks apart (7f34674) and 7,955 with the budget and its hold buffers
-  (68a025e). In the last of these nearly all are on M1 to M3 between
-  standard cells, 3,399 of them end-of-line keep-out on M2, and 318 are on
-  M4, the pin layer of its macros. Global placement had packed the cells at
-  its 0.60 target into 5 um bins 50% to 62% full, and up to 83% beside the
-  bottom pins, in the middle of a core that is 42.3% full. The ingress was
-  therefore placed at a density of 0.45 (884baac), which leaves its bins 35%
-  to 45% full over the whole core. Its first iteration still left 7,013
-  violations, 3,327 of them end-of-line keep-out on M2, so the placement
-  density is not their cause either, and the cause is not yet found. The
-  run goes on. The AXI arbiter, routed with 0 DRC before the
-  budget, left 2,420 violations of the same kinds after its first iteration
-  (990 end-of-line keep-out on M2) and was stopped at 1,549 in its second.
-  Its cells and hold buffers sit in a ring along its four pin edges at up to
-  79% in 5 um bins, and the middle of its core is empty. The writer, control
-  and the statistics unit have not been laid out with the budget.
+  (``make pnr``), because no detailed route has been let run to its last
+  iteration. The statistics unit and control were ended by the memory
+  guard when other jobs left less than 3 GB free (their detailed routes
+  took 5.3 GB and 11 GB at three threads), the statistics unit at 255
+  violations halfway through its third iteration and control in its second.
+  The writer and control first stopped at pin placement, because the pins
+  four tracks apart did not fit the perimeter of their dies; control now
+  runs at 25% utilization and the writer's pins at the default spacing,
+  which pin placement alone accepts. The ingress and the arbiter were
+  stopped in their second iterations in earlier runs. Every unit met setup
+  and hold at both corners after the global route.
+
+* The violations after the first detailed route iteration are those this
+  flow leaves on ASAP7 in every unit, 0.15 to 0.29 per standard cell, nearly
+  all end-of-line keep-out, end-of-line and recheck markers on M2 and
+  spacing on M1, and the router clears them over the later iterations. The
+  statistics unit fell from 2,801 to 272 in its second iteration. Windows of
+  20 by 20 um cut out of placed copies of the statistics unit, the ingress
+  and the arbiter, with every net kept that has two pins inside, were
+  routed to 0 violations by the third or fourth iteration. The ingress's
+  7,691 to 8,108 after its first iteration (87e3039, 7f34674, 68a025e and,
+  at a placement density of 0.45, 7,013 at 884baac) and the arbiter's 2,420
+  are of that kind. The few left after the second iteration in those
+  windows sit at AO221x1 cells, whose five inputs lie on adjacent M1
+  tracks, and at the flip-flops beside them, and hardly ever at the
+  platform's hold buffers. Padding the hold buffers by one site did not
+  lower the count. The windows leave out the nets that only cross them, so
+  they understate the congestion of the whole unit.
 
 * The port timing budget costs hold buffers wherever an input reaches a
   flip-flop. The arbiter took 4,364 hold buffers (+31% of its cell area at
@@ -1327,12 +1297,6 @@ Not yet built or not yet measured
   model from ``dv/gate/tsh_gate_flops.v``. The default netlist is not
   simulated at the gate level at all (see the Verification plan, section
   Gate-level simulation).
-
-* The SRAM total after the filter's register files has not been measured by
-  ``make synth-top``, and it leaves no room in the budget. The table of the
-  Memories document gives 1,835,008 bits, exactly the budget, against the
-  1,802,624 bits that ``make synth-top`` found on main at 7f34674 before
-  them.
 
 * The cache's rotation is proved at ``CACHE_KB`` 16 only, and the MSHR, line
   buffer and raster proofs are bounded (8, 24 and 20 clocks), because
@@ -1435,9 +1399,10 @@ Weaknesses found and left
   (``halfpel_pan`` 130 to 133), so the check that no frame is noisier than
   its input has little margin there.
 
-* The 0.45 placement density of the ingress layout did not reduce its
-  detailed route violations, which remain about 7,000 after the first
-  iteration, and their cause is not yet found.
+* The placement density of 0.45 of the ingress layout was set to lower its
+  first-iteration violations, which the window routes show to be the flow's
+  usual first-iteration count. It is kept, because no ingress route has been run
+  to its end at either density.
 
 * The SRAM budget of 1.75 Mbit is read as 1.75 x 2\ :sup:`20` bits
   (1,835,008), the binary megabit of memory sizes. Against 1,750,000 bits
