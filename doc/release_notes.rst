@@ -1136,35 +1136,41 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 230.2 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 170.4 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
-  from ``.ci/run`` on a clean clone of the tree with an empty HOME on eight
-  cores, which passed in 38.0 minutes: 16,964.5 s of processor time against
-  73.7 s for ``pan`` 32. The parts took: testbench builds 2,674.8 s,
-  ``test-top`` 8,182.6 s, ``mutants`` 3,137.0 s, ``formal`` 1,302.0 s, the
-  cache testbench builds 777.3 s and its tests 147.8 s, ``elab`` 348.8 s on
-  its three sets, ``test-ram`` 186.9 s, ``lint`` 105.7 s, ``test-numpy``
-  45.8 s, the FFT testbench 41.5 s, ``test-model`` 9.1 s and ``coverage``
-  4.9 s. Processor time grows with the load of the machine, and ``pan`` 32
-  took 41.2 s on an idle host, so the ratio is only a rough guide to another
-  machine. ``make ci`` prints the figures and reports the ratio as missed without failing. Since main at 7f34674 (13,427.3 s against
-  62.8 s, 213.8 times) the testbench builds take their optimization levels
-  from ``OPT_FAST`` and ``OPT_SLOW`` alone (``-O1`` and
-  ``-O0`` for the min, max and mutant top builds), ``elab`` reads the
-  default, min and max sets only, and ``traffic`` 51, 52, 56 and 57 run in
-  ``make test-long``, while the lines added since (``tracked_player`` 85,
-  ``flat_still`` 89, ``strength_pan`` 86 to 88, ``static_pan`` 90, the
-  256-line ``traffic`` 59 and ``pan`` 91) cost about 1,100 s together. The
-  instrumented runs of the default build are the next candidates, because
-  many of them may add nothing to the coverage merge and could run on the
-  raster build, but that was not measured. The line buffer proof takes
-  587 s of processor time and ``wide_objects`` 302 on the max build 276 s.
+  from ``.ci/run`` on a clean clone of db866a7 with an empty HOME on eight
+  cores, which passed in 35.1 minutes: 14,382.8 s of processor time against
+  84.4 s for ``pan`` 32. The parts took: testbench builds 2,384.2 s,
+  ``test-top`` 5,627.4 s, ``mutants`` 2,909.9 s, ``formal`` 1,431.0 s, the
+  cache testbench builds 1,275.0 s and its tests 110.6 s, ``elab`` 285.6 s,
+  ``test-ram`` 147.7 s, ``lint`` 109.0 s, ``test-numpy`` 51.4 s, the FFT
+  testbench 41.2 s, ``test-model`` 7.5 s and ``coverage`` 2.1 s. Against
+  the run before (16,964.5 s against 73.7 s, 230.2 times), 56 lines of the
+  default parameters moved to the raster build with the coverage merge
+  unchanged (Verification plan, section Choice of the instrumented lines),
+  the test module and the fast code of the top testbenches are compiled
+  cheaper, the RAM testbenches at ``-O0``, ``elab`` checks its netlist once
+  and a mutant's proof stops at its first failed partition. No solver or
+  engine was faster than the one each formal task uses. Processor time grows
+  with the load of the machine, so the ratio is only a rough guide to
+  another machine. ``make ci`` prints the figures and reports the ratio as
+  missed without failing.
 
-* At that processor time ``.ci/run`` on two cores would take about 134
-  minutes or more, against under 100 and past the 120 minutes that CI
-  allows, and it was not timed. 134 minutes is the processor time of the
-  seven-core run divided by two, on cores of the same speed and load.
+* The MSHR checker's model of the fill lines now skips its inner loops for
+  lines that are neither owned nor busy. Every run is about a fifth
+  faster for it (``pan`` 32 from 66.1 s to 54.1 s side by side), but
+  Verilator turns the new loop form into twice the code: 61.5 MB of C++ for
+  the default cache testbench against 30.3 MB, in 63 s of Verilator time
+  against 30 s. The cache testbench builds rose from 777.3 s to 1,275.0 s,
+  and the top testbench builds carry the same checker. The net effect on
+  ``make ci`` was not measured, and the ratio, which divides by ``pan`` 32,
+  rises with every cut of the run time alone.
+
+* At that processor time ``.ci/run`` on two cores would take about 120
+  minutes or more, against under 100 and at the 120 minutes that CI
+  allows, and it was not timed. 120 minutes is the processor time of the
+  eight-core run divided by two, on cores of the same speed and load.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells

@@ -122,10 +122,10 @@ unit and the layout of every unit.
 | The full-size design synthesized and timed at 320 MHz | worst setup slack +1,013.1 ps at the slow corner before placement, no negative path, on main at a56081a | `make synth-top` |
 | Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | no unit routed to the end with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps). After the global route every unit reached met setup and hold at both corners with hold repaired: the statistics unit +886.8 / +1,606.5 ps setup and +84.4 / +18.9 ps hold (WC / BC), control +588.5 / +1,277.2 and +99.9 / +23.5 ps, the ingress +640.7 / +1,289.8 and +96.3 / +2.8 ps, the AXI arbiter +965.6 / +1,419.7 and +77.0 / +15.3 ps. Every detailed route was ended before its last iteration, the statistics unit at 255 violations halfway through its third. The writer has not been placed, and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | 98.7% of 1,061 lines, 97.3% of 2,032 branches, 66 of 70 cover points | `make coverage` |
+| Coverage at least 90% of the lines and of the branches | 98.7% of 1,064 lines, 97.3% of 2,024 branches, 71 of 75 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 230.2 times (16,964.5 s against 73.7 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 38.0 minutes on 8 cores. Not timed on 2 cores, at least about 141 minutes there, missed | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 170.4 times (14,382.8 s against 84.4 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 35.1 minutes on 8 cores, with a layout on three threads beside it for its first ten minutes, missed by 7 s. Not timed on 2 cores, at least about 120 minutes there, missed | `.ci/run` |
 
 ## Known issues
 
@@ -174,11 +174,16 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 230.2 times that of `pan` seed 32
+- The processor time of `make ci` is 170.4 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time (16,964.5 s) `.ci/run` on two cores would take
-  about 141 minutes or more, against under 100, and it was not timed.
+- At that processor time (14,382.8 s) `.ci/run` on two cores would take
+  about 120 minutes or more, against under 100, and it was not timed.
+- `.ci/run` took 35.1 minutes on eight cores against at most 35, with a
+  layout beside it for its first ten minutes.
+- The MSHR checker's faster loop form doubles the C++ that Verilator makes
+  of the cache testbench, so its builds rose from 777 s to 1,275 s of
+  processor time, and its net effect on `make ci` was not measured.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
