@@ -268,41 +268,40 @@ module tsh_filter_chk
   logic zero_side_pipe[LANE_STAGES][LANES];
   logic half_pipe[LANE_STAGES];
   logic [7:0] chroma_gain_pipe[LANE_STAGES];
+  int unsigned lane_t[LANES];
+  int unsigned lane_t_zero[LANES];
+  logic [LANES-1:0] zero_side;
+  logic [LANES-1:0] both_high;
   logic [LANES-1:0] zero_below;
   logic [LANES-1:0] own_below;
   logic [LANES-1:0] one_high;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      int unsigned t;
-      int unsigned t_zero;
-      logic high;
-      t = normalized(lane_smooth[lane], lane_rho[lane]);
-      t_zero = normalized(lane_smooth_zero[lane], lane_rho[lane]);
-      high = t >= NORM_HIGH && t_zero >= NORM_HIGH;
-      zero_below[lane] = issue_fallback && !high && lane_smooth_zero[lane] < lane_smooth[lane];
-      own_below[lane] = issue_fallback && !high && !(lane_smooth_zero[lane] < lane_smooth[lane]);
-      one_high[lane] = issue_fallback && ((t >= NORM_HIGH) != (t_zero >= NORM_HIGH));
+      lane_t[lane] = normalized(lane_smooth[lane], lane_rho[lane]);
+      lane_t_zero[lane] = normalized(lane_smooth_zero[lane], lane_rho[lane]);
+      zero_side[lane] = issue_fallback && lane_smooth_zero[lane] < lane_smooth[lane];
+      both_high[lane] = issue_fallback && lane_t[lane] >= NORM_HIGH
+          && lane_t_zero[lane] >= NORM_HIGH;
+      zero_below[lane] = issue_fallback && !both_high[lane] && zero_side[lane];
+      own_below[lane] = issue_fallback && !both_high[lane] && !zero_side[lane];
+      one_high[lane] = issue_fallback
+          && ((lane_t[lane] >= NORM_HIGH) != (lane_t_zero[lane] >= NORM_HIGH));
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      int unsigned t;
-      int unsigned t_zero;
-      logic zero_side;
-      t = normalized(lane_smooth[lane], lane_rho[lane]);
-      t_zero = normalized(lane_smooth_zero[lane], lane_rho[lane]);
-      zero_side = issue_fallback && lane_smooth_zero[lane] < lane_smooth[lane];
-      if (issue_fallback && t >= NORM_HIGH && t_zero >= NORM_HIGH) begin
+      if (both_high[lane]) begin
         gain_pipe[0][lane] <= GAIN_ONE;
-      end else if (zero_side) begin
+      end else if (zero_side[lane]) begin
         gain_pipe[0][lane] <=
-            raised(ramp(t_zero, frame_low, frame_high), zero_confidence_of[issue_seq]);
+            raised(ramp(lane_t_zero[lane], frame_low, frame_high), zero_confidence_of[issue_seq]);
       end else begin
-        gain_pipe[0][lane] <= raised(ramp(t, frame_low, frame_high), own_confidence_of[issue_seq]);
+        gain_pipe[0][lane] <=
+            raised(ramp(lane_t[lane], frame_low, frame_high), own_confidence_of[issue_seq]);
       end
-      zero_side_pipe[0][lane] <= zero_side;
+      zero_side_pipe[0][lane] <= zero_side[lane];
     end
     half_pipe[0] <= issue_half;
     chroma_gain_pipe[0] <= ctx.ctx[issue_tag].chroma_gain;

@@ -378,6 +378,7 @@ module tsh_matcher_gather
   logic at_rest;
 
   logic own_late_now;
+  logic own_usable_now;
   logic own_late;
   logic gave_peak;
   logic [PEAK_HEIGHT_BITS+7:0] threshold_product;
@@ -386,6 +387,7 @@ module tsh_matcher_gather
   assign answer_pop = !answer_empty &&
       (state == GATHER_OWN || state == GATHER_SIDE || state == GATHER_NEAR);
   assign own_late_now = held.window.first && !held.window.no_peaks && !answer.ready;
+  assign own_usable_now = !held.window.no_peaks && answer.ready && !late_row[held.window.wx];
   assign threshold_product = answer.peaks[0].height * cfg[held.info.tag].peak_frac;
   assign near_late = held.window.near_y < held.window.wy && late_above[held.window.wx];
   assign record_near = mv_at_rest(temporal.mv) && (held.temporal || temporal.confident);
@@ -484,14 +486,12 @@ module tsh_matcher_gather
 
     // after a restarted frame every answer counts as an entry without peaks
     if (state == GATHER_OWN && answer_pop) begin
-      own_usable <= !held.window.no_peaks && answer.ready && !late_row[held.window.wx];
-      own_admit <= held.window.no_peaks || !answer.ready || late_row[held.window.wx] ||
-          answer.zero_admit || answer.peaks[0].height < WEAK_HEIGHT ||
+      own_usable <= own_usable_now;
+      own_admit <= !own_usable_now || answer.zero_admit || answer.peaks[0].height < WEAK_HEIGHT ||
           !(answer.peaks[0].valid || answer.peaks[1].valid || answer.peaks[2].valid ||
             answer.peaks[3].valid);
       // the table's admit bit is the zero test once the window has a valid peak
-      own_zero_test <= !held.window.no_peaks && answer.ready && !late_row[held.window.wx] &&
-          answer.peaks[0].valid && answer.zero_admit;
+      own_zero_test <= own_usable_now && answer.peaks[0].valid && answer.zero_admit;
       own_peaks <= answer.peaks;
       own_late <= own_late_now;
       threshold <= PEAK_HEIGHT_BITS'(threshold_product >> 8);
