@@ -476,10 +476,11 @@ min(*Y0* / 128, *NY* − 1)) of the frame's *NX* × *NY* windows. The
 horizontally nearest window is *wx* − 1 when *X0* + 8 < 128\ *wx* + 64 and
 *wx* + 1 otherwise, or the other side where that window does not exist, and
 the vertically nearest likewise with *Y0* + 4 and 128\ *wy* + 64. Each
-candidate is clamped, and a candidate is dropped when an earlier kept
-candidate lies within 2 of it in both components, except at a difference
-of (±2, ±2), because the refinement around a vector can reach every other
-vector within 2 of it, but not those four.
+candidate is clamped, and a candidate is dropped when it equals an earlier
+kept candidate. A candidate next to an earlier one is kept, because the
+refinement reaches different vectors from each. From the zero vector no
+final vector has both components at 2 or more, while from a peak at (2, 1)
+the refinement reaches (3, 3).
 
 The search then evaluates, in this order, where an evaluation computes the
 cost at a vector and the best vector changes only to one of strictly lower
