@@ -208,6 +208,40 @@ module tsh_matcher_chk
   a_job_mv_in_range :
   assert property (jobs.valid |-> mv_in_range(jobs.record.mv) && mv_in_range(jobs.mv_above));
 
+  // kept candidates pairwise distinct
+  logic candidates_distinct;
+  logic candidates_adjacent;
+
+  always_comb begin
+    candidates_distinct = 1'b1;
+    candidates_adjacent = 1'b0;
+    for (int k = 0; k < MAX_CANDIDATES; k++) begin
+      for (int earlier = 0; earlier < k; earlier++) begin
+        if (search.req_keep[k] && search.req_keep[earlier]) begin
+          int dx;
+          int dy;
+          dx = int'($signed(search.req_candidates[k].x)) -
+              int'($signed(search.req_candidates[earlier].x));
+          dy = int'($signed(search.req_candidates[k].y)) -
+              int'($signed(search.req_candidates[earlier].y));
+          if (dx == 0 && dy == 0) begin
+            candidates_distinct = 1'b0;
+          end
+          if (dx >= -2 && dx <= 2 && dy >= -2 && dy <= 2) begin
+            candidates_adjacent = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_candidates_distinct :
+  assert property (search.req_valid |-> candidates_distinct);
+
+  // two kept candidates within one integer step of each other
+  c_adjacent_kept :
+  cover property (request_take && candidates_distinct && candidates_adjacent);
+
   // confidence and gain confidence
   logic job_half_pel;
 

@@ -370,7 +370,7 @@ module tsh_matcher_gather
   // candidate list
   logic [MAX_CANDIDATES-1:0] present;
   mv_t [MAX_CANDIDATES-1:0] list;
-  logic [MAX_CANDIDATES-1:0][MAX_CANDIDATES-1:0] near;
+  logic [MAX_CANDIDATES-1:0][MAX_CANDIDATES-1:0] same;
   logic [MAX_CANDIDATES-1:0] keep;
 
   // rest test
@@ -400,18 +400,12 @@ module tsh_matcher_gather
   assign temporal_slot = held.info.row[0];
   assign temporal_col = held.info.col;
 
+  // an entry equal to an earlier present one also equals an earlier kept one, so the keep bits
+  // need no chain through the earlier entries
   always_comb begin
-    logic [MAX_CANDIDATES-1:0] kept;
-    kept = '0;
     for (int k = 0; k < MAX_CANDIDATES; k++) begin
-      logic merged;
-      merged = 1'b0;
-      for (int earlier = 0; earlier < k; earlier++) begin
-        merged = merged || (kept[earlier] && near[k][earlier]);
-      end
-      kept[k] = present[k] && !merged;
+      keep[k] = present[k] && (present & same[k]) == '0;
     end
-    keep = kept;
   end
 
   always_ff @(posedge clk) begin
@@ -507,7 +501,7 @@ module tsh_matcher_gather
       near_mv <= answer.peaks[0].mv;
     end
 
-    // clamp, then merge with earlier
+    // clamp, then compare with earlier
     if (state == GATHER_LIST) begin
       present <= '0;
       list <= '0;
@@ -529,7 +523,7 @@ module tsh_matcher_gather
     if (state == GATHER_MERGE) begin
       for (int k = 0; k < MAX_CANDIDATES; k++) begin
         for (int earlier = 0; earlier < MAX_CANDIDATES; earlier++) begin
-          near[k][earlier] <= earlier < k && mv_near(list[k], list[earlier]);
+          same[k][earlier] <= earlier < k && list[k] == list[earlier];
         end
       end
     end

@@ -15,7 +15,6 @@ package tsh_matcher_pkg;
   localparam int unsigned LUMA_REGIONS = MAX_CANDIDATES + 1;
   localparam int unsigned CHROMA_REGIONS = 3;
   localparam int unsigned RECORD_LANES = AXI_DATA_BITS / $bits(vec_record_t);
-  localparam int unsigned MERGE_REACH = 2;
   localparam int unsigned PEAK_WEAK_HEIGHT = 8192;
   localparam int unsigned REST_REACH = 2;
   localparam int unsigned CONFIDENT = 128;
@@ -153,18 +152,6 @@ package tsh_matcher_pkg;
     low  = (a < b) ? a : b;
     high = (a < b) ? b : a;
     return (c < low) ? low : (c > high) ? high : c;
-  endfunction
-
-  // both components within MERGE_REACH, corners excepted
-  function automatic logic mv_near(input mv_t a, input mv_t b);
-    logic signed [MV_BITS:0] dx;
-    logic signed [MV_BITS:0] dy;
-    logic corner;
-    localparam logic signed [MV_BITS:0] REACH = (MV_BITS + 1)'(MERGE_REACH);
-    dx = (MV_BITS + 1)'(a.x) - (MV_BITS + 1)'(b.x);
-    dy = (MV_BITS + 1)'(a.y) - (MV_BITS + 1)'(b.y);
-    corner = (dx == REACH || dx == -REACH) && (dy == REACH || dy == -REACH);
-    return dx <= REACH && dx >= -REACH && dy <= REACH && dy >= -REACH && !corner;
   endfunction
 
   // both components within REST_REACH of zero
