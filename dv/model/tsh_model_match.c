@@ -123,12 +123,7 @@ void tsh_add_candidate(tsh_candidates_t *list, int vx, int vy)
   vx = tsh_clamp(vx, -TSH_MV_X_LIMIT, TSH_MV_X_LIMIT);
   vy = tsh_clamp(vy, -TSH_MV_Y_LIMIT, TSH_MV_Y_LIMIT);
   for (index = 0; index < list->count; index++) {
-    int dx = absolute(vx - list->vx[index]);
-    int dy = absolute(vy - list->vy[index]);
-
-    /* the refinement cannot reach the four diagonal corners, so those are kept */
-    if (dx <= TSH_MERGE_DISTANCE && dy <= TSH_MERGE_DISTANCE &&
-        (dx != TSH_MERGE_DISTANCE || dy != TSH_MERGE_DISTANCE))
+    if (vx == list->vx[index] && vy == list->vy[index])
       return;
   }
   if (list->count == TSH_MAX_CANDIDATES)

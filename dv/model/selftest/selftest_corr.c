@@ -597,7 +597,11 @@ void case_zero_candidate(void)
   EXPECT("temporal 3 below not at rest", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits, &gated);
   EXPECT("temporal near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
-  EXPECT("temporal near zero merged", list.vx[1], 16);
+  EXPECT("temporal near zero kept", list.vx[1] == 1 && list.vy[1] == 1, 1);
+  EXPECT("peak after the temporal", list.vx[2], 16);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits, &gated);
+  EXPECT("temporal zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
+  EXPECT("temporal zero dropped", list.vx[1], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits, &gated);
   EXPECT("temporal at a corner at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("corner temporal kept", list.vx[1] == -2 && list.vy[1] == 2, 1);

@@ -375,37 +375,69 @@ void case_half_steps(void)
   expect_half_steps("vertical step to 49 skipped", &table, 0, 46, 1, 48, SKIP, 0, 0, 48);
 }
 
+static void expect_list(const char *what, const tsh_candidates_t *list, const int *vectors,
+                        int count)
+{
+  int n;
+
+  EXPECT(what, list->count, count);
+  for (n = 0; n < count && n < list->count; n++) {
+    if (list->vx[n] != vectors[2 * n] || list->vy[n] != vectors[2 * n + 1]) {
+      printf("  %s: candidate %d\n", what, n);
+      EXPECT("candidate x", list->vx[n], vectors[2 * n]);
+      EXPECT("candidate y", list->vy[n], vectors[2 * n + 1]);
+    }
+  }
+}
+
 void case_merge(void)
 {
+  static const int equal[] = {0, 0, -96, 48, 96, -48};
+  static const int neighbours[] = {10, 10, 11, 10, 12, 11, 12, 12, 10, 12, 9, 10, 8, 8, 10, 9};
+  static const int order_peak[] = {0, 0, 2, 1, 0, 1, 4, 1, 2, -1, 2, 3, 3, 3, 3, 4};
   tsh_candidates_t list;
+  tsh_search_result_t result;
+  cost_table_t table;
 
+  /* equal vectors dropped, also those that only clamping makes equal */
   list.count = 0;
   tsh_add_candidate(&list, 0, 0);
-  tsh_add_candidate(&list, 2, 2);
-  tsh_add_candidate(&list, 3, 0);
-  tsh_add_candidate(&list, 1, -2);
-  tsh_add_candidate(&list, 5, 2);
-  tsh_add_candidate(&list, 6, 0);
+  tsh_add_candidate(&list, 0, 0);
   tsh_add_candidate(&list, -100, 60);
-  tsh_add_candidate(&list, -95, 47);
-  tsh_add_candidate(&list, 3, 0);
-  EXPECT("kept", list.count, 4);
-  EXPECT("diagonal corner kept x", list.vx[1], 2);
-  EXPECT("diagonal corner kept y", list.vy[1], 2);
-  EXPECT("third x", list.vx[2], 5);
-  EXPECT("clamped x", list.vx[3], -96);
-  EXPECT("clamped y", list.vy[3], 48);
+  tsh_add_candidate(&list, -96, 48);
+  tsh_add_candidate(&list, -120, 49);
+  tsh_add_candidate(&list, 97, -49);
+  tsh_add_candidate(&list, 127, -128);
+  tsh_add_candidate(&list, 0, 0);
+  expect_list("equal candidates", &list, equal, 3);
 
-  /* every diagonal corner at 2 is kept, any other vector within 2 dropped */
+  /* neighbours at (1, 0), (2, 1), (2, 2), (0, 2) and their mirrors kept, a repeat dropped */
   list.count = 0;
   tsh_add_candidate(&list, 10, 10);
-  tsh_add_candidate(&list, 8, 12);
-  tsh_add_candidate(&list, 12, 8);
-  tsh_add_candidate(&list, 8, 8);
+  tsh_add_candidate(&list, 11, 10);
   tsh_add_candidate(&list, 12, 11);
-  tsh_add_candidate(&list, 9, 12);
-  EXPECT("corners kept", list.count, 4);
-  EXPECT("last corner", list.vx[3] == 8 && list.vy[3] == 8, 1);
+  tsh_add_candidate(&list, 12, 12);
+  tsh_add_candidate(&list, 10, 12);
+  tsh_add_candidate(&list, 12, 11);
+  tsh_add_candidate(&list, 9, 10);
+  tsh_add_candidate(&list, 8, 8);
+  tsh_add_candidate(&list, 10, 9);
+  expect_list("neighbours", &list, neighbours, 8);
+
+  /* A block with the zero candidate and a first peak at (2, 1). Both are evaluated, the steps
+     go around the peak, and the half steps end at (3, 3), which zero alone never reaches. */
+  list.count = 0;
+  tsh_add_candidate(&list, 0, 0);
+  tsh_add_candidate(&list, 2, 1);
+  table_around(&table, 2, 1, 400, 450, 420, 480, 300);
+  table_set(&table, 0, 0, 500);
+  table_set(&table, 3, 3, 200);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  expect_order("zero and peak (2, 1)", &result, order_peak, 8);
+  EXPECT("peak final x", result.vx, 3);
+  EXPECT("peak final y", result.vy, 3);
+  EXPECT("peak final SAD", result.sad, 200);
+  EXPECT("peak ZERO_SAD", result.zero_sad_valid && result.zero_sad == 500, 1);
 }
 
 static tsh_vec_record_t record(int vx, int vy, int valid)
@@ -484,7 +516,11 @@ void case_candidates(void)
   tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits, &gated);
   EXPECT("invalid temporal", list.count, 1);
   tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits, &gated);
-  EXPECT("temporal merged with zero", list.count, 1);
+  EXPECT("temporal next to zero kept", list.count, 2);
+  EXPECT("temporal next to zero x", list.vx[1], 2);
+  EXPECT("temporal next to zero y", list.vy[1], -1);
+  tsh_gather_candidates(&ctx, 16, 8, record(0, 0, 1), 0, &list, &admits, &gated);
+  EXPECT("temporal zero dropped", list.count, 1);
   tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits, &gated);
   EXPECT("temporal clamped x", list.vx[1], 96);
   EXPECT("temporal clamped y", list.vy[1], 48);
