@@ -63,13 +63,13 @@ clear. The restart rule alone decides the RESTARTED bit.
      - ``match_block_row``
      - The rows of previous vector records that the block row reads, when
        the frame has temporal candidates, with AUX_READ for every errored
-       beat. Current luma and mean, candidate list with clamping and merge,
-       predictor, search with the SAD at its reference vector, confidence
-       and gain confidence, mode, and the reads of every block with their
-       errors. The confidence takes the half-pel excess where the final
-       vector is half-pel. The gain confidence, the zero gain confidence and
-       whether the own window gates the FALLBACK gain are kept for the
-       filter.
+       beat. Current luma and mean, the clamped candidate list without
+       repeated vectors, predictor, search with the SAD at its reference
+       vector, confidence and gain confidence, mode, and the reads of every
+       block with their errors. The confidence takes the half-pel excess
+       where the final vector is half-pel. The gain confidence, the zero
+       gain confidence and whether the own window gates the FALLBACK gain
+       are kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
@@ -456,15 +456,19 @@ sample from the image bit by bit.
        +1 and −1, a tie that keeps the earlier vector, integer and half
        steps skipped at both ends of the range, and the smoothness penalty
    * - Candidate merge
-     - Candidates within 2 of an earlier one in both components, and
-       clamping to the vector range
+     - Equal candidates dropped, also two that become equal only after
+       clamping to the vector range. Neighbours at differences (1, 0),
+       (2, 1), (2, 2) and (0, 2) and their mirror images kept. A block whose
+       zero candidate and first peak (2, 1) are both evaluated, in eight
+       evaluations that end at (3, 3)
    * - Predictor median
      - Block row 0, the first and last block of a row, an invalid or
        errored block above, and an invalid neighbour replaced by the block
        above
    * - Temporal candidate
-     - A valid, an invalid, a merged, a clamped and an errored previous
-       record, which sets no AUX_READ by itself
+     - A valid and an invalid previous record, one next to the zero vector
+       that is kept, a zero one that is dropped, a clamped one and an
+       errored one, which sets no AUX_READ by itself
    * - Confidence and mode
      - The gain confidence at and around *E* and the low-confidence
        threshold, the confidence of integer vectors equal to it whatever the
@@ -582,7 +586,8 @@ sample from the image bit by bit.
      - The zero vector first and the FALLBACK gain gated where the window
        has no peak, no zero candidate and the gain gated where a pan fails
        the zero test, the temporal candidate or
-       the first peak first instead, a zero temporal candidate, and ZERO_SAD
+       the first peak first instead, a temporal candidate at (1, 1) kept
+       after the zero vector, a zero temporal candidate dropped, and ZERO_SAD
        not known where the zero vector is not a candidate, also when an
        integer step evaluates it, and the SAD of a final zero vector
    * - Previous records per read beat
