@@ -477,7 +477,7 @@ horizontally nearest window is *wx* − 1 when *X0* + 8 < 128\ *wx* + 64 and
 *wx* + 1 otherwise, or the other side where that window does not exist, and
 the vertically nearest likewise with *Y0* + 4 and 128\ *wy* + 64. Each
 candidate is clamped, and a candidate is dropped when it equals an earlier
-kept candidate. A candidate next to an earlier one is kept, because the
+kept candidate. A candidate near an earlier one is kept, because the
 refinement reaches different vectors from each. From the zero vector no
 final vector has both components at 2 or more, while from a peak at (2, 1)
 the refinement reaches (3, 3).
