@@ -525,35 +525,28 @@ A final vector with an odd *vx* or an odd *vy* is a half-pel vector. Its
 bilinear prediction of textured content differs from the current block by
 an interpolation error that grows with the detail of the texture, so a
 right half-pel match can have a large *x*. The search has measured that
-detail at the reference vector, with *b*, *c*, *K*, *L*, *R*, *U* and *D* as
-in Search, *b* taken as the best vector after the four integer steps. The
-reference vector is *b* when a half step has moved the best vector, so that
-the final vector differs from *b*. Otherwise it is *c* when
-*K* > min(*L*, *R*, *U*, *D*), and the first of the four integer steps, in
-the order *c* + (−2, 0), *c* + (2, 0), *c* + (0, −2) and *c* + (0, 2), whose
-cost is min(*L*, *R*, *U*, *D*) when *K* is not above it. At least one step
-of each axis lies in the vector range, so the reference vector has always
-been evaluated, and it lies at least half a pixel from the final vector in
-one axis. *F* is the SAD at the reference vector, without the LAMBDA term of
-its cost. With *y* = max(0, *F* − *E*), the excess of a block with a
-half-pel final vector is
+detail at the four integer steps around *c* (see Search). *G* is the
+largest SAD, without the LAMBDA term of its cost, of those of the four
+steps that lie in the vector range. At least one step of each axis lies in
+the range, so *G* is always known. With *g* = max(0, *G* − *E*), the excess
+of a block with a half-pel final vector is
 
-   min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4)))
+   min(*x*, 4 × max(0, *x* − ((7 × *g*) >> 4)))
 
 and the excess of any other block is *x*. The confidence is
 
    255 − min(255, (excess × CONF_GAIN) >> 10)
 
-and the block has low confidence when it is below 128. A right half-pel
-match removes most of the misregistration that *F* contains, and its excess
-falls to zero where *x* ≤ (9 × *y*) >> 4. Where *x* is about 3\ *y* / 4 or
-more, and wherever *y* < *x*, the excess stays *x*. A block that matches
-nowhere, as at a scene cut, usually improves on its reference vector by
-little more than the smoothing of the bilinear prediction, so it keeps its
-excess. The reference vector lies next to the final vector rather than at
-*c*, because a wrong vector that the search reached down a long cost slope
-from *c* would otherwise look like a right one, and *F* leaves out the
-LAMBDA term so that a large LAMBDA cannot raise the confidence of a block.
+and the block has low confidence when it is below 128. When a half-pel
+final vector is right, one of the four steps lies at least a pixel from the
+motion, so *G* carries the misregistration of the texture at that distance
+and the excess falls to zero where *x* ≤ (7 × *g*) >> 4. A block that
+matches nowhere, as at a scene cut, has about the same SAD at every vector,
+so *x* stays well above 7\ *g* / 16 and the block keeps most of its excess.
+*G* leaves out the LAMBDA term so that a large LAMBDA cannot raise the
+confidence of a block. The SAD next to the final vector is no measure of
+a half-pel match, because a right match and a block that matches nowhere
+improve on it by about the same fraction.
 
 The gain confidence *q* = 255 − min(255, (*x* × CONF_GAIN) >> 10) is the
 confidence without the half-pel excess. It equals the confidence of a block
