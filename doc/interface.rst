@@ -529,9 +529,10 @@ detail at the four integer steps around *c* (see Search). *G* is the
 largest SAD, without the LAMBDA term of its cost, of those of the four
 steps that lie in the vector range. At least one step of each axis lies in
 the range, so *G* is always known. With *g* = max(0, *G* − *E*), the excess
-of a block with a half-pel final vector is
+of a block with a half-pel final vector that has been given a window entry
+with a valid peak (see Correlation peaks) is
 
-   min(*x*, 4 × max(0, *x* − ((7 × *g*) >> 4)))
+   min(*x*, 4 × max(0, *x* − ((6 × *g*) >> 4)))
 
 and the excess of any other block is *x*. The confidence is
 
@@ -540,13 +541,21 @@ and the excess of any other block is *x*. The confidence is
 and the block has low confidence when it is below 128. When a half-pel
 final vector is right, one of the four steps lies at least a pixel from the
 motion, so *G* carries the misregistration of the texture at that distance
-and the excess falls to zero where *x* ≤ (7 × *g*) >> 4. A block that
+and the excess falls to zero where *x* ≤ (6 × *g*) >> 4. A block that
 matches nowhere, as at a scene cut, has about the same SAD at every vector,
-so *x* stays well above 7\ *g* / 16 and the block keeps most of its excess.
+so *x* stays well above 3\ *g* / 8 and the block keeps most of its excess.
 *G* leaves out the LAMBDA term so that a large LAMBDA cannot raise the
 confidence of a block. The SAD next to the final vector is no measure of
 a half-pel match, because a right match and a block that matches nowhere
 improve on it by about the same fraction.
+
+A block given no valid peak searches from the zero vector and its temporal
+candidate only. On a pan beyond its reach the search runs down the cost
+slope to the edge of the refinement, where *G* lies uphill and a wrong
+vector would look like a right half-pel match, so such a block keeps *x*.
+The factor 6/16 keeps the cuts between unrelated pictures at CUT_FRAC 255
+that a larger factor loses, where a block whose content is the inverse of
+the reference has a cost surface with its maximum at the motion.
 
 The gain confidence *q* = 255 − min(255, (*x* × CONF_GAIN) >> 10) is the
 confidence without the half-pel excess. It equals the confidence of a block
