@@ -525,37 +525,51 @@ A final vector with an odd *vx* or an odd *vy* is a half-pel vector. Its
 bilinear prediction of textured content differs from the current block by
 an interpolation error that grows with the detail of the texture, so a
 right half-pel match can have a large *x*. The search has measured that
-detail at the four integer steps around *c* (see Search). *G* is the
-largest SAD, without the LAMBDA term of its cost, of those of the four
-steps that lie in the vector range. At least one step of each axis lies in
-the range, so *G* is always known. With *g* = max(0, *G* − *E*), the excess
-of a block with a half-pel final vector that has been given a window entry
-with a valid peak (see Correlation peaks) is
+detail in two places, with *b*, *c*, *K*, *L*, *R*, *U* and *D* as in
+Search and *b* taken as the best vector after the four integer steps.
 
-   min(*x*, 4 × max(0, *x* − ((6 × *g*) >> 4)))
+The first is the reference vector. It is *b* when a half step has moved the
+best vector, so that the final vector differs from *b*. Otherwise it is *c*
+when *K* > min(*L*, *R*, *U*, *D*), and the first of the four integer steps,
+in the order *c* + (−2, 0), *c* + (2, 0), *c* + (0, −2) and *c* + (0, 2),
+whose cost is min(*L*, *R*, *U*, *D*) when *K* is not above it. At least one
+step of each axis lies in the vector range, so the reference vector has
+always been evaluated, and it lies at least half a pixel from the final
+vector in one axis. *F* is the SAD at the reference vector. The second is
+*G*, the largest SAD of those of the four integer steps that lie in the
+vector range. Neither includes the LAMBDA term of its cost. With
+*y* = max(0, *F* − *E*) and *g* = max(0, *G* − *E*), the excess of a block
+with a half-pel final vector is
 
-and the excess of any other block is *x*. The confidence is
+   min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4)),
+   4 × max(0, *x* − ((6 × *g*) >> 4)))
+
+when the block has been given a window entry with a valid peak (see
+Correlation peaks), and min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4))) when it
+has not. The excess of any other block is *x*. The confidence is
 
    255 − min(255, (excess × CONF_GAIN) >> 10)
 
-and the block has low confidence when it is below 128. When a half-pel
-final vector is right, one of the four steps lies at least a pixel from the
-motion, so *G* carries the misregistration of the texture at that distance
-and the excess falls to zero where *x* ≤ (6 × *g*) >> 4. A block that
-matches nowhere, as at a scene cut, has about the same SAD at every vector,
-so *x* stays well above 3\ *g* / 8 and the block keeps most of its excess.
-*G* leaves out the LAMBDA term so that a large LAMBDA cannot raise the
-confidence of a block. The SAD next to the final vector is no measure of
-a half-pel match, because a right match and a block that matches nowhere
-improve on it by about the same fraction.
+and the block has low confidence when it is below 128.
+
+A right half-pel match removes most of the misregistration that *F*
+contains, and where the search ends next to the motion its excess falls to
+zero when *x* ≤ (9 × *y*) >> 4. Where the best candidate lay a pixel or more
+off the motion in both axes, the refinement ends half a pixel from it and
+*F* lies only half a pixel further away, so *x* stays close to *y*. One of
+the four steps then lies well over a pixel from the motion, and *G* carries
+that misregistration, so the excess falls to zero when
+*x* ≤ (6 × *g*) >> 4. A block that matches nowhere, as at a scene cut, has
+about the same SAD at every vector and improves on both by little more than
+the smoothing of the bilinear prediction, so it keeps its excess.
 
 A block given no valid peak searches from the zero vector and its temporal
 candidate only. On a pan beyond its reach the search runs down the cost
 slope to the edge of the refinement, where *G* lies uphill and a wrong
-vector would look like a right half-pel match, so such a block keeps *x*.
-The factor 6/16 keeps the cuts between unrelated pictures at CUT_FRAC 255
-that a larger factor loses, where a block whose content is the inverse of
-the reference has a cost surface with its maximum at the motion.
+vector would look like a right half-pel match, so such a block is judged by
+*F* alone. *F* lies next to the final vector rather than at *c* for the
+same reason. Both leave out the LAMBDA term so that a large LAMBDA cannot
+raise the confidence of a block.
 
 The gain confidence *q* = 255 − min(255, (*x* × CONF_GAIN) >> 10) is the
 confidence without the half-pel excess. It equals the confidence of a block
