@@ -217,13 +217,13 @@ module tsh_matcher_chk
     candidates_adjacent = 1'b0;
     for (int k = 0; k < MAX_CANDIDATES; k++) begin
       for (int earlier = 0; earlier < k; earlier++) begin
+        int dx;
+        int dy;
+        dx = int'($signed(search.req_candidates[k].x)) -
+            int'($signed(search.req_candidates[earlier].x));
+        dy = int'($signed(search.req_candidates[k].y)) -
+            int'($signed(search.req_candidates[earlier].y));
         if (search.req_keep[k] && search.req_keep[earlier]) begin
-          int dx;
-          int dy;
-          dx = int'($signed(search.req_candidates[k].x)) -
-              int'($signed(search.req_candidates[earlier].x));
-          dy = int'($signed(search.req_candidates[k].y)) -
-              int'($signed(search.req_candidates[earlier].y));
           if (dx == 0 && dy == 0) begin
             candidates_distinct = 1'b0;
           end
@@ -577,6 +577,56 @@ module tsh_matcher_chk
   longint unsigned interval_count;
   longint unsigned job_count;
 
+  // luma lookups and kept candidates per searched block
+  longint unsigned kept_sum;
+  int unsigned kept_max;
+  longint unsigned luma_lookups;
+  longint unsigned luma_clocks;
+  longint unsigned luma_blocks;
+  int unsigned block_lookups;
+  int unsigned block_clocks;
+  int unsigned lookups_max;
+  int unsigned lookup_clocks_max;
+  block_seq_t lookup_seq;
+  logic lookup_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_sum <= 0;
+      kept_max <= 0;
+      luma_lookups <= 0;
+      luma_clocks <= 0;
+      luma_blocks <= 0;
+      block_lookups <= 0;
+      block_clocks <= 0;
+      lookups_max <= 0;
+      lookup_clocks_max <= 0;
+      lookup_open <= 1'b0;
+    end else begin
+      if (request_take) begin
+        kept_sum <= kept_sum + longint'($countones(search.req_keep));
+        if ($countones(search.req_keep) > kept_max) kept_max <= $countones(search.req_keep);
+      end
+      if (pin_luma.valid) begin
+        int unsigned lookups;
+        int unsigned lookup_clocks;
+        lookups = (lookup_open && pin_luma.seq == lookup_seq) ? block_lookups : 0;
+        lookup_clocks = (lookup_open && pin_luma.seq == lookup_seq) ? block_clocks : 0;
+        lookups = lookups + 32'(luma_take);
+        lookup_clocks = lookup_clocks + 1;
+        if (!lookup_open || pin_luma.seq != lookup_seq) luma_blocks <= luma_blocks + 1;
+        if (lookups > lookups_max) lookups_max <= lookups;
+        if (lookup_clocks > lookup_clocks_max) lookup_clocks_max <= lookup_clocks;
+        block_lookups <= lookups;
+        block_clocks <= lookup_clocks;
+        lookup_seq <= pin_luma.seq;
+        lookup_open <= 1'b1;
+        luma_lookups <= luma_lookups + longint'(luma_take);
+        luma_clocks <= luma_clocks + 1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clocks <= 0;
@@ -623,6 +673,14 @@ module tsh_matcher_chk
     if (interval_count != 0) begin
       $display("measure matcher search_interval_mean %0.1f",
                real'(interval_sum) / real'(interval_count));
+    end
+    if (luma_blocks != 0 && requests_made != 0) begin
+      $display("measure matcher kept candidates %0.2f per searched block, %0d at most",
+               real'(kept_sum) / real'(requests_made), kept_max);
+      $display(
+          "measure matcher luma lookups %0.2f per block, %0d at most, valid %0.2f clocks per block, %0d at most",
+          real'(luma_lookups) / real'(luma_blocks), lookups_max,
+          real'(luma_clocks) / real'(luma_blocks), lookup_clocks_max);
     end
     $display("measure matcher jobs %0d", job_count);
   end
