@@ -180,12 +180,16 @@ temporal candidate is present only in a frame whose two predecessors were
 both searched. An own peak is present when the window
 is usable, the peak is valid and its height is at least
 (PEAK_FRAC × *h*\ :sub:`1`) >> 8. Every entry is clamped to ±96 × ±48, and an entry is dropped
-when an earlier kept entry lies within 2 in both components, except at a
-difference of (±2, ±2), which the refinement cannot reach (``mv_near``). The search
-request carries the clamped list with ``req_keep``, and entries that are not
-kept are zero. The window admits the fallback when it is late or not ready,
-has no valid peak, answers ``rsp_zero_admit`` or has a first peak below
-PEAK_WEAK_HEIGHT (8,192). A window that does not admit it answered with a
+when it equals an earlier kept entry. An entry near an earlier one is
+kept, because the refinement reaches different vectors from each. The stage
+registers the equality of every pair of clamped entries in one clock and the
+keep bits in the next. An entry equal to an earlier present entry also
+equals an earlier kept one, so each keep bit is formed from the present bits
+and the entry's own comparisons, without a chain through the earlier keep
+bits. The search request carries the clamped list with ``req_keep``, and
+entries that are not kept are zero. The window admits the fallback when it
+is late or not ready, has no valid peak, answers ``rsp_zero_admit`` or has a
+first peak below PEAK_WEAK_HEIGHT (8,192). A window that does not admit it answered with a
 valid first peak, which is always present, so every searched block keeps at
 least one candidate. The block's zero test bit is set when its own window is
 usable with a valid first peak and answers ``rsp_zero_admit``, which is then
@@ -313,6 +317,56 @@ kept list reach the prefetch with the block, however far ahead of the
 search it runs. On a global pan with valid peaks whose zero test fails, the
 zero-vector band is pinned only for blocks at rest, and the luma group
 otherwise holds only the pan band.
+
+Candidates near each other are both kept, and each has its own region,
+which overlaps the regions of the others. The cache drops the lines that an
+earlier region of the block has already looked up (Reference tile cache,
+Duplicate lines), but every region occupies the pin interface for at least
+two clocks. A kept candidate therefore costs one lookup of about two clocks
+even where it adds no line, and one more evaluation in the search. A block
+looks up at most nine regions, one per candidate slot and the seam. The
+worst case of 35 lookup clocks per block without allocations (Reference tile
+cache, Lookup clocks per block) and the 14 evaluations of the search depend
+only on the number of candidates, and the pin bound counts every line that
+any vector in range can reach from the block (Reference tile cache, Groups
+and set mapping),
+so none of them assumes that the candidates lie apart. The ``measure
+matcher`` lines of ``make test-top`` give these means per block on the
+raster build. A lookup clock is one in which ``pin_luma.valid`` is high,
+including the clocks in which the cache holds the lookup for its
+allocations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test line
+     - Kept candidates
+     - Luma lookups
+     - Lookup clocks, mean and largest
+   * - ``throughput`` 1, textured pan of (8, 4) half pixels
+     - 1.09
+     - 2.06
+     - 5.7 and 37
+   * - ``traffic`` 50, pan of (16, 8) half pixels
+     - 1.00
+     - 1.97
+     - 5.5 and 45
+   * - ``traffic`` 59, objects at the range limits
+     - 3.80
+     - 4.74
+     - 31.8 and 231
+   * - ``halfpel_pan`` 130, pan of (7, 1) half pixels
+     - 1.75
+     - 2.68
+     - 7.4 and 12
+   * - ``tracked_player`` 85, pan and a moving object
+     - 3.23
+     - 4.20
+     - 11.5 and 31
+   * - ``pan`` 91, pan of (1, −1) half pixels
+     - 2.45
+     - 3.42
+     - 8.9 and 46
 
 Lookups go out back to back, each held until ``ready``. A block enters the
 stage only while fewer than PREFETCH_BLOCKS (5) blocks have completed their
@@ -546,6 +600,11 @@ Checker
    * - Vector range
      - Kept candidates, the predictor, job vectors and ``mv_above`` inside
        ±96 × ±48, entry 0 the zero vector, and at least one candidate kept
+   * - Distinct candidates
+     - No two kept candidates of a request are equal
+       (``a_candidates_distinct``). The cover ``c_adjacent_kept`` is hit by
+       a request that keeps two candidates within 2 of each other in both
+       components
    * - Confidence
      - A full record has FILTER mode exactly when its confidence is at least
        128, and a gain confidence no higher than its confidence, equal to it
@@ -585,7 +644,10 @@ Checker
 
 At the end of simulation the checker prints ``measure matcher`` lines: the
 number of searches, the minimum, maximum and mean clocks from a search
-request to its result, the mean interval between requests and the number of
+request to its result, the mean interval between requests, the mean and
+largest number of kept candidates per search request, the mean and largest
+number of luma lookups per block that makes any, the mean and largest number
+of clocks per block in which ``pin_luma.valid`` is high, and the number of
 jobs.
 
 Verification

@@ -97,9 +97,11 @@ mask of the next phase from the updated best vector.
 Each result is compared with the slot's best cost, and the best vector,
 cost and SAD are replaced only by a strictly lower cost. Because results
 return in issue order, the comparisons follow list order. The request must
-keep at least one candidate. The best cost starts at
-2\ :sup:`20` − 1, which no evaluation reaches (a cost is at most
-524,160 + 255 x 510).
+keep at least one candidate. Kept candidates are never equal, but they can
+lie near each other, so an integer or half step from *c* can land on
+another candidate. That evaluation repeats an earlier cost and leaves the
+best vector where it is. The best cost starts at 2\ :sup:`20` − 1, which no
+evaluation reaches (a cost is at most 524,160 + 255 x 510).
 
 ZERO_SAD carries a valid bit (``rsp_zero_valid``), which is cleared when the
 block is accepted. A result of the candidate phase at the zero vector stores
