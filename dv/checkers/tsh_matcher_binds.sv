@@ -26,7 +26,9 @@ bind tsh_matcher tsh_matcher_chk #(
     .gather_zero_test   (gather_candidates.zero_test),
     .decide_push        (u_decide.u_jobs.push),
     .decide_record      (u_decide.job.record),
-    .decide_sigma       (u_decide.held.sigma)
+    .decide_sigma       (u_decide.held.sigma),
+    .decide_seq         (u_decide.job.seq),
+    .decide_gave_peak   (u_decide.job.gave_peak)
 );
 
 bind tsh_matcher_vec tsh_matcher_vec_chk #(

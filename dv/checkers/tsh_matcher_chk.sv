@@ -30,7 +30,9 @@ module tsh_matcher_chk
     // job entering the decision queue, with the sigma of its block
     input logic decide_push,
     input block_record_t decide_record,
-    input logic [NOISE_SIGMA_BITS-1:0] decide_sigma
+    input logic [NOISE_SIGMA_BITS-1:0] decide_sigma,
+    input block_seq_t decide_seq,
+    input logic decide_gave_peak
 );
 
   localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
@@ -284,6 +286,94 @@ module tsh_matcher_chk
         decide_record.zero_sad,
         decide_sigma
     );
+
+  // half-pel confidence from the reference and step SADs of the result
+  sad_t reference_sad_of[SEQ_COUNT];
+  sad_t step_sad_of[SEQ_COUNT];
+
+  always_ff @(posedge clk) begin
+    if (result_take) begin
+      reference_sad_of[search.rsp_seq] <= search.rsp_reference;
+      step_sad_of[search.rsp_seq] <= search.rsp_step_sad;
+    end
+  end
+
+  function automatic longint unsigned excess_of(input sad_t sad, input int unsigned expected);
+    return (longint'(sad) > longint'(expected)) ? longint'(sad) - longint'(expected) : 0;
+  endfunction
+
+  // four times what x exceeds the scaled excess by, or x where that is larger
+  function automatic longint unsigned half_pel_term(
+      input longint unsigned x, input longint unsigned excess, input int unsigned sixteenths);
+    longint unsigned scaled;
+    longint unsigned term;
+    scaled = (excess * longint'(sixteenths)) >> 4;
+    term   = (x > scaled) ? 4 * (x - scaled) : 0;
+    return (term < x) ? term : x;
+  endfunction
+
+  function automatic logic [7:0] confidence_of(input longint unsigned excess,
+                                               input logic [7:0] conf_gain);
+    longint unsigned penalty;
+    penalty = (excess * longint'(conf_gain)) >> 10;
+    return 8'(255 - ((penalty > 255) ? 255 : penalty));
+  endfunction
+
+  logic decide_half_pel;
+  int unsigned decide_expected;
+  logic [7:0] decide_conf_gain;
+  longint unsigned plain_excess;
+  longint unsigned reference_excess;
+  longint unsigned step_excess;
+  longint unsigned reference_term;
+  longint unsigned step_term;
+  longint unsigned model_excess;
+  logic [7:0] model_confidence;
+  logic [7:0] model_gain_confidence;
+
+  always_comb begin
+    decide_half_pel = decide_record.mv.x[0] || decide_record.mv.y[0];
+    decide_expected = 9 * int'(decide_sigma);
+    decide_conf_gain = ctx.ctx[decide_record.tag].conf_gain;
+    plain_excess = excess_of(decide_record.sad, decide_expected);
+    reference_excess = excess_of(reference_sad_of[decide_seq], decide_expected);
+    step_excess = excess_of(step_sad_of[decide_seq], decide_expected);
+    reference_term = half_pel_term(plain_excess, reference_excess, 9);
+    step_term = half_pel_term(plain_excess, step_excess, tsh_matcher_pkg::STEP_EXCESS_FACTOR);
+    model_excess = plain_excess;
+    if (decide_half_pel) begin
+      model_excess = reference_term;
+      if (decide_gave_peak && step_term < model_excess) begin
+        model_excess = step_term;
+      end
+    end
+    model_confidence = confidence_of(model_excess, decide_conf_gain);
+    model_gain_confidence = confidence_of(plain_excess, decide_conf_gain);
+  end
+
+  a_confidence :
+  assert property (decide_push && decide_record.valid |->
+      decide_record.confidence == model_confidence &&
+      decide_record.gain_confidence == model_gain_confidence)
+  else
+    $error(
+        "block %0d has confidences %0d and %0d, expected %0d and %0d",
+        decide_seq,
+        decide_record.confidence,
+        decide_record.gain_confidence,
+        model_confidence,
+        model_gain_confidence
+    );
+
+  // the step SAD sets the excess of a block given a valid peak
+  c_step_term_decides :
+  cover property (decide_push && decide_record.valid && decide_half_pel && decide_gave_peak &&
+      step_term < reference_term);
+
+  // a block given no valid peak keeps the reference term that the step SAD would lower
+  c_no_peak_reference_term :
+  cover property (decide_push && decide_record.valid && decide_half_pel && !decide_gave_peak &&
+      step_term < reference_term);
 
   // block order of jobs, searches and each lookup group
   //

@@ -1,11 +1,20 @@
 module tsh_search_chk
   import tsh_pkg::*;
+  import tsh_search_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     tsh_search_if.engine     search,
-    tsh_cache_read_if.client read
+    tsh_cache_read_if.client read,
+
+    // evaluation results, with the sequence number of their block
+    input logic       result_valid,
+    input block_seq_t result_seq,
+    input eval_tag_t  result_tag,
+    input mv_t        result_mv,
+    input cost_t      result_cost,
+    input sad_t       result_sad
 );
 
   localparam int unsigned SEQ_COUNT = 2 ** BLOCK_SEQ_BITS;
@@ -64,6 +73,8 @@ module tsh_search_chk
       search.rsp_cost
   ) && $stable(
       search.rsp_reference
+  ) && $stable(
+      search.rsp_step_sad
   ) && $stable(
       search.rsp_sad
   ) && $stable(
@@ -209,6 +220,89 @@ module tsh_search_chk
         search.rsp_evaluations,
         reads_issued[search.rsp_seq],
         reads_returned[search.rsp_seq]
+    );
+
+  // every integer step in range evaluated once, and the largest of their SADs
+  cost_t candidate_cost[SEQ_COUNT];
+  mv_t candidate_mv[SEQ_COUNT];
+  logic [STEPS-1:0] steps_seen[SEQ_COUNT];
+  sad_t step_sad_max[SEQ_COUNT];
+  logic [STEPS-1:0] steps_in_range;
+  logic [STEPS-1:0] result_step_match;
+  logic result_step_new;
+
+  function automatic logic [STEPS-1:0] steps_around(input mv_t center, input mv_t mv);
+    logic [STEPS-1:0] match;
+    int dx;
+    int dy;
+    dx = int'($signed(mv.x)) - int'($signed(center.x));
+    dy = int'($signed(mv.y)) - int'($signed(center.y));
+    match[STEP_LEFT] = dx == -2 && dy == 0;
+    match[STEP_RIGHT] = dx == 2 && dy == 0;
+    match[STEP_UP] = dx == 0 && dy == -2;
+    match[STEP_DOWN] = dx == 0 && dy == 2;
+    return match;
+  endfunction
+
+  always_comb begin
+    int x;
+    int y;
+    x = int'($signed(candidate_mv[search.rsp_seq].x));
+    y = int'($signed(candidate_mv[search.rsp_seq].y));
+    steps_in_range[STEP_LEFT] = x - 2 >= -MV_X_LIMIT;
+    steps_in_range[STEP_RIGHT] = x + 2 <= MV_X_LIMIT;
+    steps_in_range[STEP_UP] = y - 2 >= -MV_Y_LIMIT;
+    steps_in_range[STEP_DOWN] = y + 2 <= MV_Y_LIMIT;
+  end
+
+  // integer result at a new step of c
+  always_comb begin
+    logic [STEPS-1:0] repeated;
+    result_step_match = steps_around(candidate_mv[result_seq], result_mv);
+    repeated = steps_seen[result_seq] & result_step_match;
+    result_step_new = $countones(result_step_match) == 1 && repeated == '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_accept) begin
+      candidate_cost[search.req_seq] <= '1;
+      steps_seen[search.req_seq] <= '0;
+      step_sad_max[search.req_seq] <= '0;
+    end
+    if (result_valid && result_tag.phase == SEARCH_CANDIDATES &&
+        result_cost < candidate_cost[result_seq]) begin
+      candidate_cost[result_seq] <= result_cost;
+      candidate_mv[result_seq]   <= result_mv;
+    end
+    if (result_valid && result_tag.phase == SEARCH_INTEGER) begin
+      steps_seen[result_seq] <= steps_seen[result_seq] | result_step_match;
+      if (result_sad > step_sad_max[result_seq]) begin
+        step_sad_max[result_seq] <= result_sad;
+      end
+    end
+  end
+
+  integer_step_placed :
+  assert property (result_valid && result_tag.phase == SEARCH_INTEGER |-> result_step_new)
+  else
+    $error(
+        "block %0d evaluates an integer step at (%0d, %0d) off the best candidate",
+        result_seq,
+        result_mv.x,
+        result_mv.y
+    );
+
+  response_step_sad :
+  assert property (search.rsp_valid |-> steps_seen[search.rsp_seq] == steps_in_range &&
+      search.rsp_step_sad == step_sad_max[search.rsp_seq])
+  else
+    $error(
+        "block %0d returns step SAD %0d over steps %b, expected %0d over steps %b",
+        search.rsp_seq,
+        search.rsp_step_sad,
+        steps_seen[search.rsp_seq],
+        step_sad_max[search.rsp_seq],
+        steps_in_range
     );
 
   // reads

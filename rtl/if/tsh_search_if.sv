@@ -20,6 +20,7 @@ interface tsh_search_if;
   mv_t rsp_mv;
   cost_t rsp_cost;
   sad_t rsp_reference;
+  sad_t rsp_step_sad;
   sad_t rsp_sad;
   sad_t rsp_zero_sad;
   logic rsp_zero_valid;
@@ -42,6 +43,7 @@ interface tsh_search_if;
       input rsp_mv,
       input rsp_cost,
       input rsp_reference,
+      input rsp_step_sad,
       input rsp_sad,
       input rsp_zero_sad,
       input rsp_zero_valid,
@@ -66,6 +68,7 @@ interface tsh_search_if;
       output rsp_mv,
       output rsp_cost,
       output rsp_reference,
+      output rsp_step_sad,
       output rsp_sad,
       output rsp_zero_sad,
       output rsp_zero_valid,

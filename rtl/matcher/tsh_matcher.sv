@@ -234,6 +234,7 @@ module tsh_matcher
       .rsp_mv         (search.rsp_mv),
       .rsp_cost       (search.rsp_cost),
       .rsp_reference  (search.rsp_reference),
+      .rsp_step_sad   (search.rsp_step_sad),
       .rsp_sad        (search.rsp_sad),
       .rsp_zero_sad   (search.rsp_zero_sad),
       .rsp_zero_valid (search.rsp_zero_valid),

@@ -16,6 +16,7 @@ module tsh_matcher_decide
     input  mv_t   rsp_mv,
     input  cost_t rsp_cost,
     input  sad_t  rsp_reference,
+    input  sad_t  rsp_step_sad,
     input  sad_t  rsp_sad,
     input  sad_t  rsp_zero_sad,
     input  logic  rsp_zero_valid,
@@ -34,6 +35,7 @@ module tsh_matcher_decide
   localparam int unsigned EXPECTED_BITS = NOISE_SIGMA_BITS + 4;
   localparam int unsigned PRODUCT_BITS = SAD_BITS + 8;
   localparam int unsigned REFERENCE_BITS = SAD_BITS + 4;
+  localparam int unsigned STEP_BITS = SAD_BITS + $clog2(STEP_EXCESS_FACTOR + 1);
   localparam int unsigned CONFIDENCE_SHIFT = 10;
   localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
@@ -95,15 +97,22 @@ module tsh_matcher_decide
   mv_t result_mv;
   cost_t result_cost;
   sad_t result_reference;
+  sad_t result_step_sad;
   sad_t result_sad;
   sad_t result_zero_sad;
   logic result_zero_sad_valid;
   logic result_error;
   sad_t excess;
   sad_t reference_excess;
+  sad_t step_excess;
   sad_t zero_excess;
   logic [REFERENCE_BITS-1:0] reference_scaled;
+  logic [STEP_BITS-1:0] step_scaled;
   sad_t half_excess;
+  sad_t step_half_excess;
+  logic reference_limits;
+  logic step_limits;
+  logic step_below;
   sad_t limited_excess;
   sad_t scale_operand;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] scaled;
@@ -122,6 +131,7 @@ module tsh_matcher_decide
     mv_t   mv;
     cost_t cost;
     sad_t  reference_sad;
+    sad_t  step_sad;
     sad_t  sad;
     sad_t  zero_sad;
     logic  zero_sad_valid;
@@ -138,6 +148,7 @@ module tsh_matcher_decide
           mv: rsp_mv,
           cost: rsp_cost,
           reference_sad: rsp_reference,
+          step_sad: rsp_step_sad,
           sad: rsp_sad,
           zero_sad: rsp_zero_sad,
           zero_sad_valid: rsp_zero_valid,
@@ -165,6 +176,11 @@ module tsh_matcher_decide
   assign expected = (EXPECTED_BITS'(held.sigma) << 3) + EXPECTED_BITS'(held.sigma);
   assign half_pel = result_mv.x[0] || result_mv.y[0];
 
+  // smallest of x, 4u and 4w, where w counts only for a block given a valid peak
+  assign reference_limits = {half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
+  assign step_limits = held.info.gave_peak && {step_half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
+  assign step_below = step_half_excess < half_excess;
+
   // one multiplier scales the plain excess, the zero excess, then the limited one
   always_comb begin
     case (state)
@@ -184,6 +200,7 @@ module tsh_matcher_decide
       result_mv <= result_head.mv;
       result_cost <= result_head.cost;
       result_reference <= result_head.reference_sad;
+      result_step_sad <= result_head.step_sad;
       result_sad <= result_head.sad;
       result_zero_sad <= result_head.zero_sad;
       result_zero_sad_valid <= result_head.zero_sad_valid;
@@ -193,6 +210,8 @@ module tsh_matcher_decide
       excess <= (result_sad > SAD_BITS'(expected)) ? result_sad - SAD_BITS'(expected) : '0;
       reference_excess <= (result_reference > SAD_BITS'(expected)) ?
           result_reference - SAD_BITS'(expected) : '0;
+      step_excess <= (result_step_sad > SAD_BITS'(expected)) ?
+          result_step_sad - SAD_BITS'(expected) : '0;
       zero_excess <= (result_zero_sad > SAD_BITS'(expected)) ?
           result_zero_sad - SAD_BITS'(expected) : '0;
     end
@@ -200,10 +219,13 @@ module tsh_matcher_decide
       gain_penalty <= scaled;
       reference_scaled <= (REFERENCE_BITS'(reference_excess) << 3) +
           REFERENCE_BITS'(reference_excess);
+      step_scaled <= STEP_BITS'(step_excess) * STEP_BITS'(STEP_EXCESS_FACTOR);
     end
     if (state == DECIDE_HALF_EXCESS) begin
       half_excess <= (REFERENCE_BITS'(excess) > (reference_scaled >> 4)) ?
           SAD_BITS'(REFERENCE_BITS'(excess) - (reference_scaled >> 4)) : '0;
+      step_half_excess <= (STEP_BITS'(excess) > (step_scaled >> 4)) ?
+          SAD_BITS'(STEP_BITS'(excess) - (step_scaled >> 4)) : '0;
       gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
       zero_penalty <= scaled;
     end
@@ -211,8 +233,15 @@ module tsh_matcher_decide
       // an unknown zero SAD is never trusted
       zero_gain_confidence <= !result_zero_sad_valid ? '0 :
           8'd255 - ((zero_penalty > 255) ? 8'd255 : zero_penalty[7:0]);
-      limited_excess <= (half_pel && {half_excess, 2'b00} < (SAD_BITS + 2)'(excess)) ?
-          SAD_BITS'({half_excess, 2'b00}) : excess;
+      if (!half_pel) begin
+        limited_excess <= excess;
+      end else if (step_limits && (step_below || !reference_limits)) begin
+        limited_excess <= SAD_BITS'({step_half_excess, 2'b00});
+      end else if (reference_limits) begin
+        limited_excess <= SAD_BITS'({half_excess, 2'b00});
+      end else begin
+        limited_excess <= excess;
+      end
     end
     if (state == DECIDE_SCALE) begin
       penalty <= scaled;

@@ -24,6 +24,9 @@ package tsh_matcher_pkg;
   localparam logic signed [MV_BITS-1:0] MV_Y_MAX = MV_BITS'(MV_Y_LIMIT);
   localparam logic signed [MV_BITS-1:0] MV_Y_MIN = MV_BITS'(-MV_Y_LIMIT);
 
+  // weight of the step excess against a half-pel excess, in sixteenths
+  localparam int unsigned STEP_EXCESS_FACTOR = 6;
+
   typedef logic [BLOCK_INDEX_BITS-1:0] block_index_t;
   typedef logic [ROW_LINE_BITS-1:0] row_lines_t;
   typedef logic [WINDOW_COL_BITS-1:0] window_col_t;

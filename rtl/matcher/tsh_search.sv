@@ -45,6 +45,7 @@ module tsh_search
     sad_t                     center_sad;
     cost_t                    step_min;
     sad_t                     step_min_sad;
+    sad_t                     step_max_sad;
     sad_t                     integer_sad;
     logic                     half_moved;
     best_place_e              place;
@@ -89,6 +90,7 @@ module tsh_search
   assign search.rsp_reference = data[retire_slot].half_moved ? data[retire_slot].integer_sad :
       (data[retire_slot].center_cost > data[retire_slot].step_min) ?
       data[retire_slot].center_sad : data[retire_slot].step_min_sad;
+  assign search.rsp_step_sad = data[retire_slot].step_max_sad;
   assign search.rsp_zero_sad = (data[retire_slot].best == '0) ? data[retire_slot].best_sad :
       data[retire_slot].zero_sad;
   assign search.rsp_zero_valid = data[retire_slot].best == '0 || data[retire_slot].zero_sad_valid;
@@ -438,6 +440,9 @@ module tsh_search
               data[s].step_min     <= result_cost;
               data[s].step_min_sad <= result_sad;
             end
+            if (result_sad > data[s].step_max_sad) begin
+              data[s].step_max_sad <= result_sad;
+            end
             if (better[s]) begin
               data[s].place <= place_of_step(result_step);
             end
@@ -447,11 +452,12 @@ module tsh_search
         // a skipped integer step keeps the cost 2^20 - 1, above any evaluation
         if (finish[s]) begin
           if (control[s].phase == SEARCH_CANDIDATES) begin
-            data[s].center_cost <= better[s] ? result_cost : data[s].best_cost;
-            data[s].center_sad  <= better[s] ? result_sad : data[s].best_sad;
-            data[s].step_cost   <= '1;
-            data[s].step_min    <= '1;
-            data[s].place       <= AT_CENTER;
+            data[s].center_cost  <= better[s] ? result_cost : data[s].best_cost;
+            data[s].center_sad   <= better[s] ? result_sad : data[s].best_sad;
+            data[s].step_cost    <= '1;
+            data[s].step_min     <= '1;
+            data[s].step_max_sad <= '0;
+            data[s].place        <= AT_CENTER;
             for (int k = 0; k < STEPS; k++) begin
               data[s].list[k] <= integer_steps[s][k].mv;
             end
