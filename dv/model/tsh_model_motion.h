@@ -128,7 +128,7 @@ typedef struct {
   int vy;
   unsigned sad;
   unsigned cost;
-  unsigned reference_sad;
+  unsigned largest_step_sad;
   unsigned zero_sad;
   int zero_sad_valid;
   int evaluations;
@@ -149,9 +149,10 @@ typedef enum { TSH_MODE_PASS, TSH_MODE_FILTER, TSH_MODE_FALLBACK } tsh_mode_t;
 
 int tsh_half_pel_vector(int vx, int vy);
 unsigned tsh_excess(unsigned cost, unsigned sigma);
-unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel);
+unsigned tsh_block_excess(unsigned sad, unsigned largest_step_sad, unsigned sigma,
+                          int half_pel);
 int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain);
-int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned sigma, int half_pel,
+int tsh_confidence(unsigned sad, unsigned largest_step_sad, unsigned sigma, int half_pel,
                    unsigned conf_gain);
 int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback);
