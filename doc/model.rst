@@ -64,12 +64,12 @@ clear. The restart rule alone decides the RESTARTED bit.
      - The rows of previous vector records that the block row reads, when
        the frame has temporal candidates, with AUX_READ for every errored
        beat. Current luma and mean, the clamped candidate list without
-       repeated vectors, predictor, search with the SAD at its reference
-       vector, confidence and gain confidence, mode, and the reads of every
-       block with their errors. The confidence takes the half-pel excess
-       where the final vector is half-pel. The gain confidence, the zero
-       gain confidence and whether the own window gates the FALLBACK gain
-       are kept for the filter.
+       repeated vectors, predictor, search with the largest SAD of its
+       integer steps (*G*), confidence and gain confidence, mode, and the
+       reads of every block with their errors. The confidence takes the
+       half-pel excess against *G* where the final vector is half-pel. The
+       gain confidence, the zero gain confidence and whether the own window
+       gates the FALLBACK gain are kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
@@ -471,18 +471,20 @@ sample from the image bit by bit.
        errored one, which sets no AUX_READ by itself
    * - Confidence and mode
      - The gain confidence at and around *E* and the low-confidence
-       threshold, the confidence of integer vectors equal to it whatever the
-       SAD at the reference vector, and every mode of the search
+       threshold, the confidence of integer vectors equal to it whatever
+       *G* is, and every mode of the search
    * - Half-pel confidence
-     - The half-pel test of a vector. The excess of a half-pel block at
-       zero, at and one past (9\ *y*) >> 4 with its floor, between zero and
-       *x*, and at *x* from 3\ *y* / 4 on, also where *F* lies below *E* or
-       below the final SAD. A block with confidence 168 (FILTER) and gain
-       confidence 93. *F* at *b* after a horizontal or a vertical half step
-       that moves the best vector, and otherwise at *c* or at the first step
-       of the lowest cost, without the smoothness penalty, with ties and
-       with skipped steps. One half-pel search worked by hand, and 100,000
-       random blocks against a piecewise closed form of the excess.
+     - The half-pel test of a vector. With *g* = 4,000 the excess of a
+       half-pel block is zero one below and at (7\ *g*) >> 4 = 1,750, rises
+       with slope 4 above it with the floor of 7\ *g* / 16, and equals *x*
+       from 4/3 of that floor on and wherever *x* exceeds *g*, also where
+       *G* lies at or below *E*. An integer final vector keeps *x*. A block
+       with confidence 152 (FILTER) and gain confidence 93. *G* as the
+       largest of four steps, whichever step holds it, without the
+       smoothness penalty, after a half step that moves the best vector and
+       never from a candidate or a half step, and over three and two steps
+       at the limits of the range. One half-pel search worked by hand, and
+       100,000 random blocks against a piecewise closed form of the excess.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
        and 1 in luma and chroma, and the unblended column 16 and row 8
@@ -524,13 +526,14 @@ sample from the image bit by bit.
        same ramp six codes above an integer prediction at (2, 0) keeps *M*
        in luma.
    * - Half-pel pan confidence
-     - The half-pel ramp at CONF_GAIN 255, whose reference vector is (2, 0)
-       because a half step moves the best vector to (1, 0). At σ of 4 codes
-       every record and the mean in CONFIDENCE show 255, while the gain takes
-       the gain confidence 208 (luma 32\ *x* + 21, chroma 2094). At σ of
-       1 code the gain confidence is 100 or less, and the blocks stay FILTER
-       with no low-confidence block. The last column, whose prediction is
-       clamped at the edge, has confidence 197 there.
+     - The half-pel ramp at CONF_GAIN 255, where a half step moves the best
+       vector from (2, 0) to (1, 0) and *G* is the SAD at (−2, 0). At σ of
+       4 codes every record and the mean in CONFIDENCE show 255, while the
+       gain takes the gain confidence 208 (luma 32\ *x* + 21, chroma 2094).
+       At σ of 1 code the gain confidence is 100 or less, and every block,
+       the last column with its prediction clamped at the edge included,
+       stays FILTER with confidence 255. The SAD at (2, 0) in place of *G*
+       would give the first seven columns 129.
    * - Fallback gain gating
      - Vertical stripes whose current frame keeps columns 0 to 5 of every
        block and moves the others by one pixel, in the frame after a
