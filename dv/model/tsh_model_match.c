@@ -233,9 +233,15 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   static const int step_y[4] = {0, 0, -2, 2};
   search_state_t state;
   long step_cost[4];
+  unsigned step_sad[4];
   long centre;
+  unsigned centre_sad;
+  unsigned best_sad;
+  int lowest;
   int cx;
   int cy;
+  int bx;
+  int by;
   int index;
   int dir;
 
@@ -262,18 +268,32 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   cx = result->vx;
   cy = result->vy;
   centre = (long)result->cost;
+  centre_sad = result->sad;
 
   /* integer steps around the best candidate, and the largest of their SADs */
   for (index = 0; index < 4; index++) {
     int vx = cx + step_x[index];
     int vy = cy + step_y[index];
     step_cost[index] = SKIPPED_COST;
+    step_sad[index] = 0;
     if (in_range(vx, vy)) {
       step_cost[index] = (long)evaluate(&state, vx, vy);
+      step_sad[index] = state.last_sad;
       if (state.last_sad > result->largest_step_sad)
         result->largest_step_sad = state.last_sad;
     }
   }
+
+  /* reference SAD at c or at the first step of the lowest cost, unless a half step moves b */
+  lowest = 0;
+  for (index = 1; index < 4; index++) {
+    if (step_cost[index] < step_cost[lowest])
+      lowest = index;
+  }
+  result->reference_sad = centre > step_cost[lowest] ? centre_sad : step_sad[lowest];
+  bx = result->vx;
+  by = result->vy;
+  best_sad = result->sad;
 
   /* half steps, directed by where the best vector lies against c */
   dir = half_step(result->vx - cx, centre, step_cost[0], step_cost[1]);
@@ -282,6 +302,8 @@ void tsh_search(const tsh_candidates_t *candidates, int px, int py, int lambda, 
   dir = half_step(result->vy - cy, centre, step_cost[2], step_cost[3]);
   if (in_range(result->vx, result->vy + dir))
     evaluate(&state, result->vx, result->vy + dir);
+  if (result->vx != bx || result->vy != by)
+    result->reference_sad = best_sad;
   if (result->vx == 0 && result->vy == 0) {
     result->zero_sad = result->sad;
     result->zero_sad_valid = 1;
@@ -301,16 +323,30 @@ unsigned tsh_excess(unsigned cost, unsigned sigma)
   return cost > expected ? cost - expected : 0;
 }
 
-/* a half-pel match is measured against the excess g of the largest step SAD */
-unsigned tsh_block_excess(unsigned sad, unsigned largest_step_sad, unsigned sigma, int half_pel)
+static unsigned half_pel_limit(unsigned excess, unsigned scaled)
+{
+  unsigned limit = excess > scaled ? 4u * (excess - scaled) : 0;
+
+  return limit < excess ? limit : excess;
+}
+
+/*
+ * A half-pel match is measured against the excess y at the reference vector and, for a block
+ * given a valid peak, also against the excess g of the largest step SAD.
+ */
+unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
+                          unsigned sigma, int half_pel, int given_peak)
 {
   unsigned excess = tsh_excess(sad, sigma);
-  unsigned scaled = (7u * tsh_excess(largest_step_sad, sigma)) >> 4;
-  unsigned limit = excess > scaled ? 4u * (excess - scaled) : 0;
+  unsigned by_reference = half_pel_limit(excess, (9u * tsh_excess(reference_sad, sigma)) >> 4);
+  unsigned by_steps =
+      half_pel_limit(excess, (TSH_STEP_SAD_FACTOR * tsh_excess(largest_step_sad, sigma)) >> 4);
 
   if (!half_pel)
     return excess;
-  return limit < excess ? limit : excess;
+  if (given_peak && by_steps < by_reference)
+    return by_steps;
+  return by_reference;
 }
 
 int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
@@ -320,11 +356,12 @@ int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
   return 255 - (int)(penalty < 255 ? penalty : 255);
 }
 
-int tsh_confidence(unsigned sad, unsigned largest_step_sad, unsigned sigma, int half_pel,
-                   unsigned conf_gain)
+int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
+                   unsigned sigma, int half_pel, int given_peak, unsigned conf_gain)
 {
-  return tsh_confidence_of_excess(tsh_block_excess(sad, largest_step_sad, sigma, half_pel),
-                                  conf_gain);
+  return tsh_confidence_of_excess(
+      tsh_block_excess(sad, reference_sad, largest_step_sad, sigma, half_pel, given_peak),
+      conf_gain);
 }
 
 /* the filter gain follows the whole error of the prediction, interpolation included */
@@ -645,7 +682,7 @@ int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int p
 /* zero when admitted or at rest, temporal, window peaks, then the first peaks of the nearest windows */
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback,
-                           int *gated)
+                           int *gated, int *given_peak)
 {
   tsh_window_peaks_t answer[3];
   const tsh_window_peaks_t *peaks = &answer[0];
@@ -654,6 +691,8 @@ void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_rec
   ask_peaks(ctx, x0, y0, answer);
   *admits_fallback = tsh_window_admits(peaks);
   *gated = tsh_window_gates(peaks);
+  *given_peak = window_has_peak(&answer[0]) || window_has_peak(&answer[1]) ||
+                window_has_peak(&answer[2]);
 
   /* rest adds the zero candidate alone, and FALLBACK stays the window's */
   list->count = 0;
@@ -748,7 +787,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
 
     tsh_gather_candidates(ctx, block.x0, block.y0, motion->previous[index],
                           (motion->previous_state[index] & RECORD_READ_ERROR) != 0, &candidates,
-                          &result->admits_fallback, &result->gated);
+                          &result->admits_fallback, &result->gated, &result->given_peak);
 
     /* search */
     tsh_predictor(by > 0 ? above_records : NULL, motion->blocks_x, bx, &px, &py);
@@ -756,8 +795,10 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     result->vx = result->search.vx;
     result->vy = result->search.vy;
     result->confidence =
-        tsh_confidence(result->search.sad, result->search.largest_step_sad, sigma,
-                       tsh_half_pel_vector(result->vx, result->vy), ctx->conf_gain);
+        tsh_confidence(result->search.sad, result->search.reference_sad,
+                       result->search.largest_step_sad, sigma,
+                       tsh_half_pel_vector(result->vx, result->vy), result->given_peak,
+                       ctx->conf_gain);
     result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
     result->zero_gain_confidence =
         result->search.zero_sad_valid

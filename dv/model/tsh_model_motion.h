@@ -16,6 +16,7 @@ extern "C" {
 #define TSH_CONFIDENCE_LOW 128
 #define TSH_TABLE_LINES 16
 #define TSH_LOW_PEAK_HEIGHT 8192u
+#define TSH_STEP_SAD_FACTOR 6u
 #define TSH_REST_DISTANCE 2
 #define TSH_REST_CONFIDENCE 128u
 
@@ -128,6 +129,7 @@ typedef struct {
   int vy;
   unsigned sad;
   unsigned cost;
+  unsigned reference_sad;
   unsigned largest_step_sad;
   unsigned zero_sad;
   int zero_sad_valid;
@@ -149,11 +151,11 @@ typedef enum { TSH_MODE_PASS, TSH_MODE_FILTER, TSH_MODE_FALLBACK } tsh_mode_t;
 
 int tsh_half_pel_vector(int vx, int vy);
 unsigned tsh_excess(unsigned cost, unsigned sigma);
-unsigned tsh_block_excess(unsigned sad, unsigned largest_step_sad, unsigned sigma,
-                          int half_pel);
+unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
+                          unsigned sigma, int half_pel, int given_peak);
 int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain);
-int tsh_confidence(unsigned sad, unsigned largest_step_sad, unsigned sigma, int half_pel,
-                   unsigned conf_gain);
+int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
+                   unsigned sigma, int half_pel, int given_peak, unsigned conf_gain);
 int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback);
 
@@ -195,6 +197,7 @@ typedef struct {
   int zero_gain_confidence;
   int admits_fallback;
   int gated;
+  int given_peak;
   tsh_vec_record_t record;
   tsh_search_result_t search;
 } tsh_block_result_t;
@@ -211,7 +214,7 @@ void tsh_predict_block(const tsh_reference_t *ref, int x0, int y0, int vx, int v
 int tsh_block_at_rest(const tsh_context_t *ctx, tsh_vec_record_t previous, int previous_error);
 void tsh_gather_candidates(const tsh_context_t *ctx, int x0, int y0, tsh_vec_record_t previous,
                            int previous_error, tsh_candidates_t *list, int *admits_fallback,
-                           int *gated);
+                           int *gated, int *given_peak);
 
 /* motion state of the searched frame at the input */
 typedef struct {

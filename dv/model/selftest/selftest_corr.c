@@ -516,6 +516,7 @@ void case_zero_candidate(void)
   tsh_search_result_t result;
   int admits;
   int gated;
+  int given;
 
   /* ZERO_SAD of a search whose list holds no zero vector */
   list.count = 1;
@@ -547,9 +548,10 @@ void case_zero_candidate(void)
   begin_frame(1);
   EXPECT("frame 1 never at rest", tsh_block_at_rest(tsh_model_context(), 0, 1), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits,
-                        &gated);
+                        &gated, &given);
   EXPECT("no peak admits", admits, 1);
   EXPECT("no peak gates", gated, 1);
+  EXPECT("no peak given in frame 1", given, 0);
   EXPECT("zero first", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("no temporal candidate in frame 1", list.count, 1);
   rest_of_frame(1);
@@ -561,23 +563,24 @@ void case_zero_candidate(void)
   EXPECT("peak of the pan y", entry.peak[0].y, 0);
   EXPECT("zero test of the pan", entry.zero_pass, 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 128), 0, &list,
-                        &admits, &gated);
+                        &admits, &gated, &given);
   EXPECT("window with a peak", admits, 0);
   EXPECT("window that fails the zero test gates", gated, 1);
+  EXPECT("peak given in frame 2", given, 1);
   EXPECT("confident record near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("first peak second x", list.vx[1], 16);
   EXPECT("first peak second y", list.vy[1], 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(1, -2, 127), 0, &list,
-                        &admits, &gated);
+                        &admits, &gated, &given);
   EXPECT("unconfident record not at rest", has_zero(&list), 0);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(3, 0, 255), 0, &list,
-                        &admits, &gated);
+                        &admits, &gated, &given);
   EXPECT("confident record 3 away not at rest", has_zero(&list), 0);
   EXPECT("no temporal candidate in frame 2", has_vector(&list, 3, 0), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, 0, 0, &list, &admits, &gated, &given);
   EXPECT("invalid record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
   tsh_gather_candidates(tsh_model_context(), 16, 8, confident_record(8, 0, 255), 1, &list,
-                        &admits, &gated);
+                        &admits, &gated, &given);
   EXPECT("errored record at rest in frame 2", list.vx[0] == 0 && list.vy[0] == 0, 1);
   rest_of_frame(2);
 
@@ -586,30 +589,30 @@ void case_zero_candidate(void)
   table_entry(0, &entry);
   EXPECT("peak of frame 3", entry.peak[0].valid && entry.peak[0].x == 16, 1);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4), 0, &list, &admits,
-                        &gated);
+                        &gated, &given);
   EXPECT("window of frame 3 with a peak", admits, 0);
   EXPECT("temporal first x", list.vx[0], 10);
   EXPECT("temporal first y", list.vy[0], -4);
   EXPECT("no zero candidate", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(3, 0), 0, &list, &admits, &gated, &given);
   EXPECT("temporal 3 away not at rest", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, -3), 0, &list, &admits, &gated, &given);
   EXPECT("temporal 3 below not at rest", has_zero(&list), 0);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(1, 1), 0, &list, &admits, &gated, &given);
   EXPECT("temporal near zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("temporal near zero kept", list.vx[1] == 1 && list.vy[1] == 1, 1);
   EXPECT("peak after the temporal", list.vx[2], 16);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 0, &list, &admits, &gated, &given);
   EXPECT("temporal zero at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("temporal zero dropped", list.vx[1], 16);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(-2, 2), 0, &list, &admits, &gated, &given);
   EXPECT("temporal at a corner at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("corner temporal kept", list.vx[1] == -2 && list.vy[1] == 2, 1);
-  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits, &gated);
+  tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(0, 0), 1, &list, &admits, &gated, &given);
   EXPECT("errored record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("errored record gives no temporal", list.vx[1], 16);
   tsh_gather_candidates(tsh_model_context(), 16, 8, valid_record(10, -4) & 0xFFFFu, 0, &list,
-                        &admits, &gated);
+                        &admits, &gated, &given);
   EXPECT("invalid record at rest", list.vx[0] == 0 && list.vy[0] == 0, 1);
   EXPECT("rest leaves the fallback to the window", admits, 0);
   rest_of_frame(3);

@@ -497,6 +497,7 @@ void case_candidates(void)
   tsh_candidates_t list;
   int admits;
   int gated;
+  int given;
 
   tsh_model_init(640, 64, 24);
   memset(&ctx, 0, sizeof(ctx));
@@ -506,28 +507,29 @@ void case_candidates(void)
   ctx.previous_searched = 1;
   ctx.temporal = 1;
 
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 0, &list, &admits, &gated, &given);
   EXPECT("temporal kept", list.count, 2);
   EXPECT("temporal x", list.vx[1], 10);
   EXPECT("temporal y", list.vy[1], -4);
   EXPECT("no peaks admit the fallback", admits, 1);
   EXPECT("no peaks gate the fallback", gated, 1);
+  EXPECT("no peaks given", given, 0);
 
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 0), 0, &list, &admits, &gated, &given);
   EXPECT("invalid temporal", list.count, 1);
-  tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(2, -1, 1), 0, &list, &admits, &gated, &given);
   EXPECT("temporal next to zero kept", list.count, 2);
   EXPECT("temporal next to zero x", list.vx[1], 2);
   EXPECT("temporal next to zero y", list.vy[1], -1);
-  tsh_gather_candidates(&ctx, 16, 8, record(0, 0, 1), 0, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(0, 0, 1), 0, &list, &admits, &gated, &given);
   EXPECT("temporal zero dropped", list.count, 1);
-  tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(120, 60, 1), 0, &list, &admits, &gated, &given);
   EXPECT("temporal clamped x", list.vx[1], 96);
   EXPECT("temporal clamped y", list.vy[1], 48);
   EXPECT("ERROR before a read error", reg_read(TSH_REG_ERROR), 0);
 
   /* AUX_READ comes from the read of the row, not from the block */
-  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits, &gated);
+  tsh_gather_candidates(&ctx, 16, 8, record(10, -4, 1), 1, &list, &admits, &gated, &given);
   EXPECT("errored temporal", list.count, 1);
   EXPECT("ERROR after an errored record", reg_read(TSH_REG_ERROR), 0);
 }
@@ -587,11 +589,11 @@ void case_confidence(void)
   EXPECT("no gain", tsh_gain_confidence(100000, 512, 0), 255);
   EXPECT("zero sigma", tsh_gain_confidence(32, 0, 32), 254);
 
-  /* an integer vector ignores G */
-  EXPECT("integer last high", tsh_confidence(8703, 20000, 512, 0, 32), 128);
-  EXPECT("integer first low", tsh_confidence(8704, 20000, 512, 0, 32), 127);
-  EXPECT("integer excess", tsh_block_excess(6608, 8608, 512, 0), 2000);
-  EXPECT("integer confidence", tsh_confidence(6608, 8608, 512, 0, 32), 193);
+  /* an integer vector ignores F and G */
+  EXPECT("integer last high", tsh_confidence(8703, 20000, 20000, 512, 0, 1, 32), 128);
+  EXPECT("integer first low", tsh_confidence(8704, 20000, 20000, 512, 0, 1, 32), 127);
+  EXPECT("integer excess", tsh_block_excess(6608, 8608, 8608, 512, 0, 1), 2000);
+  EXPECT("integer confidence", tsh_confidence(6608, 8608, 8608, 512, 0, 0, 32), 193);
   EXPECT("integer gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
 
   EXPECT("high", tsh_search_mode(200, 2, 0, 1), TSH_MODE_FILTER);
@@ -602,7 +604,22 @@ void case_confidence(void)
   EXPECT("low without the fallback", tsh_search_mode(127, 2, 0, 0), TSH_MODE_PASS);
 }
 
-/* E = 4608 at sigma 512, so G = 8608 gives g = 4000 and (7g) >> 4 = 1750 */
+/* one term of the half-pel excess, from the definition */
+static long piecewise(long x, long z, long factor)
+{
+  long floor_part = (factor * z - (factor * z) % 16) / 16;
+
+  if (16 * x <= factor * z)
+    return 0;
+  if (3 * x >= 4 * floor_part)
+    return x;
+  return 4 * (x - floor_part);
+}
+
+/*
+ * E = 4608 at sigma 512, so F = 8608 gives y = 4000 and (9y) >> 4 = 2250, and G = 8608 gives
+ * g = 4000 and (6g) >> 4 = 1500.
+ */
 void case_half_pel_confidence(void)
 {
   cost_table_t table;
@@ -620,75 +637,120 @@ void case_half_pel_confidence(void)
   EXPECT("zero", tsh_half_pel_vector(0, 0), 0);
   EXPECT("even limits", tsh_half_pel_vector(-96, 48), 0);
 
-  /* excess cut to zero up to (7g) >> 4 */
-  EXPECT("x below (7g) >> 4", tsh_block_excess(6357, 8608, 512, 1), 0);
-  EXPECT("x at (7g) >> 4", tsh_block_excess(6358, 8608, 512, 1), 0);
-  EXPECT("x at (7g) >> 4 confidence", tsh_confidence(6358, 8608, 512, 1, 32), 255);
-  EXPECT("x at (7g) >> 4 gain confidence", tsh_gain_confidence(6358, 512, 32), 201);
-  EXPECT("x one above", tsh_block_excess(6359, 8608, 512, 1), 4);
-  EXPECT("7g floor, g 4002", tsh_block_excess(6359, 8610, 512, 1), 4);
-  EXPECT("7g floor, g 4003", tsh_block_excess(6359, 8611, 512, 1), 0);
-  EXPECT("SAD below E", tsh_block_excess(4000, 8608, 512, 1), 0);
+  /* the reference term alone without a valid peak, cut to zero up to (9y) >> 4 */
+  EXPECT("cut to zero", tsh_block_excess(6608, 8608, 0, 512, 1, 0), 0);
+  EXPECT("cut to zero confidence", tsh_confidence(6608, 8608, 0, 512, 1, 0, 32), 255);
+  EXPECT("cut to zero gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
+  EXPECT("x at (9y) >> 4", tsh_block_excess(6858, 8608, 0, 512, 1, 0), 0);
+  EXPECT("x one above", tsh_block_excess(6859, 8608, 0, 512, 1, 0), 4);
+  EXPECT("9y floor, y 4001", tsh_block_excess(6859, 8609, 0, 512, 1, 0), 4);
+  EXPECT("9y floor, y 4002", tsh_block_excess(6859, 8610, 0, 512, 1, 0), 0);
+  EXPECT("SAD below E", tsh_block_excess(4000, 8608, 0, 512, 1, 0), 0);
+  EXPECT("between", tsh_block_excess(7208, 8608, 0, 512, 1, 0), 1400);
+  EXPECT("between confidence", tsh_confidence(7208, 8608, 0, 512, 1, 0, 32), 212);
+  EXPECT("one below 3y / 4", tsh_block_excess(7607, 8608, 0, 512, 1, 0), 2996);
+  EXPECT("at 3y / 4", tsh_block_excess(7608, 8608, 0, 512, 1, 0), 3000);
+  EXPECT("no better than F", tsh_block_excess(8608, 8608, 0, 512, 1, 0), 4000);
+  EXPECT("F below E", tsh_block_excess(2900, 3000, 0, 512, 1, 0), 0);
+  EXPECT("F below the final SAD", tsh_block_excess(8000, 6000, 0, 512, 1, 0), 3392);
+  EXPECT("F below E, x above", tsh_block_excess(4708, 1000, 0, 512, 1, 0), 100);
+  EXPECT("largest SAD", tsh_block_excess(524160, 600000, 0, 0, 1, 0), 524160);
+  EXPECT("saturated", tsh_confidence(8608, 8608, 0, 512, 1, 0, 255), 0);
 
-  /* slope 4 above (7g) >> 4 */
-  EXPECT("slope", tsh_block_excess(6408, 8608, 512, 1), 200);
-  EXPECT("between", tsh_block_excess(6608, 8608, 512, 1), 1000);
-  EXPECT("between confidence", tsh_confidence(6608, 8608, 512, 1, 32), 224);
-  EXPECT("between gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
-  EXPECT("one below 4/3 of the floor", tsh_block_excess(6941, 8608, 512, 1), 2332);
+  /* without a valid peak G is ignored, however large */
+  EXPECT("no peak ignores G", tsh_block_excess(7108, 6608, 10608, 512, 1, 0), 2500);
+  EXPECT("no peak ignores the largest G", tsh_block_excess(6109, 0, 524160, 512, 1, 0), 1501);
+  EXPECT("no peak confidence", tsh_confidence(7108, 6608, 10608, 512, 1, 0, 32), 177);
 
-  /* excess stays x from 4/3 of the floor on */
-  EXPECT("at 4/3 of the floor", tsh_block_excess(6942, 8608, 512, 1), 2334);
-  EXPECT("x at g", tsh_block_excess(8608, 8608, 512, 1), 4000);
-  EXPECT("x above g", tsh_block_excess(9108, 8608, 512, 1), 4500);
-  EXPECT("G at E", tsh_block_excess(4708, 4608, 512, 1), 100);
-  EXPECT("G below E", tsh_block_excess(2900, 3000, 512, 1), 0);
-  EXPECT("G below E, x above", tsh_block_excess(4708, 1000, 512, 1), 100);
-  EXPECT("largest SAD", tsh_block_excess(524160, 524160, 0, 1), 524160);
-  EXPECT("small x at the largest G", tsh_block_excess(229320, 524160, 0, 1), 0);
-  EXPECT("saturated", tsh_confidence(8608, 8608, 512, 1, 255), 0);
+  /* with a valid peak each of the three terms can decide */
+  EXPECT("x decides", tsh_block_excess(8608, 8608, 8608, 512, 1, 1), 4000);
+  EXPECT("reference decides", tsh_block_excess(7108, 8608, 8608, 512, 1, 1), 1000);
+  EXPECT("reference decides confidence", tsh_confidence(7108, 8608, 8608, 512, 1, 1, 32), 224);
+  EXPECT("steps decide", tsh_block_excess(7108, 6608, 10608, 512, 1, 1), 1000);
+  EXPECT("steps decide confidence", tsh_confidence(7108, 6608, 10608, 512, 1, 1, 32), 224);
+  EXPECT("steps cut to zero", tsh_block_excess(7108, 6608, 12608, 512, 1, 1), 0);
+  EXPECT("G below the reference", tsh_block_excess(7108, 8608, 6608, 512, 1, 1), 1000);
+  EXPECT("G below E", tsh_block_excess(7108, 0, 4000, 512, 1, 1), 2500);
 
-  /* an integer final vector keeps x whatever G is */
-  EXPECT("integer keeps x", tsh_block_excess(6358, 8608, 512, 0), 1750);
-  EXPECT("integer keeps x above g", tsh_block_excess(9108, 8608, 512, 0), 4500);
-  EXPECT("integer confidence", tsh_confidence(6358, 8608, 512, 0, 32), 201);
+  /* the step term with F at zero: 0 up to (6g) >> 4, and the floor of 6g / 16 */
+  EXPECT("x at (6g) >> 4", tsh_block_excess(6108, 0, 8608, 512, 1, 1), 0);
+  EXPECT("x one above (6g) >> 4", tsh_block_excess(6109, 0, 8608, 512, 1, 1), 4);
+  EXPECT("6g floor, g 4002", tsh_block_excess(6109, 0, 8610, 512, 1, 1), 4);
+  EXPECT("6g floor, g 4003", tsh_block_excess(6109, 0, 8611, 512, 1, 1), 0);
+  EXPECT("one below 4/3 of the step floor", tsh_block_excess(6607, 0, 8608, 512, 1, 1), 1996);
+  EXPECT("at 4/3 of the step floor", tsh_block_excess(6608, 0, 8608, 512, 1, 1), 2000);
+  EXPECT("small x at the largest G", tsh_block_excess(196560, 0, 524160, 0, 1, 1), 0);
 
-  /* high confidence for the mode while the gain sees low confidence, g = 5000 */
-  EXPECT("mode confidence", tsh_confidence(7208, 9608, 512, 1, 64), 152);
+  /* an integer final vector keeps x whatever F, G and the peak are */
+  EXPECT("integer keeps x", tsh_block_excess(6608, 8608, 8608, 512, 0, 1), 2000);
+  EXPECT("integer keeps x without a peak", tsh_block_excess(6608, 8608, 8608, 512, 0, 0), 2000);
+  EXPECT("integer confidence", tsh_confidence(6608, 8608, 12608, 512, 0, 1, 32), 193);
+
+  /* high confidence for the mode while the gain sees low confidence */
+  EXPECT("mode confidence", tsh_confidence(7208, 8608, 0, 512, 1, 1, 64), 168);
   EXPECT("gain confidence", tsh_gain_confidence(7208, 512, 64), 93);
-  EXPECT("mode of the confidence", tsh_search_mode(152, 1, 0, 1), TSH_MODE_FILTER);
+  EXPECT("mode of the confidence", tsh_search_mode(168, 1, 0, 1), TSH_MODE_FILTER);
   EXPECT("mode of the gain confidence", tsh_search_mode(93, 1, 0, 1), TSH_MODE_FALLBACK);
   EXPECT("gain from q", tsh_filter_gain(16, 93), 86);
 
-  /* G over four steps, never the candidates or the half steps, which cost 1000 here */
+  /* without a half step F is the SAD at c when a step costs less than K, else at the first
+     step of the lowest cost, and G the largest step SAD */
   table_around(&table, 10, 4, 100, 130, 120, 150, 140);
   two_candidates(&list, 10, 4);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("final at c", result.vx, 10);
+  EXPECT("F from the lowest step", result.reference_sad, 120);
   EXPECT("G at the up step", result.largest_step_sad, 150);
   tsh_search(&list, 10, 4, 3, table_sad, &table, &result);
+  EXPECT("F without the penalty of the step", result.reference_sad, 120);
   EXPECT("G without the penalty", result.largest_step_sad, 150);
   table_around(&table, 10, 4, 100, 130, 120, 140, 170);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("G at the down step", result.largest_step_sad, 170);
-  table_around(&table, 10, 4, 100, 180, 90, 140, 150);
+  table_around(&table, 10, 4, 100, 130, 90, 200, 200);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("step below K", result.vx, 12);
-  EXPECT("G at the left step", result.largest_step_sad, 180);
-  table_around(&table, 10, 4, 100, 130, 120, 190, 140);
-  table_set(&table, 11, 4, 80);
+  EXPECT("F from c", result.reference_sad, 100);
+  EXPECT("G of two equal steps", result.largest_step_sad, 200);
+  tsh_search(&list, 0, 0, 3, table_sad, &table, &result);
+  EXPECT("step below K with the penalty", result.vx, 12);
+  EXPECT("F without the penalty of c", result.reference_sad, 100);
+  table_around(&table, 10, 4, 100, 180, 90, 140, 150);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
-  EXPECT("half step moved", result.vx, 11);
-  EXPECT("G after a half step", result.largest_step_sad, 190);
+  EXPECT("G at the left step", result.largest_step_sad, 180);
   table_around(&table, 10, 4, 100, 120, 200, 140, 150);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("G at the right step", result.largest_step_sad, 200);
 
-  /* three and two steps at the limits of the range, a skipped step never counting */
+  /* ties: K equal to the lowest step cost, and two steps of equal cost */
+  table_around(&table, 10, 4, 100, 110, 200, 200, 200);
+  tsh_search(&list, 8, 4, 5, table_sad, &table, &result);
+  EXPECT("tie final at c", result.vx, 10);
+  EXPECT("tie of K takes the step", result.reference_sad, 110);
+  table_around(&table, 10, 4, 100, 120, 130, 200, 200);
+  tsh_search(&list, 11, 4, 5, table_sad, &table, &result);
+  EXPECT("equal steps final at c", result.vx, 10);
+  EXPECT("equal steps take the first", result.reference_sad, 120);
+
+  /* a half step that moves b takes F at b, while G stays the largest step SAD */
+  table_around(&table, 10, 4, 100, 130, 90, 200, 190);
+  table_set(&table, 11, 4, 80);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("horizontal half step moved", result.vx, 11);
+  EXPECT("F at the step b", result.reference_sad, 90);
+  EXPECT("G after a half step", result.largest_step_sad, 200);
+  table_around(&table, 10, 4, 100, 130, 120, 150, 140);
+  table_set(&table, 10, 5, 95);
+  tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
+  EXPECT("vertical half step moved", result.vy, 5);
+  EXPECT("F at c as b", result.reference_sad, 100);
+
+  /* skipped steps never count towards F or G */
   table_around(&table, 96, 0, 100, 130, -1, 150, 140);
   two_candidates(&list, 96, 0);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
-  EXPECT("R skipped", result.largest_step_sad, 150);
+  EXPECT("R skipped F", result.reference_sad, 130);
+  EXPECT("R skipped G", result.largest_step_sad, 150);
   table_around(&table, 0, 48, 100, 130, 120, 110, -1);
   two_candidates(&list, 0, 48);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
@@ -696,13 +758,15 @@ void case_half_pel_confidence(void)
   table_around(&table, -96, -48, 100, -1, 160, -1, 170);
   two_candidates(&list, -96, -48);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
-  EXPECT("L and U skipped", result.largest_step_sad, 170);
+  EXPECT("L and U skipped F", result.reference_sad, 160);
+  EXPECT("L and U skipped G", result.largest_step_sad, 170);
   table_around(&table, 96, 48, 100, 190, -1, 180, -1);
   two_candidates(&list, 96, 48);
   tsh_search(&list, 0, 0, 0, table_sad, &table, &result);
   EXPECT("R and D skipped", result.largest_step_sad, 190);
 
-  /* a half step from b = c with sigma 16: x = 206, g = 456 and (7g) >> 4 = 199 */
+  /* a half step from b = c with sigma 16: x = 206, y = 336 and g = 456, so the reference
+     term 4 (206 - 189) decides over the step term 4 (206 - 171) */
   table_around(&table, 10, 4, 480, 560, 520, 600, 580);
   table_set(&table, 11, 4, 350);
   two_candidates(&list, 10, 4);
@@ -710,20 +774,29 @@ void case_half_pel_confidence(void)
   EXPECT("half-pel x", result.vx, 11);
   EXPECT("half-pel y", result.vy, 4);
   EXPECT("half-pel SAD", result.sad, 350);
+  EXPECT("half-pel F", result.reference_sad, 480);
   EXPECT("half-pel G", result.largest_step_sad, 600);
-  EXPECT("half-pel excess", tsh_block_excess(result.sad, result.largest_step_sad, 16, 1), 28);
+  EXPECT("half-pel excess",
+         tsh_block_excess(result.sad, result.reference_sad, result.largest_step_sad, 16, 1, 1),
+         68);
   EXPECT("half-pel confidence",
-         tsh_confidence(result.sad, result.largest_step_sad, 16, 1, 255), 249);
+         tsh_confidence(result.sad, result.reference_sad, result.largest_step_sad, 16, 1, 1, 255),
+         239);
   EXPECT("half-pel gain confidence", tsh_gain_confidence(result.sad, 16, 255), 204);
 
-  /* the piecewise form: 0 while 16x <= 7g, x while 3x >= 4 floor(7g / 16), 4 (x - floor) between */
+  /* the piecewise form of each term, 0 while 16x <= a z, x while 3x >= 4 floor(a z / 16) and
+     4 (x - floor) between, the smaller term deciding where the block was given a peak */
   for (n = 0; n < 100000 && failures < 5; n++) {
     unsigned sigma;
     unsigned sad;
+    unsigned reference;
     unsigned largest;
+    int given;
     long x;
+    long y;
     long g;
-    long floor_part;
+    long by_reference;
+    long by_steps;
     long want;
 
     seed = seed * 1103515245u + 12345u;
@@ -731,26 +804,29 @@ void case_half_pel_confidence(void)
     seed = seed * 1103515245u + 12345u;
     sad = (seed >> 4) % 524161;
     seed = seed * 1103515245u + 12345u;
+    reference = (seed >> 6) % (sad + 60000);
+    seed = seed * 1103515245u + 12345u;
     largest = (seed >> 6) % (2 * sad + 60000);
     largest = largest > 524160 ? 524160 : largest;
+    given = (int)((seed >> 3) & 1u);
     x = (long)sad - 9L * (long)sigma;
+    y = (long)reference - 9L * (long)sigma;
     g = (long)largest - 9L * (long)sigma;
     x = x < 0 ? 0 : x;
+    y = y < 0 ? 0 : y;
     g = g < 0 ? 0 : g;
-    floor_part = (7L * g - (7L * g) % 16) / 16;
-    if (16 * x <= 7 * g)
-      want = 0;
-    else if (3 * x >= 4 * floor_part)
-      want = x;
-    else
-      want = 4 * (x - floor_part);
-    if ((long)tsh_block_excess(sad, largest, sigma, 1) != want ||
-        (long)tsh_block_excess(sad, largest, sigma, 0) != x ||
-        tsh_confidence(sad, largest, sigma, 1, 255) < tsh_gain_confidence(sad, sigma, 255)) {
+    by_reference = piecewise(x, y, 9);
+    by_steps = piecewise(x, g, 6);
+    want = given && by_steps < by_reference ? by_steps : by_reference;
+    if ((long)tsh_block_excess(sad, reference, largest, sigma, 1, given) != want ||
+        (long)tsh_block_excess(sad, reference, largest, sigma, 0, given) != x ||
+        tsh_confidence(sad, reference, largest, sigma, 1, given, 255) <
+            tsh_gain_confidence(sad, sigma, 255)) {
       failures++;
       case_errors++;
-      printf("  SAD %u G %u sigma %u: excess %u, want %ld\n", sad, largest, sigma,
-             tsh_block_excess(sad, largest, sigma, 1), want);
+      printf("  SAD %u F %u G %u sigma %u peak %d: excess %u, want %ld\n", sad, reference,
+             largest, sigma, given,
+             tsh_block_excess(sad, reference, largest, sigma, 1, given), want);
     }
   }
 }
@@ -1430,9 +1506,10 @@ void case_half_pel_pan(void)
   EXPECT("undefined bytes", tsh_model_undefined_reads(), 0);
 }
 
-/* The same half-pel ramp with CONF_GAIN 255. The search steps from zero to b = (2, 0) and a
-   half step moves it to (1, 0). G is the SAD at (-2, 0), 54 codes a pixel, so the excess is cut
-   to zero and the record shows 255. At a sigma of 4 codes the gain takes q = 208 from x = 192,
+/* The same half-pel ramp with CONF_GAIN 255. The searched frame follows a restart, so no block
+   is given a valid peak and F alone judges the match. The search steps from zero to b = (2, 0)
+   and a half step moves it to (1, 0), so F is the SAD at (2, 0), 10 codes a pixel. The excess
+   is cut to zero and the record shows 255. At a sigma of 4 codes the gain takes q = 208 from x = 192,
    which gives k = 44 + 15 = 59. */
 void case_half_pel_pan_confidence(void)
 {
@@ -1456,14 +1533,14 @@ void case_half_pel_pan_confidence(void)
   }
 
   /* At a sigma of 1 code q is 100 or below, which would be low and make the blocks FALLBACK.
-     With x = 624 the SAD at (2, 0) would leave an excess of 508 and a confidence of 129. The
-     last column has x = 752 from the clamped edge and the same G, so it shows 255 as well. */
+     The last column has x = 752 and y = 1232 from the clamped edge, so its excess is 236. */
   ramp_pair(0x7E00000000ull, picture_half_pel, 16, motion);
   for (by = 0; by < 16; by++) {
     for (bx = 0; bx < 8; bx++)
-      EXPECT("record at low q", record_at(0x7E10080000ull, bx, by), 0xFF010001u);
+      EXPECT("record at low q", record_at(0x7E10080000ull, bx, by),
+             bx < 7 ? 0xFF010001u : 0xC5010001u);
   }
-  EXPECT("CONFIDENCE at low q", reg_read(TSH_REG_CONFIDENCE), 255);
+  EXPECT("CONFIDENCE at low q", reg_read(TSH_REG_CONFIDENCE), 247);
   errors = case_errors;
   for (y = 0; y < 128 && errors == case_errors; y++) {
     for (x = 0; x < 128 && errors == case_errors; x++)
