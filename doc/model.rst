@@ -64,12 +64,14 @@ clear. The restart rule alone decides the RESTARTED bit.
      - The rows of previous vector records that the block row reads, when
        the frame has temporal candidates, with AUX_READ for every errored
        beat. Current luma and mean, the clamped candidate list without
-       repeated vectors, predictor, search with the largest SAD of its
-       integer steps (*G*), confidence and gain confidence, mode, and the
-       reads of every block with their errors. The confidence takes the
-       half-pel excess against *G* where the final vector is half-pel. The
-       gain confidence, the zero gain confidence and whether the own window
-       gates the FALLBACK gain are kept for the filter.
+       repeated vectors, predictor, search with the SAD at the reference
+       vector (*F*) and the largest SAD of its integer steps (*G*),
+       confidence and gain confidence, mode, and the reads of every block
+       with their errors. Where the final vector is half-pel the confidence
+       takes the half-pel excess against *F*, and also against *G* when the
+       block was given a window entry with a valid peak. The gain
+       confidence, the zero gain confidence and whether the own window gates
+       the FALLBACK gain are kept for the filter.
    * - MC fetch and recursive filter
      - ``filter_block_row``
      - Predictions *M* with seams and *Z*, errors with their neighbours and
@@ -472,19 +474,26 @@ sample from the image bit by bit.
    * - Confidence and mode
      - The gain confidence at and around *E* and the low-confidence
        threshold, the confidence of integer vectors equal to it whatever
-       *G* is, and every mode of the search
+       *F*, *G* and the peak are, and every mode of the search
    * - Half-pel confidence
-     - The half-pel test of a vector. With *g* = 4,000 the excess of a
-       half-pel block is zero one below and at (7\ *g*) >> 4 = 1,750, rises
-       with slope 4 above it with the floor of 7\ *g* / 16, and equals *x*
-       from 4/3 of that floor on and wherever *x* exceeds *g*, also where
-       *G* lies at or below *E*. An integer final vector keeps *x*. A block
-       with confidence 152 (FILTER) and gain confidence 93. *G* as the
-       largest of four steps, whichever step holds it, without the
-       smoothness penalty, after a half step that moves the best vector and
-       never from a candidate or a half step, and over three and two steps
-       at the limits of the range. One half-pel search worked by hand, and
-       100,000 random blocks against a piecewise closed form of the excess.
+     - The half-pel test of a vector. Without a valid peak, with *y* =
+       4,000, the excess is zero one below and at (9\ *y*) >> 4 = 2,250,
+       rises with slope 4 above it with the floor of 9\ *y* / 16, and equals
+       *x* from 3\ *y* / 4 on, also where *F* lies below *E* or below the
+       final SAD, while *G* is ignored however large. With a valid peak each
+       of *x*, the term of *F* and the term of *G* decides in turn, and the
+       term of *G* alone with *F* at zero is zero up to (6\ *g*) >> 4 =
+       1,500 at *g* = 4,000, with the floor of 6\ *g* / 16 at *g* = 4,002
+       and 4,003, and equals *x* from 4/3 of that floor on. An integer final
+       vector keeps *x*. A block with confidence 168 (FILTER) and gain
+       confidence 93. *F* at *c* when a step costs less than *K* and at the
+       first step of the lowest cost otherwise, also on ties, at *b* after a
+       half step that moves it, and without the smoothness penalty. *G* as
+       the largest of four steps, whichever step holds it, without the
+       penalty and after a half step. Neither counts a step skipped at the
+       limits of the range. One half-pel search worked by hand, where the
+       term of *F* decides, and 100,000 random blocks with and without a
+       peak against a piecewise closed form of each term.
    * - Seams
      - The blend of each seam and of the corner, rows 0 and 1 and columns 0
        and 1 in luma and chroma, and the unblended column 16 and row 8
@@ -526,14 +535,14 @@ sample from the image bit by bit.
        same ramp six codes above an integer prediction at (2, 0) keeps *M*
        in luma.
    * - Half-pel pan confidence
-     - The half-pel ramp at CONF_GAIN 255, where a half step moves the best
-       vector from (2, 0) to (1, 0) and *G* is the SAD at (−2, 0). At σ of
-       4 codes every record and the mean in CONFIDENCE show 255, while the
-       gain takes the gain confidence 208 (luma 32\ *x* + 21, chroma 2094).
-       At σ of 1 code the gain confidence is 100 or less, and every block,
-       the last column with its prediction clamped at the edge included,
-       stays FILTER with confidence 255. The SAD at (2, 0) in place of *G*
-       would give the first seven columns 129.
+     - The half-pel ramp at CONF_GAIN 255 in the frame after a restart, so
+       no block has a valid peak. A half step moves the best vector from
+       (2, 0) to (1, 0), and *F* is the SAD at (2, 0). At σ of 4 codes every
+       record and the mean in CONFIDENCE show 255, while the gain takes the
+       gain confidence 208 (luma 32\ *x* + 21, chroma 2094). At σ of 1 code
+       the gain confidence is 100 or less, and every block stays FILTER,
+       with confidence 255 in the first seven columns and 197 in the last,
+       whose prediction is clamped at the edge. CONFIDENCE shows 247.
    * - Fallback gain gating
      - Vertical stripes whose current frame keeps columns 0 to 5 of every
        block and moves the others by one pixel, in the frame after a
@@ -592,7 +601,9 @@ sample from the image bit by bit.
        the first peak first instead, a temporal candidate at (1, 1) kept
        after the zero vector, a zero temporal candidate dropped, and ZERO_SAD
        not known where the zero vector is not a candidate, also when an
-       integer step evaluates it, and the SAD of a final zero vector
+       integer step evaluates it, and the SAD of a final zero vector. A
+       block is given no valid peak where no window has peaks and in the
+       frame after a restart, and is given one in the next frame.
    * - Previous records per read beat
      - Frames 1 and 2 after a restart read no record, although an error
        range lies in the slot that frame 2 would read. In frame 3 an error
