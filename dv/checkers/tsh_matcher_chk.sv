@@ -365,15 +365,23 @@ module tsh_matcher_chk
         model_gain_confidence
     );
 
+  // blocks whose step term lies below the reference term
+  logic step_term_lower;
+  logic step_term_decides;
+  logic step_term_unused;
+
+  assign step_term_lower = decide_push && decide_record.valid && decide_half_pel &&
+      step_term < reference_term;
+  assign step_term_decides = step_term_lower && decide_gave_peak;
+  assign step_term_unused = step_term_lower && !decide_gave_peak;
+
   // the step SAD sets the excess of a block given a valid peak
   c_step_term_decides :
-  cover property (decide_push && decide_record.valid && decide_half_pel && decide_gave_peak &&
-      step_term < reference_term);
+  cover property (step_term_decides);
 
   // a block given no valid peak keeps the reference term that the step SAD would lower
   c_no_peak_reference_term :
-  cover property (decide_push && decide_record.valid && decide_half_pel && !decide_gave_peak &&
-      step_term < reference_term);
+  cover property (step_term_unused);
 
   // block order of jobs, searches and each lookup group
   //
@@ -666,6 +674,8 @@ module tsh_matcher_chk
   longint unsigned interval_sum;
   longint unsigned interval_count;
   longint unsigned job_count;
+  longint unsigned step_term_count;
+  longint unsigned step_unused_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -678,10 +688,18 @@ module tsh_matcher_chk
       interval_count <= 0;
       last_request_clock <= 0;
       job_count <= 0;
+      step_term_count <= 0;
+      step_unused_count <= 0;
     end else begin
       clocks <= clocks + 1;
       if (job_take) begin
         job_count <= job_count + 1;
+      end
+      if (step_term_decides) begin
+        step_term_count <= step_term_count + 1;
+      end
+      if (step_term_unused) begin
+        step_unused_count <= step_unused_count + 1;
       end
       if (request_take) begin
         request_clock[search.req_seq] <= clocks;
@@ -715,6 +733,8 @@ module tsh_matcher_chk
                real'(interval_sum) / real'(interval_count));
     end
     $display("measure matcher jobs %0d", job_count);
+    $display("measure matcher step_term_blocks %0d", step_term_count);
+    $display("measure matcher step_term_unused_blocks %0d", step_unused_count);
   end
 
 endmodule
