@@ -368,8 +368,9 @@ Results are taken into a two-entry queue as soon as they arrive, so that a
 finished engine slot does not wait for the chroma lookups of an earlier block.
 They come in request order. The decision stage forms the confidence and the
 two gain confidences in the steps below, one per clock. The first step holds the
-add of *E* and a subtract behind it, as before, and every later step one
-add, subtract or compare, with the multiply in a stage of its own.
+add of *E* and a subtract behind it, and every later step one add, subtract
+or compare, with the multiply in a stage of its own. The terms of *F* and *G*
+are formed side by side in the same steps.
 
 .. list-table::
    :header-rows: 1
@@ -379,24 +380,44 @@ add, subtract or compare, with the multiply in a stage of its own.
    * - Excess
      - *E* = 9σ as σ + 8σ, then *x* = max(0, SAD − *E*),
        *y* = max(0, *F* − *E*), with *F* the SAD at the reference vector from
-       ``rsp_reference``, and *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
+       ``rsp_reference``, *g* = max(0, *G* − *E*), with *G* the largest SAD of
+       the integer steps from ``rsp_step_sad``, and
+       *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
    * - Gain scale
-     - The gain penalty (*x* × CONF_GAIN) >> 10, and 9\ *y* as *y* + 8\ *y*
+     - The gain penalty (*x* × CONF_GAIN) >> 10, 9\ *y* as *y* + 8\ *y*, and
+       6\ *g* as a product by a constant, which maps to the one adder of
+       2\ *g* + 4\ *g*
    * - Half-pel excess
-     - *u* = max(0, *x* − (9\ *y* >> 4)), the gain confidence
-       255 − min(255, gain penalty), and the zero penalty
-       (*x*\ :sub:`0` × CONF_GAIN) >> 10 on the same multiplier
+     - *u* = max(0, *x* − (9\ *y* >> 4)), *w* = max(0, *x* − (6\ *g* >> 4)),
+       the gain confidence 255 − min(255, gain penalty), and the zero
+       penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on the same multiplier
    * - Limit
-     - The excess min(*x*, 4\ *u*) for a half-pel vector, *x* otherwise, and
-       the zero gain confidence 255 − min(255, zero penalty), or 0 when the
-       zero SAD is not known
+     - The excess, and the zero gain confidence 255 − min(255, zero
+       penalty), or 0 when the zero SAD is not known. Three compares in
+       parallel (4\ *u* < *x*, 4\ *w* < *x* and *w* < *u*) select the
+       excess from the table below
    * - Scale
      - The penalty (excess × CONF_GAIN) >> 10 on the same multiplier
    * - Confidence
      - 255 − min(255, penalty)
 
-The mode follows the specification. A block takes 11 clocks in the stage
-before its chroma lookups.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Excess
+   * - Half-pel final vector, given a valid peak
+     - min(*x*, 4\ *u*, 4\ *w*)
+   * - Half-pel final vector, given no valid peak
+     - min(*x*, 4\ *u*)
+   * - Any other
+     - *x*
+
+The mark of a valid peak is the one that the gather stage sets for
+``frame_has_peaks`` (see Candidates), read from the block's entry of the
+decision queue. The weight 6/16 of *g* is ``STEP_EXCESS_FACTOR`` in
+``tsh_matcher_pkg``. The mode follows the specification. A block takes 11
+clocks in the stage before its chroma lookups.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +570,16 @@ Checker
    * - Confidence
      - A full record has FILTER mode exactly when its confidence is at least
        128, and a gain confidence no higher than its confidence, equal to it
-       unless the vector is half-pel. A zero record has gain confidence 0
+       unless the vector is half-pel. A zero record has gain confidence 0.
+       Every full record entering the job queue has the confidence and gain
+       confidence of the specification's rule, from its SAD, its σ, its mark
+       of a valid peak and the ``rsp_reference`` and ``rsp_step_sad`` of its
+       result (``a_confidence``)
+   * - Step term
+     - The cover ``c_step_term_decides`` is hit by a half-pel block given a
+       valid peak whose term of *G* lies below its term of *F*, so that *G*
+       sets its excess, and ``c_no_peak_reference_term`` by such a block given
+       no valid peak, which keeps the term of *F*
    * - Zero gain confidence
      - A FALLBACK job has a known zero SAD. A record without one, or a zero
        record, has zero gain confidence 0, and every other record entering
@@ -585,8 +615,9 @@ Checker
 
 At the end of simulation the checker prints ``measure matcher`` lines: the
 number of searches, the minimum, maximum and mean clocks from a search
-request to its result, the mean interval between requests and the number of
-jobs.
+request to its result, the mean interval between requests, the number of
+jobs, and the blocks that hit each of the two step-term covers
+(``step_term_blocks`` and ``step_term_unused_blocks``).
 
 Verification
 ------------

@@ -56,6 +56,32 @@ Ports
      - 8
      - Evaluations whose reads are issued and not yet answered
 
+The result of a block is offered on ``search`` with ``rsp_valid`` and held
+until ``rsp_ready``. *F* and *G* are those of the interface specification,
+section Confidence and block mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``rsp_seq``
+     - Sequence number of the block
+   * - ``rsp_mv``
+     - Final vector
+   * - ``rsp_cost``, ``rsp_sad``
+     - Cost and SAD at the final vector
+   * - ``rsp_reference``
+     - *F*, the SAD at the reference vector
+   * - ``rsp_step_sad``
+     - *G*, the largest SAD of the integer steps inside the vector range
+   * - ``rsp_zero_sad``, ``rsp_zero_valid``
+     - ZERO_SAD and whether it is known
+   * - ``rsp_error``
+     - A read of the block returned an error
+   * - ``rsp_evaluations``
+     - Evaluations issued for the block
+
 Slots
 -----
 
@@ -164,8 +190,17 @@ best-cost compare. The result carries the SAD at the reference vector as
 ``rsp_reference``: the SAD at the end of the integer phase when the flag is
 set, and otherwise the SAD at *c* when *K* is above the lowest step cost
 and the SAD of that step when it is not. One compare and two multiplexers
-behind the multiplexer of the released slot choose it. The matcher takes it for the confidence of a block with a half-pel
-vector (interface specification, section Confidence and block mode).
+behind the multiplexer of the released slot choose it.
+
+The slot keeps *G* as the largest SAD of its integer results. It is cleared
+when the candidate phase ends, and every integer result with a larger SAD
+replaces it, in a 19-bit compare beside the best-cost compare of the
+decision stage. Only the steps inside the vector range are evaluated, so
+the value covers exactly those steps when the block finishes, and
+``rsp_step_sad`` takes it through the multiplexer of the released slot.
+Neither *F* nor *G* adds a clock to a block, whose result is offered in the
+clock after its last phase ends. The matcher takes both for the confidence
+of a block with a half-pel vector.
 
 When a phase ends, the next half step is formed twice: from the kept best
 vector with the direction of its place, and from the vector of the result
@@ -224,7 +259,8 @@ Clock *r* is the clock of a response on ``read``.
    * - Decision
      - *r* + 4
      - Cost compared with the slot's best, best, place and step costs
-       updated, next phase written, half-step flags registered
+       updated, largest step SAD updated, next phase written, half-step
+       flags registered
    * - Issue
      - *r* + 5
      - Next read loaded into the port register
@@ -349,6 +385,11 @@ answered.
        predictor lie in the vector range
    * - ``response_zero_final``
      - A result at the zero vector has ZERO_SAD known and equal to its SAD
+   * - ``integer_step_placed``, ``response_step_sad``
+     - Every integer result lies one step from the best candidate, at a step
+       not yet evaluated for the block. At the result, exactly the steps
+       inside the vector range have been evaluated and ``rsp_step_sad`` is
+       the largest of their SADs
    * - ``request_seq_unused``, ``block_ring_room``
      - A block is not requested again while in flight, and fewer than 16
        blocks are in flight
