@@ -925,3 +925,135 @@ without a passed zero test.
      - The text names the first entry, lists those frames and says that the
        gate reads the same answer of its own window as the admission.
      - None
+
+Candidate merge
+---------------
+
+The rule that drops only a candidate equal to an earlier kept one was
+reviewed from its written text and the requirements by a reader who had no
+part in it and did not see the RTL. The reference model was written from the
+same text. The first row is the case that started the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A textured pan of (−1.5, −1.5) pixels a frame at sigma 32. Both
+       windows pass the zero test, so the zero vector is the first
+       candidate, and the first peak, about (−2, −1), lies within 2 of it
+       and is dropped. From (0, 0) an integer step moves one component by 2
+       and a half step by 1, so no final vector lies within half a pixel of
+       (−3, −3). Frames 2, 5 and 8 are cut and no vector of the last frame
+       is right.
+     - high
+     - A candidate is dropped only when it equals an earlier kept one. In
+       reference-model runs of 40 motions on 100 textures every run reaches
+       the motion by its last frame.
+     - ``halfpel_vectors`` at (−3, −3), the model self-test case of the
+       merge, and ``pan`` at (−3, −3) on 512 × 256
+   * - More candidates are kept on slow pans (about 5.5 a block against 3.2
+       in the review's count), each with its own luma lookup.
+     - medium
+     - None needed. The worst case stays 8 candidates, 14 evaluations and 9
+       lookups. The lookups of the range-limit objects take 31.8 clocks a
+       block against 31.3 before, of the 39.5 a block gets.
+     - ``throughput`` 1 and ``traffic`` 59 with ``+PERF``
+   * - The half step from *b* = *c* ± 2 steps back towards *c* on every
+       strictly convex cost curve, because *K* − *R* is then below
+       *L* − *K*. With the motion 2 pixels from *c* the final vector stays a
+       pixel off. This predates the change and limits it where the best
+       candidate is more than 2 half pixels off in an axis.
+     - medium
+     - None in this change. A test at the vertex of the parabola through
+       *L*, *K* and *R* is proposed and listed as a weakness.
+     - None
+   * - A peak off the motion by (±2, ±2) ends at the edge of half a pixel,
+       because an integer step moves one axis only, and about 5% of such
+       blocks end a pixel off under noise.
+     - low
+     - None. The next frame's temporal candidate lies within reach.
+     - ``halfpel_vectors``
+   * - The text called a candidate at (2, 1) next to the zero vector.
+     - low
+     - It says near.
+     - None needed
+
+Half-pel confidence against the integer steps
+---------------------------------------------
+
+The rule that also judges a half-pel match against the largest SAD of the
+integer steps was reviewed twice from its written text and the
+requirements, each time by a reader who had no part in it and did not see the
+RTL. The reference model was written from the same text. The first review
+took the rule that used that SAD alone with the factor 7/16, and the second
+the amended rule that takes the smaller of the two excesses for blocks given
+a valid peak. The figures of the model runs are of 256 × 128 frames of the
+half-pel construction of ``halfpel_pan``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A textured pan of (−2.5, 1.5) pixels a frame at sigma 32. In the first
+       frame with peaks the best candidate lies a pixel off the motion in
+       both axes, the refinement ends half a pixel from it and *F* only half
+       a pixel further, so *x* is 0.57 to 0.82 of *y*. 134 to 174 blocks
+       with every vector right are low and a scene cut is declared.
+     - high
+     - The excess is also limited by 4 max(0, *x* − ((6 *g*) >> 4)), with
+       *g* from the largest SAD of the integer steps. The same frames have 43
+       to 57 low blocks, and 32 motions on 10 textures at most 64.
+     - ``halfpel_vectors`` at (−5, 3), and reference-model runs
+   * - With that SAD alone, the steady state of a once-smoothed texture
+       (*c* at the motion, every step a pixel off) rated most right matches
+       low in the review's own model, where the old rule did not.
+     - high
+     - The smaller of the two excesses is taken, so no block is rated lower
+       than under the old rule. The model's once-smoothed runs cut 2 of 40
+       pans in their first frame with peaks, against 10 under the old rule.
+     - Reference-model runs of four motions on 10 textures
+   * - With that SAD alone, a wrong vector reached down a cost slope in a
+       frame that searches without peaks was rated confident (4,370 of 7,680
+       blocks of 30 band textures panned by (3.5, 0.5) pixels, against 195).
+     - medium
+     - The largest step SAD counts only for a block given a valid peak. The
+       same blocks give 195 again.
+     - Reference-model runs of ``band_pan`` textures
+   * - With the factor 7/16 the cut of ``scene_cut`` 44 at CUT_FRAC 255 came
+       only at the last block, and 5 of 12 textures lost their cut there.
+     - medium
+     - The factor is 6/16. ``scene_cut`` 44 keeps its cut, and 11 of 12
+       textures keep theirs against 12 under the old rule. The lost cut has
+       254 low blocks and is listed.
+     - ``scene_cut`` 44 and reference-model runs of 12 textures
+   * - The text claimed that a step always lies a pixel from the motion,
+       which fails where *c* lies at a corner of the vector range.
+     - low
+     - The text no longer claims it.
+     - None needed
+   * - At 6/16 the motivating case still rates most blocks low on textures of
+       other contrast in the second review's own model (a twice-smoothed
+       texture of standard deviation 400 codes, 94% to 98% low against
+       100% under the old rule).
+     - high
+     - None. A factor of 7 or 8 loses the cut of ``scene_cut`` 44 at
+       CUT_FRAC 255. Listed as a weakness with the margin.
+     - None
+   * - Texture with detail at the half-pixel scale is rated low at the right
+       vector under every rule.
+     - medium
+     - None, not a regression. Listed.
+     - None
+   * - The reference-vector term rates a wrong vector confident where the
+       current block is smoother than the reference, as the old rule did.
+     - low
+     - None, not a regression. Listed.
+     - None

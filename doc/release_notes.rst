@@ -863,16 +863,15 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - 2,420 after the first iteration, 1,549 at 60% of the second
    * - tsh_writer
      - whole, default, 15% utilization
-     - a56081a
-     - stopped at pin placement (PPL-0024), 3,284 positions for 5,582
-       pins at four tracks apart. At the default spacing there are 6,560
-       (bbc0168, pin placement only). Not laid out since
-     - 29,017
-     - 3,729.9
-     - +1,859.4 / +2,191.7 at the floorplan
-     - +1.2 / −6.8 at the floorplan, before repair
-     -
-     -
+     - 4ef7d5b
+     - finish, every net routed. Global route without overflow at 8.9% of
+       the resource
+     - 37,106
+     - 4,625.0
+     - +482.4 / +1,604.8
+     - +75.1 / +33.5
+     - 7,016, hold repaired
+     - 0
    * - tsh_ctrl
      - whole, default, 25% utilization
      - 4e5deac
@@ -887,16 +886,15 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - 7,793 after the first iteration
    * - tsh_stats
      - whole, default
-     - a56081a
-     - detailed route, ended by the memory guard halfway through its third
-       iteration. Global route without overflow at 9.6% of the resource
-     - 13,953
-     - 1,860.6
-     - +886.8 / +1,606.5
-     - +84.4 / +18.9
-     - 1,113, hold repaired (+0.372 ps)
-     - 2,801 after the first iteration, 272 after the second, 255 halfway
-       through the third
+     - 4ef7d5b
+     - finish, every net routed. Global route without overflow at 9.5% of
+       the resource
+     - 14,123
+     - 1,879.3
+     - +759.9 / +1,610.5
+     - +74.9 / +11.8
+     - 1,141, hold repaired
+     - 0
    * - tsh_search
      - sub-modules (55,529 cells at every size)
      -
@@ -1064,14 +1062,46 @@ Targets missed
   judged.
 
 * An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
-  half-pel pan gains 5.89 dB on the object and 5.62 dB on the background,
-  with every vector right (``tracked_player`` 85). It is a known failure on
-  the default build. The background misses for the reason of the half-pel
-  pans, and the loss on the object has not been examined apart from it. The
-  test covers the gain of the half-pel correction at the edges of an object
-  moving against the pan (see the design review, section Half-pel
-  correction).
+  half-pel pan gains 5.62 dB on the background, with every vector right
+  (``tracked_player`` 85). It is a known failure on the raster build. The
+  background misses for the reason of the half-pel pans. The object gains
+  6.12 dB since the candidate merge keeps candidates near each other
+  (5.89 dB before). The test covers the gain of the half-pel correction at
+  the edges of an object moving against the pan (see the design review,
+  section Half-pel correction).
 
+* The half-pel confidence of Confidence and block mode in the interface
+  specification leaves these margins in reference-model runs of the
+  construction of ``halfpel_pan`` (256 × 128, sigma 32, registers at reset).
+  Right half-pel pans of 32 motions on 10 textures have at most 64 low
+  blocks in the first frame with peaks and 13 in the later frames, against
+  the 128 of a cut, where the rule before had 157 and 40. Real cuts to an
+  independent texture or to a flat picture keep at least 168 low blocks.
+  At CUT_FRAC 255 the ``scene_cut`` content keeps its cut on 11 of 12
+  textures, and the twelfth has 254 low blocks, where the rule before kept
+  all 12. A factor of 7/16 for the step term would leave at most 20 low
+  blocks on the pans but loses five of those cuts and that of ``scene_cut``
+  44. Textures smoothed once are still cut in their first frame with peaks
+  on 2 of 40 pans (10 before), and a reviewer's model of twice-smoothed
+  textures of a standard deviation of 400 codes rates 94% to 98% of the
+  blocks of that frame low (100% before). Texture with detail at the
+  half-pixel scale is rated low at the right vector under either rule.
+  These figures are of model runs, outside ``make test``.
+
+* The first frame with peaks of the (−2.5, 1.5) and (−1.5, −1.5) pixel
+  pans leaves 0.03 to 0.05 dB below its input (``halfpel_pan`` 7 and 14,
+  known failures that also miss the PSNR gain). The best candidate lies a
+  pixel off the motion in both axes there, so the refinement ends half a
+  pixel from it, and those blocks are no longer rated low and are filtered
+  with the gain confidence of their vectors.
+
+* The half step from *b* = *c* ± 2 goes back towards *c* on every strictly
+  convex cost curve, because *K* − *R* is then below *L* − *K*, so a best
+  candidate two pixels off the motion ends a pixel off. A reviewer's model
+  reached the motion from 4 half pixels off in 53% of the blocks of a medium
+  texture with the rule and 88% with a test at the vertex of the parabola
+  through *L*, *K* and *R*. The change is not built (see the design review,
+  section Candidate merge).
 * A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
   but only 19.9% of its vectors lie within half a pixel of zero, because
   nothing in a flat picture fixes the vector (``flat_still`` 89). It is a

@@ -113,7 +113,7 @@ unit and the layout of every unit.
 | 41 clocks per block under full load | 52.5 on the cache unit testbench's full-load stream, missed, and 49.6 on the range-limit objects at the top level, of which 29.4 search and 18.0 luma fills | `make test-cache` (`full_load`), `make test` (`traffic` 59, 256 lines, `+PERF`) |
 | Reference read traffic on global pans, at most 1.35 frame sizes | 1.230, 1.177, 1.175 and 1.310 on the (+8, +4) to (+8, +7) pans of 1920 x 256, 1.204, 1.158, 1.153 and 1.303 on the 24-line pans, 1.224 with a still object on a (+24, -12) pixel pan | `make test` (`traffic` 50, 53, 55 and 58, `static_pan` 90), the others run by hand on 256 lines before they moved to `make test-long` |
 | Reference read traffic on a multi-object sequence, at most 2.5 frame sizes | 1.390, and 2.290 (1,080 lines) and 2.255 (256 lines) on the range-limit objects | `make test` (`traffic` 54 and 59), `make test-long` (`traffic` 59) |
-| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.11 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.89 dB) and on the pans of a detailed texture of twice the resolution (0.13 to 0.17 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`, `halfpel_pan`) |
+| PSNR gain at least 6 dB after eight frames, sigma 32 | 7.07 and 7.11 dB on integer pans, 7.52 dB on a still object and 6.73 dB on its (4, 2) pixel background. Missed on most half-pel pans (1.92 to 5.62 dB) and on the pans of a detailed texture of twice the resolution (0.13 to 0.17 dB) | `make test` (`filter_pan`, `band_pan`, `tracked_player`, `pan_restart`, `halfpel_pan`) |
 | At least 95% of vectors within half a pixel | 98.8% or more on every pan, among them 100% on the detailed half-pel pans with no scene cut, and 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds. Every figure is judged in every run, also in the runs listed for another miss | `make test` (the same tests and `static_pan`) |
 | FFT at least 60 dB SQNR against double precision | 69.4 dB forward at the lowest window, 74.9 dB inverse | `make test-numpy` |
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
@@ -157,8 +157,25 @@ every `make test` and are reported as failures without failing it.
   its half-pel background (5.58 dB, every vector right), for the same reason
   (`tracked_player` 83).
 - An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
-  half-pel pan gains 5.89 dB on the object and 5.62 dB on the background,
-  with every vector right (`tracked_player` 85).
+  half-pel pan gains 5.62 dB on its background, with every vector right
+  (`tracked_player` 85), for the reason of the half-pel pans. The object
+  gains 6.12 dB.
+- The half-pel confidence leaves a margin of 64 low blocks against the 128
+  of a scene cut in the first frame with peaks of the textured half-pel
+  pans (reference-model runs of 32 motions on 10 textures each), and real
+  cuts keep at least 168 low blocks. At CUT_FRAC 255 one of 12 cuts of the
+  `scene_cut` content is lost at 254 low blocks, which the rule before did
+  not lose. Twice-smoothed textures of a higher contrast and textures with
+  detail at the half-pixel scale are still cut in the first frame with
+  peaks, as before the change.
+- The first frame with peaks of the (-2.5, 1.5) and (-1.5, -1.5) pixel
+  pans leaves 0.03 to 0.05 dB below its input (`halfpel_pan` 7 and 14),
+  because its vectors end half a pixel off the motion where the search
+  cannot reach it, and those blocks are now filtered.
+- The half step from an integer step goes back towards the best candidate
+  on every strictly convex cost curve, so a candidate two pixels off the
+  motion ends a pixel off. A test at the vertex of the parabola through
+  the three costs would reach it and is not built.
 - A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
   but only 19.9% of its vectors lie within half a pixel of zero, because
   nothing in a flat picture fixes the vector (`flat_still` 89).
