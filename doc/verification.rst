@@ -370,6 +370,8 @@ once. A run that missed a target and met no fault ends on
      - ``input held off``, ``tready low``, ``output frame time``
    * - ``narrow`` without ``+BELOW``
      - ``input held off``, ``tready low``
+   * - ``halfpel_vectors``
+     - ``scene cuts``, ``low confidence``, ``vector share``
 
 ``input held off`` counts the clocks in which a beat was offered with
 ``s_axis_tready`` low, and ``tready low`` every clock of a frame with
@@ -1625,6 +1627,17 @@ width by height in pixels.
        ``measure scene cuts``).
      - Noise and vector targets on a high-detail half-pel pan with the
        reset tuning
+   * - ``halfpel_vectors``
+     - raster 7 and 55 (−5, 3), 14 and 19 (−3, −3)
+     - The stimulus of ``halfpel_pan``
+     - SCENE_CUTS is 0 at the end, at least 95% of the last frame's vectors
+       lie within half a pixel of the motion, and CONFIDENCE after frame 2
+       counts fewer than 64 of its 256 blocks with low confidence (see
+       Half-pel vectors). The vector share of every frame is reported
+       (``measure confidence``, ``measure vectors``, ``measure scene
+       cuts``). PSNR is not judged.
+     - The candidate merge and the confidence of half-pel matches in the
+       first frame with peaks
    * - ``tracked_player``
      - raster 83 (7, 3), 84 (8, 4), 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
@@ -2156,6 +2169,31 @@ the testbench noise, whose samples are a sum of four uniform bytes scaled
 and truncated towards zero rather than Gaussian, for the per-block means
 (0.075σ for one block, under 0.005σ over 256) and for bin 15, which takes
 every larger difference and so lowers the estimate at σ 48.
+
+Half-pel vectors
+~~~~~~~~~~~~~~~~
+
+``halfpel_vectors`` runs the stimulus of ``halfpel_pan`` and judges the
+search rather than the filter, so its PSNR stays judged by ``halfpel_pan``
+alone. Frame 0 is restarted and frame 1 searches without peaks, so frame 2
+is the first frame searched with peaks. The test reads CONFIDENCE once the
+last beat of frame 2 has left ``m_axis``. The statistics of frame 2 are
+published when its last block is filtered, before that beat, and those of
+frame 3 only once frame 3 has arrived after 11,000 clocks of blanking, so
+the read holds frame 2. The read fails the run when it took place after
+frame 3 was committed or differs from the model's publication for frame 2.
+Each check is judged as a target, so that every run reports all three.
+
+The seeds are those on which the earlier rules of the search failed, a merge
+that dropped every candidate within 2 of an earlier kept one and a half-pel
+match judged against the SAD next to its final vector. On a raster
+testbench built with those rules, seeds 7 and 55 at (−5, 3) half pixels
+had 134 and 174 low blocks in frame 2 with 97.7% and 82.0% of its vectors
+right, one scene cut each and a restarted frame 3. Seeds 14 and 19 at
+(−3, −3) had 165 and 201 low blocks in frame 2, three scene cuts each and
+no right vector in any frame. Their zero vector is the first candidate,
+and the window's first peak, which lies within 2 of it, was dropped by the
+merge.
 
 Cover points
 ------------

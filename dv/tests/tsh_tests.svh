@@ -2370,6 +2370,7 @@ task automatic run_test(input string name);
     "short_relayout": test_short_relayout();
     "done_latency": test_done_latency();
     "halfpel_pan": test_halfpel_pan();
+    "halfpel_vectors": test_halfpel_vectors();
     "occlusion": test_occlusion();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
@@ -2412,6 +2413,7 @@ task automatic check_test(input string name);
     "short_relayout": check_short_relayout();
     "done_latency": check_done_latency();
     "halfpel_pan": check_halfpel_pan();
+    "halfpel_vectors": check_halfpel_vectors();
     "occlusion": check_occlusion();
     default: ;
   endcase

@@ -365,6 +365,91 @@ task automatic check_halfpel_pan();
   if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
 endtask
 
+// The halfpel_pan stimulus judged on its vectors, its scene cuts and the confidence of
+// frame 2, the first with peaks. CONFIDENCE is read once frame 2 has left m_axis, when it
+// holds that frame's publication, and long before frame 3, which starts only after the
+// blanking, can publish.
+localparam int HALFPEL_PEAK_FRAME = 2;
+localparam int HALFPEL_LOW_LIMIT = 64;
+
+bit halfpel_confidence_read = 1'b0;
+status_read_t halfpel_confidence;
+
+task automatic test_halfpel_vectors();
+  fork
+    begin
+      while (tsh_tb_top.u_sb.frames_in < 1) tick();
+      track_vectors(grid_vx, grid_vy);
+      while (tsh_tb_top.u_sb.frames_completed() < HALFPEL_PEAK_FRAME + 1) tick();
+      begin
+        logic [31:0] data;
+        traffic_read(REG_CONFIDENCE, data);
+      end
+      halfpel_confidence = status_reads[$];
+      halfpel_confidence_read = 1'b1;
+    end
+  join_none
+  test_halfpel_pan();
+  if (grid_frames <= HALFPEL_PEAK_FRAME)
+    tb_fail($sformatf("%0d frames leave no frame %0d to judge", grid_frames, HALFPEL_PEAK_FRAME));
+endtask
+
+task automatic check_halfpel_vectors();
+  real share;
+  logic [31:0] cuts;
+  logic [31:0] published;
+  int low;
+  int blocks;
+  int publication;
+  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
+
+  // the read must hold frame 2 and nothing later
+  if (!halfpel_confidence_read) begin
+    tb_fail($sformatf("CONFIDENCE was not read after frame %0d", HALFPEL_PEAK_FRAME));
+    return;
+  end
+  if (halfpel_confidence.commits_after > HALFPEL_PEAK_FRAME + 1) begin
+    tb_fail($sformatf("CONFIDENCE of frame %0d was read after %0d commits",
+                      HALFPEL_PEAK_FRAME, halfpel_confidence.commits_after));
+  end
+  publication = -1;
+  for (int p = 0; p < tsh_model_publications(); p++)
+    if (tsh_model_published_frame(p) == HALFPEL_PEAK_FRAME) publication = p;
+  if (publication < 0) begin
+    tb_fail($sformatf("the model published no statistics of frame %0d", HALFPEL_PEAK_FRAME));
+    return;
+  end
+  published = tsh_model_published(publication, int'(REG_CONFIDENCE));
+  if (halfpel_confidence.value != published) begin
+    tb_fail($sformatf("CONFIDENCE reads 0x%08h after frame %0d, the model published 0x%08h",
+                      halfpel_confidence.value, HALFPEL_PEAK_FRAME, published));
+  end
+  low = int'(halfpel_confidence.value[31:16]);
+
+  for (int k = 0; k < grid_frames - 1; k++) begin
+    if (frame_share.exists(k))
+      $display("measure vectors frame %0d: %0.1f%% within half a pixel", k, frame_share[k]);
+  end
+  share = vector_share(vec_slot(grid_frames), grid_vx, grid_vy);
+  read(REG_SCENE_CUTS, cuts);
+  $display("measure confidence: frame %0d, %0d of %0d blocks low against fewer than %0d, mean %0d",
+           HALFPEL_PEAK_FRAME, low, blocks, HALFPEL_LOW_LIMIT, halfpel_confidence.value[7:0]);
+  $display(
+      "measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (%0d, %0d) against 95%%",
+      share, grid_frames - 1, grid_vx, grid_vy);
+  $display("measure scene cuts: %0d", cuts[15:0]);
+  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts %0d on a pan", cuts[15:0]));
+  if (low >= HALFPEL_LOW_LIMIT) begin
+    tb_miss($sformatf(
+            "low confidence in %0d of the %0d blocks of frame %0d, the first with peaks, against fewer than %0d",
+            low, blocks, HALFPEL_PEAK_FRAME, HALFPEL_LOW_LIMIT));
+  end
+  if (share < 95.0) begin
+    tb_miss($sformatf("vector share %0.1f%% of the last frame's vectors within half a pixel",
+                      share));
+  end
+endtask
+
 // A still textured background beside an object whose texture recedes by OCCLUSION_SHIFT
 // pixels a frame behind fixed edges, which lie in columns 4 and 12 of the blocks they cross.
 // The background fills most of the window, so its phase plane has a valid peak and passes
