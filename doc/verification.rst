@@ -823,6 +823,8 @@ of processor time on the instrumented default build. ``static_pan`` raster
 zero vector for blocks at rest, and 295.2 s on the instrumented default
 build with it. Together they add about 743 s, 11.8 times the 62.8 s of
 ``pan`` 32.
+The four lines of ``halfpel_vectors`` took 23.7, 24.6, 25.1 and 24.4 s
+(seeds 7, 55, 14 and 19) on the raster build, run the same way.
 
 Coverage
 --------
@@ -2193,7 +2195,11 @@ right, one scene cut each and a restarted frame 3. Seeds 14 and 19 at
 (−3, −3) had 165 and 201 low blocks in frame 2, three scene cuts each and
 no right vector in any frame. Their zero vector is the first candidate,
 and the window's first peak, which lies within 2 of it, was dropped by the
-merge.
+merge. With the current rules of the interface specification (Search, and
+Confidence and block mode) all four pass on the raster build. Frame 2 has
+43, 57, 55 and 4 low blocks in seeds 7, 55, 14 and 19, no scene cut is
+declared, and every vector of frames 2 to 8 is right. The runs were made
+through the script of ``make test-top``.
 
 Cover points
 ------------
@@ -2859,7 +2865,8 @@ the figures of their 256-line runs in ``make test``.
        still object reaches 100% in frames 1 and 2 and the background 100%
        in frame 2. Missed on the flat, still picture of ``flat_still`` 89,
        a known failure, where only 19.9% of the vectors lie within half a
-       pixel of zero.
+       pixel of zero. ``halfpel_vectors`` raster 7, 14, 19 and 55 reach
+       100% on the grid texture.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
