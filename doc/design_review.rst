@@ -954,7 +954,7 @@ same text. The first row is the case that started the change.
        reference-model runs of 40 motions on 100 textures every run reaches
        the motion by its last frame.
      - ``halfpel_vectors`` at (−3, −3), the model self-test case of the
-       merge, and ``pan`` at (−3, −3) on 512 × 256
+       merge, and ``pan`` raster 32 at (−3, −3) on 512 × 256
    * - More candidates are kept on slow pans (about 5.5 a block against 3.2
        in the review's count), each with its own luma lookup.
      - medium
