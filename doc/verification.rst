@@ -147,8 +147,13 @@ Bus models
        programmed range get SLVERR or DECERR and store nothing, and that
        range is passed to the model as well. A refused byte keeps its old
        content. The number of times each refused beat was offered is
-       counted. Unwritten memory reads as a
-       hash of its address, so a use of it shows. Bytes read and written
+       counted. AR and AW can be held low for a set number of clocks from
+       the start of a chosen frame. A test may let ``+DDR_READ_LATENCY``,
+       ``+DDR_READ_JITTER``, ``+DDR_WRITE_LATENCY``, ``+DDR_WRITE_JITTER``,
+       ``+DDR_AR_READY``, ``+DDR_AW_READY``, ``+DDR_W_READY``,
+       ``+DDR_STALL_FRAME`` and ``+DDR_STALL_CYCLES`` override its own
+       settings, as ``stall_pan`` and ``short_long_pan`` do. Unwritten
+       memory reads as a hash of its address, so a use of it shows. Bytes read and written
        are counted per named region (ref, dec, spec, vec), and reads in flight
        are averaged over the clocks in which a test measures. With
        ``+MEM_REPORT=``\ *N* the memory check at the end of a test prints its
@@ -303,7 +308,13 @@ is searched and keeps the zero vector (``a_fallback_zero_kept``). The
 checker of the matcher's vector reader (``tsh_matcher_vec_chk``) keeps its
 own count of the beats of each burst and asserts that every record beat is
 stored at its word of the row, which a burst after reset that starts at the
-wrong word would break (``beat_word_in_order``). A
+wrong word would break (``beat_word_in_order``). The filter checker measures
+the line of every write-back from the first slot of the block row that
+``processed`` gives in the same clock, so a write-back granted in the clock
+in which ``processed`` passes a block row is judged against the row that
+follows (``write_in_block_row``). Its wait for a noise scale table counts a
+commit or the release of a frame from the clock in which it occurs
+(``table_progress``). A
 failed assertion raises a simulator error, and the watchdog ends the test on
 the first one.
 
@@ -1059,6 +1070,16 @@ passes with them. The cover of a block at rest whose zero vector is kept
        neighbour peaks, the zero vector and a temporal vector that are all
        more than two half pixels apart. A scene with four objects moving
        differently inside one window would reach it.
+
+The cover of a write-back granted in the clock in which ``processed``
+advances (``tsh_filter_chk.row_edge_write``), listed since, is missed. In
+``stall_pan`` and ``short_long_pan`` on about 280 seeds and in 26 other
+lines of the test list, ``processed`` moved two clocks after the last
+write-back of every block row that ended in a filtered block. The next
+row's first write-back
+followed two clocks later, or one clock later where a refusal at the line
+buffer port had delayed the last write-back by one clock. A delay of
+exactly two clocks would reach the point, and no run showed one.
 
 ``cover_fallback`` of the cache checker is not listed, because an oversized
 footprint can occur only at ``CACHE_KB`` 16 (Reference tile cache document,
@@ -2109,6 +2130,36 @@ width by height in pixels.
        commit), and every IRQ_STATUS and FRAME_OUT read sampled later must
        show the frame (``measure frame_done``).
      - FRAME_DONE and FRAME_OUT independent of the write responses
+   * - ``stall_pan``
+     - default 150
+     - 128 x 128 with EN set, four frames of a (2, 1) pixel pan with noise
+       of sigma 32 codes, each followed by 17,400 clocks of blanking, a
+       one-clock input gap before 10% of the beats, output always ready.
+       The memory raises ``awready`` in 5% of the clocks and ``wready`` in
+       10%, returns each write response 200 to 400 clocks after the last W
+       beat and read data 20 clocks after the request, and holds
+       ``arready`` and ``awready`` low for 3,000 clocks from the start of
+       frame 2.
+     - The address stall took place. The write-backs that
+       ``tsh_filter_chk`` saw granted in the clock in which ``processed``
+       advanced are counted (``measure row edge``).
+     - A block row's first write-back in the clock in which ``processed``
+       passes the row above, with the filter one block row behind its jobs
+       (``row_edge_write``, missed)
+   * - ``short_long_pan``
+     - default 152
+     - 128 x 128 with EN set, six frames of a (2, 1) pixel pan with noise of
+       sigma 32 codes, each followed by 8,700 clocks of blanking, random
+       input gaps. ``m_axis_tready`` is high in 50% to 100% of the clocks,
+       drawn per seed, with stalls of 1 to 300 clocks at 200 per million
+       clocks. AR, AW and W are ready in 30% to 100% of the clocks each,
+       read data returns 1 to 260 clocks after the request, out of order
+       and interleaved, and write responses 1 to 120 clocks after the last
+       W beat. Frame 2 is cut by a start of frame after 10 lines, and frame
+       3 has 168 lines.
+     - The count of ``stall_pan`` (``measure row edge``)
+     - The same point under random timing at every port and a short frame
+       followed by a long one
    * - ``fft_busy``
      - raster 61 (1920 x 256, three frames) and min 63 (640 x 256, three
        frames), both with ``+HEIGHT=256``, and on the long list raster 61
@@ -2261,6 +2312,10 @@ depend on the cache's tags or MSHRs.
      - ``one_error_high``
      - A pixel of a gated FALLBACK block has exactly one of *t* and
        *t*\ :sub:`0` at 768 or above
+   * - ``tsh_filter_chk``
+     - ``row_edge_write``
+     - A write-back is granted in the clock in which ``processed`` advances
+       (missed, see Coverage, Results)
    * - ``tsh_fft_cover``
      - ``shift_at_window_load``
      - A window is transformed with a non-zero load shift

@@ -423,18 +423,24 @@ module tsh_filter_chk
   line_seq_t processed_past;
   line_seq_t processed_step;
   line_seq_t ahead;
+  lb_slot_t  row_slot_past;
   lb_slot_t  row_slot;
 
   assign processed_step = lb_status.processed - processed_past;
   assign ahead = lb_status.written - lb_status.processed;
 
+  // Slot of line processed, stepped in the clock in which processed moves. A
+  // write-back can be granted in that clock, and its offset must be taken from
+  // the same block row as the span it is compared with.
+  assign row_slot = lb_slot_t'((32'(row_slot_past) + 32'(processed_step)) % LB_LINES);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       processed_past <= '0;
-      row_slot       <= '0;
+      row_slot_past  <= '0;
     end else begin
       processed_past <= lb_status.processed;
-      row_slot       <= lb_slot_t'((32'(row_slot) + 32'(processed_step)) % LB_LINES);
+      row_slot_past  <= row_slot;
     end
   end
 
@@ -477,6 +483,25 @@ module tsh_filter_chk
   assert property (write_grant |-> line_seq_t'(write_offset) < open_span
       && line_seq_t'(write_offset) < ahead)
   else $error("write-back to slot %0d outside the block rows being filtered", lb.req_slot);
+
+  row_edge_write :
+  cover property (write_grant && processed_step != '0);
+
+  // row edge write-backs counted for the tests' reports
+  int unsigned row_edge_writes;
+  int unsigned row_edge_last_row_writes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_edge_writes          <= 0;
+      row_edge_last_row_writes <= 0;
+    end else if (write_grant && processed_step != '0) begin
+      row_edge_writes <= row_edge_writes + 1;
+      if (open_span <= line_seq_t'(BLOCK_HEIGHT)) begin
+        row_edge_last_row_writes <= row_edge_last_row_writes + 1;
+      end
+    end
+  end
 
   write_in_line :
   assert property (write_grant |-> 32'(lb.req_col) < MAX_LINE_WIDTH / BLOCK_WIDTH
@@ -564,28 +589,36 @@ module tsh_filter_chk
   // once every older frame has left the filter, nothing but the divider itself
   // may delay the table of the frame at the gate
   logic [CTX_DEPTH-1:0] live_seen;
+  logic [CTX_DEPTH-1:0] live_rise;
+  logic [CTX_DEPTH-1:0] in_filter_past;
   logic [CTX_DEPTH-1:0] in_filter;
   logic [COMMIT_BITS-1:0] commit_count;
+  logic [COMMIT_BITS-1:0] commit_order_past[CTX_DEPTH];
   logic [COMMIT_BITS-1:0] commit_order[CTX_DEPTH];
   logic older_in_filter;
   logic [$clog2(TABLE_WAIT_LIMIT + 1)-1:0] table_wait_clocks;
 
+  assign live_rise = ctx.live & ~live_seen;
+
+  // a commit or a release counts from its own clock, as table_wait does
+  always_comb begin
+    for (int tag = 0; tag < CTX_DEPTH; tag++) begin
+      in_filter[tag] = live_rise[tag] || (in_filter_past[tag]
+          && !(release_valid && release_tag == ctx_tag_t'(tag)));
+      commit_order[tag] = live_rise[tag] ? commit_count : commit_order_past[tag];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live_seen    <= '0;
-      in_filter    <= '0;
-      commit_count <= '0;
+      live_seen      <= '0;
+      in_filter_past <= '0;
+      commit_count   <= '0;
     end else begin
-      live_seen <= ctx.live;
-      for (int tag = 0; tag < CTX_DEPTH; tag++) begin
-        if (ctx.live[tag] && !live_seen[tag]) begin
-          in_filter[tag]    <= 1'b1;
-          commit_order[tag] <= commit_count;
-        end else if (release_valid && release_tag == ctx_tag_t'(tag)) begin
-          in_filter[tag] <= 1'b0;
-        end
-      end
-      if ((ctx.live & ~live_seen) != '0) begin
+      live_seen         <= ctx.live;
+      in_filter_past    <= in_filter;
+      commit_order_past <= commit_order;
+      if (live_rise != '0) begin
         commit_count <= commit_count + 1'b1;
       end
     end

@@ -74,6 +74,12 @@ module tsh_tb_ddr (
   int write_latency = 16;
   int write_jitter = 0;
 
+  // AR and AW held low for a number of clocks from the start of one frame
+  int address_stall_frame = -1;
+  int address_stall_cycles = 0;
+  int address_stall_left = 0;
+  bit address_stall_done = 1'b0;
+
   // injected read errors
   longint error_lo[$];
   longint error_hi[$];
@@ -138,6 +144,19 @@ module tsh_tb_ddr (
     rresp   = '0;
     rlast   = 1'b0;
   end
+
+  // a test that takes these calls this after setting its own values
+  function automatic void take_plusargs();
+    void'($value$plusargs("DDR_READ_LATENCY=%d", read_latency));
+    void'($value$plusargs("DDR_READ_JITTER=%d", read_jitter));
+    void'($value$plusargs("DDR_WRITE_LATENCY=%d", write_latency));
+    void'($value$plusargs("DDR_WRITE_JITTER=%d", write_jitter));
+    void'($value$plusargs("DDR_AR_READY=%d", ar_ready_percent));
+    void'($value$plusargs("DDR_AW_READY=%d", aw_ready_percent));
+    void'($value$plusargs("DDR_W_READY=%d", w_ready_percent));
+    void'($value$plusargs("DDR_STALL_FRAME=%d", address_stall_frame));
+    void'($value$plusargs("DDR_STALL_CYCLES=%d", address_stall_cycles));
+  endfunction
 
   function automatic void add_read_error(input longint lo, input longint hi,
                                          input logic [1:0] resp);
@@ -516,9 +535,18 @@ module tsh_tb_ddr (
         end
       end
 
-      awready <= ($urandom % 100) < aw_ready_percent;
+      // the start of frame k is the k + 1st start of frame the scoreboard has taken
+      if (address_stall_frame >= 0 && !address_stall_done &&
+          tsh_tb_top.u_sb.frames_in > address_stall_frame) begin
+        address_stall_left = address_stall_cycles;
+        address_stall_done = 1'b1;
+      end
+
+      // the draws come first, so a stall leaves the random sequence unchanged
+      awready <= ($urandom % 100) < aw_ready_percent && address_stall_left == 0;
       wready  <= wbuffer.size() < W_BUFFER_DEPTH && ($urandom % 100) < w_ready_percent;
-      arready <= ($urandom % 100) < ar_ready_percent;
+      arready <= ($urandom % 100) < ar_ready_percent && address_stall_left == 0;
+      if (address_stall_left > 0) address_stall_left--;
     end
   end
 

@@ -2371,6 +2371,8 @@ task automatic run_test(input string name);
     "done_latency": test_done_latency();
     "halfpel_pan": test_halfpel_pan();
     "occlusion": test_occlusion();
+    "stall_pan": test_stall_pan();
+    "short_long_pan": test_short_long_pan();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2413,6 +2415,8 @@ task automatic check_test(input string name);
     "done_latency": check_done_latency();
     "halfpel_pan": check_halfpel_pan();
     "occlusion": check_occlusion();
+    "stall_pan": check_stall_pan();
+    "short_long_pan": report_row_edge_writes();
     default: ;
   endcase
 endtask

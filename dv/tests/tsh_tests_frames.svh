@@ -455,3 +455,74 @@ task automatic check_occlusion();
            4 * (frame_height / BLOCK_HEIGHT));
   if (fallback == 0) tb_fail("no FALLBACK edge block in the last two frames");
 endtask
+
+// pans under slow or random memory timing, for write-backs granted as processed passes a row
+localparam int STALL_PAN_FRAMES = 4;
+localparam int STALL_PAN_BLANK_CLOCKS = 17400;
+localparam int SHORT_LONG_FRAMES = 6;
+localparam int SHORT_LONG_BLANK_CLOCKS = 8700;
+
+task automatic test_stall_pan();
+  configure(128, 128, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RANDOM;
+  tsh_tb_top.u_src.gap_percent = 10;
+  tsh_tb_top.u_src.gap_max = 1;
+  tsh_tb_top.u_src.line_gap_max = 0;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_ALWAYS;
+  tsh_tb_top.u_ddr.aw_ready_percent = 5;
+  tsh_tb_top.u_ddr.w_ready_percent = 10;
+  tsh_tb_top.u_ddr.write_latency = 200;
+  tsh_tb_top.u_ddr.write_jitter = 200;
+  tsh_tb_top.u_ddr.read_latency = 20;
+  tsh_tb_top.u_ddr.read_jitter = 0;
+  tsh_tb_top.u_ddr.address_stall_frame = 2;
+  tsh_tb_top.u_ddr.address_stall_cycles = 3000;
+  tsh_tb_top.u_ddr.take_plusargs();
+  for (int k = 0; k < STALL_PAN_FRAMES; k++) begin
+    send_spaced(textured(k, 2, 1, 32), STALL_PAN_BLANK_CLOCKS);
+  end
+endtask
+
+// random timing at every port, then a short frame of 10 lines and a long one of 168
+task automatic test_short_long_pan();
+  configure(128, 128, 1'b1);
+  tsh_tb_top.u_src.timing = tsh_tb_top.u_src.TIMING_RANDOM;
+  tsh_tb_top.u_sink.mode = tsh_tb_top.u_sink.READY_STALLS;
+  tsh_tb_top.u_sink.ready_percent = urandom_between(50, 100);
+  tsh_tb_top.u_sink.stall_min = 1;
+  tsh_tb_top.u_sink.stall_max = 300;
+  tsh_tb_top.u_ddr.ar_ready_percent = urandom_between(30, 100);
+  tsh_tb_top.u_ddr.aw_ready_percent = urandom_between(30, 100);
+  tsh_tb_top.u_ddr.w_ready_percent = urandom_between(30, 100);
+  tsh_tb_top.u_ddr.read_latency = 1;
+  tsh_tb_top.u_ddr.read_jitter = 259;
+  tsh_tb_top.u_ddr.write_latency = 1;
+  tsh_tb_top.u_ddr.write_jitter = 119;
+  tsh_tb_top.u_ddr.take_plusargs();
+  for (int k = 0; k < SHORT_LONG_FRAMES; k++) begin
+    tsh_frame frame;
+    frame = textured(k, 2, 1, 32);
+    if (k == 2) frame.truncate(10);
+    if (k == 3) frame.extend(40);
+    send_spaced(frame, SHORT_LONG_BLANK_CLOCKS);
+  end
+endtask
+
+// write-backs granted in the clock in which processed advances, as the filter checker counts them
+task automatic report_row_edge_writes();
+  int unsigned writes;
+  int unsigned last_row_writes;
+  writes = tsh_tb_top.u_dut.u_filter.u_filter_chk.row_edge_writes;
+  last_row_writes = tsh_tb_top.u_dut.u_filter.u_filter_chk.row_edge_last_row_writes;
+  $display(
+      "measure row edge: %0d write-backs granted in the clock in which processed advances, %0d of them into the last block row with jobs",
+      writes, last_row_writes);
+endtask
+
+task automatic check_stall_pan();
+  $display("measure address stall: AR and AW held for %0d clocks from the start of frame %0d",
+           tsh_tb_top.u_ddr.address_stall_cycles, tsh_tb_top.u_ddr.address_stall_frame);
+  if (!tsh_tb_top.u_ddr.address_stall_done) tb_fail("the address stall never started");
+  report_row_edge_writes();
+endtask
+
