@@ -2372,6 +2372,8 @@ task automatic run_test(input string name);
     "halfpel_pan": test_halfpel_pan();
     "halfpel_vectors": test_halfpel_vectors();
     "occlusion": test_occlusion();
+    "stall_pan": test_stall_pan();
+    "short_long_pan": test_short_long_pan();
     default: tb_fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2415,6 +2417,8 @@ task automatic check_test(input string name);
     "halfpel_pan": check_halfpel_pan();
     "halfpel_vectors": check_halfpel_vectors();
     "occlusion": check_occlusion();
+    "stall_pan": check_stall_pan();
+    "short_long_pan": report_row_edge_writes();
     default: ;
   endcase
 endtask
