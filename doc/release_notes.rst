@@ -1357,6 +1357,19 @@ Not yet built or not yet measured
   The fallback path of an oversized footprint is not exercised by any cache
   unit test.
 
+* No test grants a filter write-back in the clock in which the line
+  buffer's processed count steps past a block row (``row_edge_write`` in
+  ``dv/coverage/cover_points.list``). The filter checker measures the
+  offset of a write-back from the row that processed names in the same
+  clock, as it measures the open span. ``stall_pan`` 150 and
+  ``short_long_pan`` 152 run an address stall of 3,000 clocks at the start
+  of a frame and a short frame followed by a long one under random ready
+  rates and out-of-order reads, and in about 280 seeds of them and 26 other
+  lines the first write-back of a row came two clocks after the step, or one
+  clock after it where a refusal held back the last write-back of the row
+  above. The event needs a write-back held back by exactly one more clock,
+  which a filter unit testbench could drive and which is not built.
+
 * Five of the 69 listed cover points are not hit, and each is marked as
   missed with its reason in ``dv/coverage/cover_points.list``. In the last
   coverage run (main at 7f34674) 63 of the 68 points then listed were hit.

@@ -249,6 +249,13 @@ every `make test` and are reported as failures without failing it.
   264 s of its 300-s limit.
 - Four of the 70 listed cover points are not hit, and each is marked as
   missed with its reason in `dv/coverage/cover_points.list`.
+- No test grants a filter write-back in the clock in which the line
+  buffer's processed count steps past a block row (cover point
+  `row_edge_write`), so the filter checker's measure of the write-back offset
+  from the row of that clock is run by `stall_pan` and `short_long_pan` but
+  not at that event. In the top-level runs the first write-back of a row
+  comes one or two clocks after the step, and a filter unit testbench that
+  could hold a write-back back by one more clock is not built.
 - Coverage leaves out four constant functions of the RAM wrappers
   (`dv/coverage/exclusions.list`), which run only at elaboration.
 - The (+8, +5), (+8, +6), (0, -24) and (+24, -24) pans (`traffic` 51, 52,
