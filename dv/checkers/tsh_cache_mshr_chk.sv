@@ -235,6 +235,7 @@ module tsh_cache_mshr_chk
         take_held = 1'b1;
       end
       if (line_busy[line]) begin
+        /* verilator unroll_disable */
         for (int other = line + 1; other < LINES; other++) begin
           if (line_busy[other] && line_chroma[line] == line_chroma[other] &&
               line_set[line] == line_set[other] && line_way[line] == line_way[other]) begin

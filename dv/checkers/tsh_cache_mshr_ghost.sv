@@ -203,9 +203,11 @@ module tsh_cache_mshr_ghost
 
     // The inner loops run only for an owned line, because they are evaluated in every clock and
     // few lines are owned at a time. Each read still meets its lines in increasing order, so the
-    // highest matching line is kept.
+    // highest matching line is kept. Verilator keeps the inner loops as loops, because unrolled
+    // they double the C++ of every testbench that carries the ghost.
     for (int line = 0; line < LINES; line++) begin
       if (owned[line]) begin
+        /* verilator unroll_disable */
         for (int read = 0; read < MSHRS; read++) begin
           if (owner[line] == read_index_t'(read) && run_t'(position[line]) == read_done[read]) begin
             head_found[read] = 1'b1;
@@ -221,6 +223,7 @@ module tsh_cache_mshr_ghost
     end
     for (int line = 0; line < LINES; line++) begin
       if (owned[line] && position[line] != '1) begin
+        /* verilator unroll_disable */
         for (int later = 0; later < LINES; later++) begin
           if (owned[later] && owner[later] == owner[line] &&
               position[later] == position[line] + 1'b1) begin
