@@ -720,13 +720,18 @@ throughout, and ``write_stall`` 60 on 256 lines ran in 55.8 s against
 runs would lose about as much as its build would save.
 
 The make of every testbench build also reads ``dv/tb/tb_objects.mk``, which
-adds ``-fno-gcse`` to ``OPT_FAST`` and compiles the test module at the
-``OPT_SLOW`` level. The test module is one coroutine that holds every test.
-At ``-O2`` it took more than a third of the build, while its code takes about
-2% of the processor time of a run. On the shared machine the instrumented
-default build took 541 s of processor time against 960 s without these two
-settings, and the coverage data of ``pan`` 32, ``short_lines`` 5 and
-``hist_lut`` 65 did not change.
+adds ``-fno-gcse`` to ``OPT_FAST`` and compiles the test module at ``-Og``.
+The test module is one coroutine that holds every test. At ``-O2`` it took
+more than a third of the build, and at ``-O0`` its calls of Verilator's
+inline helpers took about 5% of a run, against under 1% at ``-Og``.
+Verilator writes single C++ files (``--output-groups 0``), and
+``tb_objects.mk`` joins the other fast files into three groups and the slow
+files into three more, because Verilator's own groups put the test module
+into a group with evaluation code. A group lets gcc inline across its files,
+and ``pan`` 32 ran about 5% slower from single files. On the shared machine
+at a load average of about 7, the instrumented default build took 382 s of
+processor time against 592 s with Verilator's groups, and the coverage data
+of ``pan`` 32 did not change.
 
 ``elab`` reads the default, min and max parameter sets (``ELAB_BUILDS``),
 which between them give every parameter each value of the seven lint

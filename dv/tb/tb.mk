@@ -60,11 +60,12 @@ TB_CC ?= cc
 TB_VERILATOR_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_MODEL_OBJS = $(patsubst %.c,$(TB_BUILD_ROOT)/model/%.o,$(notdir $(TB_MODEL_SRCS)))
 
-# the generated make of each build also reads tb_objects.mk, after its own rules
+# The generated make of each build also reads tb_objects.mk, after its own
+# rules, and builds its goal tb-grouped, which groups the single C++ files.
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -O3 -Wno-fatal -Wno-lint -Wno-style \
-	--top-module tsh_tb_top --build-jobs $(TB_JOBS) \
-	-MAKEFLAGS "-f $(TSH_ROOT)/dv/tb/tb_objects.mk" -I$(TSH_ROOT)/dv/tests \
+	--top-module tsh_tb_top --build-jobs $(TB_JOBS) --output-groups 0 \
+	-MAKEFLAGS "-f $(TSH_ROOT)/dv/tb/tb_objects.mk tb-grouped" -I$(TSH_ROOT)/dv/tests \
 	$(TB_EXTRA_VFLAGS)
 
 tb_opt = -MAKEFLAGS "OPT_FAST=$(or $(TB_OPT_FAST_$1),$(TB_OPT_FAST)) OPT_SLOW=$(or $(TB_OPT_SLOW_$1),$(TB_OPT_SLOW))"
