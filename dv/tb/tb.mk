@@ -19,6 +19,10 @@ TB_OPT_FAST_min ?= -O1
 TB_OPT_SLOW_min ?= -O0
 TB_OPT_FAST_max ?= -O1
 TB_OPT_SLOW_max ?= -O0
+# The runtime library is compiled at -O3, because every assertion asks it
+# whether assertions are enabled, and at its own -Os those calls take about
+# 5% of a run.
+TB_OPT_GLOBAL ?= -O3
 # the first run of test-top, alone, whose wall time scales the wall-clock stop of the others
 TB_REFERENCE ?= pan default 32
 
@@ -68,7 +72,8 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS "-f $(TSH_ROOT)/dv/tb/tb_objects.mk tb-grouped" -I$(TSH_ROOT)/dv/tests \
 	$(TB_EXTRA_VFLAGS)
 
-tb_opt = -MAKEFLAGS "OPT_FAST=$(or $(TB_OPT_FAST_$1),$(TB_OPT_FAST)) OPT_SLOW=$(or $(TB_OPT_SLOW_$1),$(TB_OPT_SLOW))"
+tb_opt = -MAKEFLAGS "OPT_FAST=$(or $(TB_OPT_FAST_$1),$(TB_OPT_FAST)) OPT_SLOW=$(or $(TB_OPT_SLOW_$1),$(TB_OPT_SLOW)) \
+	OPT_GLOBAL=$(TB_OPT_GLOBAL)"
 tb_build_vflags = $(call tb_opt,$1) $(if $(filter $1,$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE_VFLAGS),$(TB_CFLAGS))
 
 # the model is C, so it is compiled as C and linked in
