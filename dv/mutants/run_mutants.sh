@@ -67,6 +67,7 @@ harness_of() {
 }
 # the switched copy also builds for the plain rows, whose tests it runs unmutated
 harnesses=$(rows "$@" | harness_of | sed -e 's/^ram .*/ram/' -e "s|^|$tree |" | sort -u)
+ram_runs=$(rows "$@" | harness_of | awk '$1 == "ram" { print $2 }' | sort -u | tr '\n' ' ')
 for id in "${plain_ids[@]}"; do
   harnesses+=$'\n'$(rows "$id" | harness_of | sed "s|^|$plain/$id |")
 done
@@ -86,8 +87,13 @@ while read -r copy harness build; do
     formal) continue ;;
     *) echo "mutants: no harness named $harness"; exit 1 ;;
   esac
-  # lint warnings on names that a plain fault leaves unused must not stop its build
-  [ "$copy" = "$tree" ] || [ "$harness" != ram ] || target+=(RAM_RUNS="$build" RAM_EXTRA_FLAGS=-Wno-fatal)
+  # the switched copy builds only the RAM runs that a row names, and lint warnings on names
+  # that a plain fault leaves unused must not stop its build
+  if [ "$harness" = ram ] && [ "$copy" = "$tree" ]; then
+    target+=(RAM_RUNS="$ram_runs")
+  elif [ "$harness" = ram ]; then
+    target+=(RAM_RUNS="$build" RAM_EXTRA_FLAGS=-Wno-fatal)
+  fi
   log=$work/build-$(basename "$copy")-$harness${build:+-$build}.log
   { TIMEFORMAT='%U %S'; time make -C "$copy" "${target[@]}" > "$log" 2>&1; } 2> "$log.time" &
   pids+=($!)
