@@ -616,13 +616,12 @@ Implementation
        or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners,
        port timing budget of the interface specification
      - routed, no DRC, no negative setup or hold slack
-     - no unit routed to the end. Every unit that reached the global
-       route with the budget met setup and hold at both corners there:
-       the statistics unit (a56081a) by +886.8 / +1,606.5 ps of setup and
-       +84.4 / +18.9 ps of hold (WC / BC), control (4e5deac) by +588.5 /
-       +1,277.2 and +99.9 / +23.5 ps, the ingress and the AXI arbiter as
-       in Layout. Each detailed route was ended before its last iteration,
-       the statistics unit at 255 violations halfway through its third
+     - the statistics unit, the writer and the AXI arbiter routed with no
+       DRC and no negative slack (4ef7d5b): setup +759.9 / +1,610.5,
+       +482.4 / +1,604.8 and +965.6 / +1,419.7 ps, hold +74.9 / +11.8,
+       +75.1 / +33.5 and +77.0 / +15.3 ps (WC / BC). The ingress and
+       control met setup and hold at both corners after the global route
+       and were not routed to the end, and the larger units have no layout
        (see Layout and Known issues)
      - ``make pnr``
 
@@ -783,6 +782,17 @@ sub-units in the report (``syn/summary.py --instances``).
      - 307
      - 1,835,008
 
+The candidate merge and the half-pel confidence changed only the matcher
+and the search after that run, and ``make synth-top`` was not run again.
+Each was synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
+and ``synth-unit-tsh_search``) on main and on the tree before the change
+(4ef7d5b). The matcher has 10,953.4 um\ :sup:`2`, 77,545 cells and 13,446
+flip-flops against 11,040.9 um\ :sup:`2`, 79,025 and 13,333, with a worst
+slack of +1,297.4 ps in both, because the equality compare of the merge is
+smaller than the old distance compare. The search has 7,383.1 um\ :sup:`2`,
+57,035 cells and 5,758 flip-flops against 7,364.0 um\ :sup:`2`, 56,867 and
+5,720, with +1,418.1 ps against +1,368.6 ps.
+
 The 307 macros hold 1,835,008 bits, which is the SRAM budget read as
 1.75 × 2\ :sup:`20` bits. The filter's 26 macros include its prediction ring
 and luma store in register-file macros (18 and 4 ``fakeregfile_32x46``).
@@ -852,15 +862,15 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - 7,955 after the first iteration
    * - tsh_axi_arb
      - whole, default
-     - f732b1e
-     - detailed route, stopped in its second iteration. Global route
-       without overflow at 13.3% of the resource
+     - 4ef7d5b
+     - finish, every net routed. Global route without overflow at 13.3%
+       of the resource
      - 15,817
      - 1,843.7
      - +965.6 / +1,419.7
      - +77.0 / +15.3
-     - 4,364, hold repaired (+0.019 ps)
-     - 2,420 after the first iteration, 1,549 at 60% of the second
+     - 4,364, hold repaired
+     - 0
    * - tsh_writer
      - whole, default, 15% utilization
      - 4ef7d5b
@@ -976,16 +986,16 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      -
      -
 
-The two stopped runs were ended by hand after their first iteration of
-detailed routing, the ingress's to read its violations before the run at the
-lower density and the arbiter's to free the machine for the ingress. The
-ingress at 68a025e and at 884baac has the same RTL. The setup TNS is 0.0 at
-both corners in every run listed, and so is the hold TNS. The earlier
-layouts of the writer, control, the statistics unit and the arbiter, whose
-ports had no minimum delay, no longer stand. The core utilization of the
-writer, the statistics unit and the arbiter is lowered because their pins
-need a wider die perimeter than their cells do. The ingress, the writer and
-control place their pins four tracks apart (see Known issues). The search
+The two ingress runs were ended by hand after their first iteration of
+detailed routing, one to read its violations before the run at the lower
+density. The ingress at 68a025e and at 884baac has the same RTL, and the
+RTL of the statistics unit, the writer, the arbiter and control is the same
+at 4ef7d5b and on main, whose later changes are in the matcher. The setup
+TNS is 0.0 at both corners in every run listed, and so is the hold TNS.
+The core utilization of the writer, the statistics unit and the arbiter is
+lowered because their pins need a wider die perimeter than their cells do.
+The ingress and control place their pins four tracks apart, and the writer
+at the default spacing (see Known issues). The search
 engine, the FFT engine and the MC fetch have no parameter of the build, so
 their size is the same at the min build. The search engine's earlier global
 route (75,478 cells then) ended unfinished in detailed routing and is not
@@ -1271,18 +1281,16 @@ Not yet built or not yet measured
   matcher's ``u_above/final_col`` drives the 72 write-mask pins of one
   macro. The placement steps buffer such nets.
 
-* No unit has been routed to the end with the port timing budget
-  (``make pnr``), because no detailed route has been let run to its last
-  iteration. The statistics unit and control were ended by the memory
-  guard when other jobs left less than 3 GB free (their detailed routes
-  took 5.3 GB and 11 GB at three threads), the statistics unit at 255
-  violations halfway through its third iteration and control in its second.
-  The writer and control first stopped at pin placement, because the pins
-  four tracks apart did not fit the perimeter of their dies; control now
-  runs at 25% utilization and the writer's pins at the default spacing,
-  which pin placement alone accepts. The ingress and the arbiter were
-  stopped in their second iterations in earlier runs. Every unit met setup
-  and hold at both corners after the global route.
+* The ingress and control have not been routed to the end with the port
+  timing budget (``make pnr``). The statistics unit, the writer and the AXI
+  arbiter were, each alone on the machine's layout slot, with every net
+  routed, no violation and no negative slack at either corner (see
+  Layout). Their detailed routes took 22, 50 and about 30 minutes at three
+  threads and up to 14.7 GB for the writer. The ingress and control were
+  not started again, because their detailed routes (about 11 GB for
+  control) could not end before the other work of the tree had to be
+  tested beside them. Their last runs stopped in their second iterations
+  with setup and hold met at both corners after the global route.
 
 * The violations after the first detailed route iteration are those this
   flow leaves on ASAP7 in every unit, 0.15 to 0.29 per standard cell, nearly

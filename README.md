@@ -119,8 +119,8 @@ unit and the layout of every unit.
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
 | Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits in 307 macros on main at a56081a, exactly the budget read as 1.75 x 2^20 bits | `make synth-top` |
 | Standard-cell area reported per unit | 144,879.3 um^2 in all on main at a56081a, of which the cache 52,291.4 um^2 | `make synth-top`, `make synth-unit-<unit>` |
-| The full-size design synthesized and timed at 320 MHz | worst setup slack +1,013.1 ps at the slow corner before placement, no negative path, on main at a56081a | `make synth-top` |
-| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | no unit routed to the end with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps). After the global route every unit reached met setup and hold at both corners with hold repaired: the statistics unit +886.8 / +1,606.5 ps setup and +84.4 / +18.9 ps hold (WC / BC), control +588.5 / +1,277.2 and +99.9 / +23.5 ps, the ingress +640.7 / +1,289.8 and +96.3 / +2.8 ps, the AXI arbiter +965.6 / +1,419.7 and +77.0 / +15.3 ps. Every detailed route was ended before its last iteration, the statistics unit at 255 violations halfway through its third. The writer has not been placed, and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
+| The full-size design synthesized and timed at 320 MHz | worst setup slack +1,013.1 ps at the slow corner before placement, no negative path, on main at a56081a. Not run again since. The matcher and the search, the only units changed since, were synthesized alone on main with +1,297.4 ps and +1,418.1 ps | `make synth-top`, `make synth-unit-<unit>` |
+| Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | met by the statistics unit, the writer and the AXI arbiter, each routed whole with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps): setup +759.9 / +1,610.5, +482.4 / +1,604.8 and +965.6 / +1,419.7 ps, hold +74.9 / +11.8, +75.1 / +33.5 and +77.0 / +15.3 ps (WC / BC), 0 violations, on main at 4ef7d5b. The ingress (+640.7 / +1,289.8 and +96.3 / +2.8 ps) and control (+588.5 / +1,277.2 and +99.9 / +23.5 ps) met both corners after the global route and were not routed to the end, the larger units have no layout and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
 | Coverage at least 90% of the lines and of the branches | 98.7% of 1,064 lines, 97.3% of 2,024 branches, 71 of 75 cover points | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
@@ -223,13 +223,10 @@ every `make test` and are reported as failures without failing it.
 - At the floorplan the fast corner has -1.9 ps of hold slack from flip-flops
   that drive macro pins directly, and the hold repair of the flow has not
   run on the whole design.
-- No unit has been routed to the end with the port timing budget
-  (`make pnr`), because no detailed route has run to its last iteration.
-  The statistics unit and control were ended by the memory guard when other
-  jobs left less than 3 GB free, the ingress and the arbiter were stopped in
-  earlier runs, and the writer stopped at pin placement before its pins were
-  spread. The violations after a first iteration are the flow's usual count
-  on ASAP7 and fell from 2,801 to 272 in the statistics unit's second.
+- The ingress and control have not been routed to the end with the port
+  timing budget (`make pnr`), because their detailed routes could not end
+  beside the other work of the tree. The statistics unit, the writer and
+  the AXI arbiter were.
 - With inputs that may change right after the clock edge at the port, every
   flip-flop reached from an input needs the block's clock insertion delay
   in hold buffers, which cost the AXI arbiter 31% of its area.
