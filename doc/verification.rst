@@ -1640,7 +1640,8 @@ width by height in pixels.
        consistent scene, with the half-pel correction of the filter on
        vectors with a half pixel in x only, in y only and in both
    * - ``halfpel_pan``
-     - raster 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1)
+     - raster 130 (7, 1), 131 (−5, 3), 132 (7, 3), 133 (−7, 1), 7 (−5, 3),
+       14 (−3, −3)
      - 256 x 128, every register at its reset value except EN, nine frames
        (``+FRAMES``), so eight filtered after the restarted first, at one
        beat a clock, each followed by 11,000 clocks of
@@ -2953,10 +2954,11 @@ Not verified yet
   their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
   0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
   with no scene cut and every vector right, and no frame of them leaves
-  below its input.
+  below its input. ``halfpel_pan`` raster 7 and 14 miss the same gain, and
+  their first frame with peaks leaves 0.03 to 0.05 dB below its input.
   ``tracked_player`` raster 83 misses the gain of the
-  half-pel background, ``tracked_player`` default 85 the gain of the object
-  moving against the pan and of the background, and ``flat_still``
+  half-pel background, ``tracked_player`` raster 85 the gain of the
+  background, and ``flat_still``
   default 89 the vector share of a flat, still picture. ``traffic``
   raster 59 holds the input off on the range-limit objects, which it
   misses as ``input held off`` and ``tready low``, and meets the read
