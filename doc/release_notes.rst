@@ -1099,7 +1099,7 @@ Targets missed
   These figures are of model runs, outside ``make test``.
 
 * The first frame with peaks of the (−2.5, 1.5) and (−1.5, −1.5) pixel
-  pans leaves 0.03 to 0.05 dB below its input (``halfpel_pan`` 7 and 14,
+  pans leaves 0.03 and 0.04 dB below its input (``halfpel_pan`` 7 and 14,
   known failures that also miss the PSNR gain). The best candidate lies a
   pixel off the motion in both axes there, so the refinement ends half a
   pixel from it, and those blocks are no longer rated low and are filtered

@@ -2955,7 +2955,7 @@ Not verified yet
   0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
   with no scene cut and every vector right, and no frame of them leaves
   below its input. ``halfpel_pan`` raster 7 and 14 miss the same gain, and
-  their first frame with peaks leaves 0.03 to 0.05 dB below its input.
+  their first frame with peaks leaves 0.03 and 0.04 dB below its input.
   ``tracked_player`` raster 83 misses the gain of the
   half-pel background, ``tracked_player`` raster 85 the gain of the
   background, and ``flat_still``

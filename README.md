@@ -169,7 +169,7 @@ every `make test` and are reported as failures without failing it.
   detail at the half-pixel scale are still cut in the first frame with
   peaks, as before the change.
 - The first frame with peaks of the (-2.5, 1.5) and (-1.5, -1.5) pixel
-  pans leaves 0.03 to 0.05 dB below its input (`halfpel_pan` 7 and 14),
+  pans leaves 0.03 and 0.04 dB below its input (`halfpel_pan` 7 and 14),
   because its vectors end half a pixel off the motion where the search
   cannot reach it, and those blocks are now filtered.
 - The half step from an integer step goes back towards the best candidate
