@@ -267,7 +267,8 @@ search travel as PASS jobs, which cost the units a clock or two each.
        (*i*, *j*) in bits 12 × (16\ *j* + *i*) upwards). The result returns in
        request order with the final vector, its cost and SAD, the SAD at
        the reference vector of the half-pel confidence (``rsp_reference``),
-       the zero SAD and whether any read returned an error.
+       the largest SAD of its integer steps (``rsp_step_sad``), the zero SAD
+       and whether any read returned an error.
    * - ``tsh_job_if`` (two)
      - matcher to MC fetch, MC fetch to filter
      - One job per block, with its mode, its block record, the number of

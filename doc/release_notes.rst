@@ -1100,10 +1100,11 @@ Targets missed
 
 * The first frame with peaks of the (−2.5, 1.5) and (−1.5, −1.5) pixel
   pans leaves 0.03 and 0.04 dB below its input (``halfpel_pan`` 7 and 14,
-  known failures that also miss the PSNR gain). The best candidate lies a
-  pixel off the motion in both axes there, so the refinement ends half a
-  pixel from it, and those blocks are no longer rated low and are filtered
-  with the gain confidence of their vectors.
+  known failures that also miss the PSNR gain), against 0.13 and 0.02 dB
+  on the tree before the candidate merge and the half-pel confidence
+  changed. The best candidate lies a pixel off the motion in both axes
+  there, so the refinement ends half a pixel from it, and those blocks are
+  filtered with the gain confidence of their vectors.
 
 * The half step from *b* = *c* ± 2 goes back towards *c* on every strictly
   convex cost curve, because *K* − *R* is then below *L* − *K*, so a best

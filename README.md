@@ -169,9 +169,10 @@ every `make test` and are reported as failures without failing it.
   detail at the half-pixel scale are still cut in the first frame with
   peaks, as before the change.
 - The first frame with peaks of the (-2.5, 1.5) and (-1.5, -1.5) pixel
-  pans leaves 0.03 and 0.04 dB below its input (`halfpel_pan` 7 and 14),
-  because its vectors end half a pixel off the motion where the search
-  cannot reach it, and those blocks are now filtered.
+  pans leaves 0.03 and 0.04 dB below its input (`halfpel_pan` 7 and 14,
+  0.13 and 0.02 dB before the changes of the merge and the half-pel
+  confidence), because its vectors end half a pixel off the motion where
+  the search cannot reach it.
 - The half step from an integer step goes back towards the best candidate
   on every strictly convex cost curve, so a candidate two pixels off the
   motion ends a pixel off. A test at the vertex of the parabola through
