@@ -1177,41 +1177,29 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 170.4 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 197.7 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
-  from ``.ci/run`` on a clean clone of db866a7 with an empty HOME on eight
-  cores, which passed in 35.1 minutes: 14,382.8 s of processor time against
-  84.4 s for ``pan`` 32. The parts took: testbench builds 2,384.2 s,
-  ``test-top`` 5,627.4 s, ``mutants`` 2,909.9 s, ``formal`` 1,431.0 s, the
-  cache testbench builds 1,275.0 s and its tests 110.6 s, ``elab`` 285.6 s,
-  ``test-ram`` 147.7 s, ``lint`` 109.0 s, ``test-numpy`` 51.4 s, the FFT
-  testbench 41.2 s, ``test-model`` 7.5 s and ``coverage`` 2.1 s. Against
-  the run before (16,964.5 s against 73.7 s, 230.2 times), 56 lines of the
-  default parameters moved to the raster build with the coverage merge
-  unchanged (Verification plan, section Choice of the instrumented lines),
-  the test module and the fast code of the top testbenches are compiled
-  cheaper, the RAM testbenches at ``-O0``, ``elab`` checks its netlist once
-  and a mutant's proof stops at its first failed partition. No solver or
-  engine was faster than the one each formal task uses. Processor time grows
-  with the load of the machine, so the ratio is only a rough guide to
-  another machine. ``make ci`` prints the figures and reports the ratio as
-  missed without failing.
+  from ``.ci/run`` on a clean clone of 10d9e37 with an empty HOME on eight
+  cores, which passed in 29.3 minutes with two other jobs beside it:
+  8,578.2 s of processor time against 43.4 s for ``pan`` 32. The parts
+  took: testbench builds 1,619.4 s, ``test-top`` 3,195.8 s, ``mutants``
+  1,645.5 s, ``formal`` 1,009.0 s, the cache testbench builds 627.5 s and
+  its tests 52.0 s, ``elab`` 168.2 s, ``test-ram`` 106.0 s, ``lint``
+  90.8 s, ``test-numpy`` 26.8 s, the FFT testbench 30.2 s, ``test-model``
+  5.5 s and ``coverage`` 1.2 s. Against the run before (14,382.8 s
+  against 84.4 s, 170.4 times), the inner loops of the MSHR ghost and
+  checker stay loops in the generated C++, the generated files of the top
+  testbenches are compiled in three groups with the test module at
+  ``-Og``, the Verilator runtime at ``-O3``, and the switched mutant copy
+  builds only the RAM runs its rows name. These cuts fall on ``pan`` 32 as
+  well, so the ratio rose although the processor time fell by 40%.
+  Processor time grows with the load of the machine, so the ratio is only
+  a rough guide to another machine. ``make ci`` prints the figures and
+  reports the ratio as missed without failing.
 
-* The MSHR checker's model of the fill lines now skips its inner loops for
-  lines that are neither owned nor busy. Every run is about a fifth
-  faster for it (``pan`` 32 from 66.1 s to 54.1 s side by side), but
-  Verilator turns the new loop form into twice the code: 61.5 MB of C++ for
-  the default cache testbench against 30.3 MB, in 63 s of Verilator time
-  against 30 s. The cache testbench builds rose from 777.3 s to 1,275.0 s,
-  and the top testbench builds carry the same checker. The net effect on
-  ``make ci`` was not measured, and the ratio, which divides by ``pan`` 32,
-  rises with every cut of the run time alone.
-
-* At that processor time ``.ci/run`` on two cores would take about 120
-  minutes or more, against under 100 and at the 120 minutes that CI
-  allows, and it was not timed. 120 minutes is the processor time of the
-  eight-core run divided by two, on cores of the same speed and load.
+* ``.ci/run`` has not been timed on two cores. Its 8,578.2 s of processor
+  time would take at least about 72 minutes there, against under 100.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells

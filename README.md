@@ -122,10 +122,10 @@ unit and the layout of every unit.
 | The full-size design synthesized and timed at 320 MHz | worst setup slack +1,013.1 ps at the slow corner before placement, no negative path, on main at a56081a. Not run again since. The matcher and the search, the only units changed since, were synthesized alone on main with +1,297.4 ps and +1,418.1 ps | `make synth-top`, `make synth-unit-<unit>` |
 | Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | met by the statistics unit, the writer and the AXI arbiter, each routed whole with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps): setup +759.9 / +1,610.5, +482.4 / +1,604.8 and +965.6 / +1,419.7 ps, hold +74.9 / +11.8, +75.1 / +33.5 and +77.0 / +15.3 ps (WC / BC), 0 violations, on main at 4ef7d5b. The ingress (+640.7 / +1,289.8 and +96.3 / +2.8 ps) and control (+588.5 / +1,277.2 and +99.9 / +23.5 ps) met both corners after the global route and were not routed to the end, the larger units have no layout and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | 98.7% of 1,064 lines, 97.3% of 2,024 branches, 71 of 75 cover points | `make coverage` |
+| Coverage at least 90% of the lines and of the branches | 98.7% of 1,067 lines, 97.2% of 2,028 branches, 71 of 76 cover points, the other five listed with their reasons | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 170.4 times (14,382.8 s against 84.4 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 35.1 minutes on 8 cores, with a layout on three threads beside it for its first ten minutes, missed by 7 s. Not timed on 2 cores, at least about 120 minutes there, missed | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 197.7 times (8,578.2 s against 43.4 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 29.3 minutes on 8 cores on a clean clone of main at 10d9e37, with two other jobs beside it. Not timed on 2 cores, where its 8,578.2 s of processor time would take at least about 72 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -159,7 +159,7 @@ every `make test` and are reported as failures without failing it.
 - An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
   half-pel pan gains 5.62 dB on its background, with every vector right
   (`tracked_player` 85), for the reason of the half-pel pans. The object
-  gains 6.12 dB.
+  gains 6.11 dB.
 - The half-pel confidence leaves a margin of 64 low blocks against the 128
   of a scene cut in the first frame with peaks of the textured half-pel
   pans (reference-model runs of 32 motions on 10 textures each), and real
@@ -192,16 +192,11 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 170.4 times that of `pan` seed 32
+- The processor time of `make ci` is 197.7 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- At that processor time (14,382.8 s) `.ci/run` on two cores would take
-  about 120 minutes or more, against under 100, and it was not timed.
-- `.ci/run` took 35.1 minutes on eight cores against at most 35, with a
-  layout beside it for its first ten minutes.
-- The MSHR checker's faster loop form doubles the C++ that Verilator makes
-  of the cache testbench, so its builds rose from 777 s to 1,275 s of
-  processor time, and its net effect on `make ci` was not measured.
+- `.ci/run` has not been timed on two cores. Its 8,578.2 s of processor
+  time would take at least about 72 minutes there, against under 100.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
