@@ -1420,11 +1420,23 @@ Weaknesses found and left
   of ``pan_restart``) still ends it before its targets are judged. The run
   fails, but the figures of its later targets are not reported.
 
-* The half-pel confidence leaves a thin margin on the detailed half-pel
-  pans. In the first frame with peaks up to 86 of 256 blocks are still low
-  on the (−2.5, 1.5) pixel motion, where a cut needs 128 at CUT_FRAC 128,
-  and at CUT_FRAC 255 the cut of ``scene_cut`` 44 comes at the 255th block
-  in the old and the new rule alike.
+* The margin of the half-pel confidence on the detailed half-pel pans is
+  given under Targets missed. ``halfpel_vectors`` allows fewer than 64 low
+  blocks in the first frame with peaks, and its lines at seeds 55 and 14
+  have 57 and 55, so a small change of the rule can fail them.
+
+* The reference-vector term of the half-pel confidence rates a wrong vector
+  confident where the current block is smoother than the reference. A
+  reviewer's model of an unsmoothed pixel texture of a standard deviation of
+  150 codes panned by (−3.5, 2.5) pixels from the zero vector rated 90 of
+  100 blocks confident. The rule before had the same term, and the gain
+  confidence of such a block is near 0, so the output is hardly changed.
+
+* The checker covers ``c_adjacent_kept``, ``c_step_term_decides`` and
+  ``c_no_peak_reference_term`` of the matcher checker are not in the test
+  plan's list of cover points. Its ``measure matcher`` lines count 142
+  blocks decided by the step term and 603 blocks without a valid peak in
+  ``pan`` 32.
 
 * The FALLBACK gain is gated by window, not by region. The blocks of a
   window with a valid peak that passes the zero test keep the plain gains,
