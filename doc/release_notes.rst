@@ -1432,6 +1432,12 @@ Weaknesses found and left
   100 blocks confident. The rule before had the same term, and the gain
   confidence of such a block is near 0, so the output is hardly changed.
 
+* The grouping of the top testbench's generated C++ (goal ``tb-grouped`` of
+  ``dv/tb/tb_objects.mk``) reads the variables and file names of the make
+  file that Verilator generates. A Verilator that names them otherwise would
+  leave the build correct but slower, and nothing reports it. The three
+  groups do not follow ``TB_JOBS``.
+
 * The checker covers ``c_adjacent_kept``, ``c_step_term_decides`` and
   ``c_no_peak_reference_term`` of the matcher checker are not in the test
   plan's list of cover points. Its ``measure matcher`` lines count 142
