@@ -484,8 +484,11 @@ module tsh_filter_chk
       && line_seq_t'(write_offset) < ahead)
   else $error("write-back to slot %0d outside the block rows being filtered", lb.req_slot);
 
+  logic row_edge_grant;
+  assign row_edge_grant = write_grant && processed_step != '0;
+
   row_edge_write :
-  cover property (write_grant && processed_step != '0);
+  cover property (row_edge_grant);
 
   // row edge write-backs counted for the tests' reports
   int unsigned row_edge_writes;
@@ -495,7 +498,7 @@ module tsh_filter_chk
     if (!rst_n) begin
       row_edge_writes          <= 0;
       row_edge_last_row_writes <= 0;
-    end else if (write_grant && processed_step != '0) begin
+    end else if (row_edge_grant) begin
       row_edge_writes <= row_edge_writes + 1;
       if (open_span <= line_seq_t'(BLOCK_HEIGHT)) begin
         row_edge_last_row_writes <= row_edge_last_row_writes + 1;

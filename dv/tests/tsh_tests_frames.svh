@@ -329,8 +329,6 @@ endtask
 task automatic check_halfpel_pan();
   real input_db;
   real output_db;
-  real share;
-  logic [31:0] cuts;
   string floor_misses;
   floor_misses = "";
   for (int k = 0; k < grid_frames; k++) begin
@@ -345,24 +343,31 @@ task automatic check_halfpel_pan();
       };
     end
   end
-  share = vector_share(vec_slot(grid_frames), grid_vx, grid_vy);
-  read(REG_SCENE_CUTS, cuts);
   $display(
       "measure psnr: half-pel grid pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
       grid_vx, grid_vy, grid_frames - 1, input_db, output_db, output_db - input_db);
-  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
-           share, grid_vx, grid_vy);
-  $display("measure scene cuts: %0d", cuts[15:0]);
-  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts %0d on a pan", cuts[15:0]));
+  judge_grid_vectors();
   if (output_db - input_db < 6.0) begin
     tb_miss($sformatf("PSNR gain %0.2f dB in frame %0d against 6 dB", output_db - input_db,
                       grid_frames - 1));
   end
+  if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
+endtask
+
+// last frame's vector share and the scene cuts of a grid pan
+task automatic judge_grid_vectors();
+  real share;
+  logic [31:0] cuts;
+  share = vector_share(vec_slot(grid_frames), grid_vx, grid_vy);
+  read(REG_SCENE_CUTS, cuts);
+  $display("measure vectors: %0.1f%% of the blocks within half a pixel of (%0d, %0d) against 95%%",
+           share, grid_vx, grid_vy);
+  $display("measure scene cuts: %0d", cuts[15:0]);
+  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts %0d on a pan", cuts[15:0]));
   if (share < 95.0) begin
     tb_miss($sformatf("vector share %0.1f%% of the last frame's vectors within half a pixel",
                       share));
   end
-  if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
 endtask
 
 // The halfpel_pan stimulus judged on its vectors, its scene cuts and the confidence of
@@ -395,8 +400,6 @@ task automatic test_halfpel_vectors();
 endtask
 
 task automatic check_halfpel_vectors();
-  real share;
-  logic [31:0] cuts;
   logic [31:0] published;
   int low;
   int blocks;
@@ -430,24 +433,14 @@ task automatic check_halfpel_vectors();
     if (frame_share.exists(k))
       $display("measure vectors frame %0d: %0.1f%% within half a pixel", k, frame_share[k]);
   end
-  share = vector_share(vec_slot(grid_frames), grid_vx, grid_vy);
-  read(REG_SCENE_CUTS, cuts);
   $display("measure confidence: frame %0d, %0d of %0d blocks low against fewer than %0d, mean %0d",
            HALFPEL_PEAK_FRAME, low, blocks, HALFPEL_LOW_LIMIT, halfpel_confidence.value[7:0]);
-  $display(
-      "measure vectors: %0.1f%% of the blocks of frame %0d within half a pixel of (%0d, %0d) against 95%%",
-      share, grid_frames - 1, grid_vx, grid_vy);
-  $display("measure scene cuts: %0d", cuts[15:0]);
-  if (cuts[15:0] != 0) tb_miss($sformatf("scene cuts %0d on a pan", cuts[15:0]));
   if (low >= HALFPEL_LOW_LIMIT) begin
     tb_miss($sformatf(
             "low confidence in %0d of the %0d blocks of frame %0d, the first with peaks, against fewer than %0d",
             low, blocks, HALFPEL_PEAK_FRAME, HALFPEL_LOW_LIMIT));
   end
-  if (share < 95.0) begin
-    tb_miss($sformatf("vector share %0.1f%% of the last frame's vectors within half a pixel",
-                      share));
-  end
+  judge_grid_vectors();
 endtask
 
 // A still textured background beside an object whose texture recedes by OCCLUSION_SHIFT
