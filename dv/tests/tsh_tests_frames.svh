@@ -211,9 +211,9 @@ task automatic check_done_latency();
   end
 endtask
 
-// Half-pel pan of a smoothed random grid at twice the resolution. A pixel is the mean of a
-// 2 x 2 group of grid samples, so moving the grid by (vx2, vy2) samples a frame moves the
-// picture by (vx2, vy2) half pixels, the true vector.
+// Half-pel pans of a random grid at twice the resolution. A pixel is the mean of a 2 x 2
+// group of grid samples, so moving the grid by (vx2, vy2) samples a frame moves the picture
+// by (vx2, vy2) half pixels, the true vector.
 localparam int GRID_WIDTH = 1024;
 localparam int GRID_HEIGHT = 512;
 localparam int GRID_SAMPLES = GRID_WIDTH * GRID_HEIGHT;
@@ -222,49 +222,103 @@ localparam int GRID_FRAMES = 9;
 localparam int GRID_BLANK_CLOCKS = 11000;
 localparam real GRID_LUMA_SIGMA = 32.0;
 localparam real GRID_CHROMA_SIGMA = 16.0;
+localparam int GRID_PASSES = 2;
+localparam real GRID_SCALE = 1.5;
 
 int grid[];
 int grid_vx;
 int grid_vy;
 int grid_frames;
 
-// planes 0 to 2 are Y, Cb and Cr, each wrapping at the grid edges
-function automatic void grid_build(input int unsigned grid_seed);
-  int raw[];
-  int across[];
-  grid = new[3 * GRID_SAMPLES];
-  raw = new[GRID_SAMPLES];
-  across = new[GRID_SAMPLES];
+// Picture p fills planes 3p to 3p + 2, Y, Cb and Cr, each wrapping at the grid edges. The
+// [1 2 1] passes are summed and divided once at the end, so two passes are [1 4 6 4 1]/16
+// and a scale of 0 gives a flat picture at 2048.
+function automatic void grid_build(input int picture, input int unsigned grid_seed,
+                                   input int passes, input real scale);
+  int smoothed[];
+  int next[];
+  int divisor;
+  if (grid.size() < 3 * (picture + 1) * GRID_SAMPLES)
+    grid = new[3 * (picture + 1) * GRID_SAMPLES] (grid);
+  smoothed = new[GRID_SAMPLES];
+  next = new[GRID_SAMPLES];
+  divisor = 1 << (4 * passes);
   for (int plane = 0; plane < 3; plane++) begin
     int amplitude;
     amplitude = plane == 0 ? 1000 : 500;
     for (int y = 0; y < GRID_HEIGHT; y++) begin
       for (int x = 0; x < GRID_WIDTH; x++) begin
-        raw[y*GRID_WIDTH+x] = int'(hash32(grid_seed + plane, x, y) % (2 * amplitude + 1)) - amplitude;
+        smoothed[y*GRID_WIDTH+x] =
+            int'(hash32(grid_seed + plane, x, y) % (2 * amplitude + 1)) - amplitude;
       end
     end
 
-    // [1 2 1]/4 applied twice is [1 4 6 4 1]/16
-    for (int y = 0; y < GRID_HEIGHT; y++) begin
-      for (int x = 0; x < GRID_WIDTH; x++) begin
-        int row;
-        row = y * GRID_WIDTH;
-        across[row+x] = raw[row+((x-2)&(GRID_WIDTH-1))] + 4 * raw[row+((x-1)&(GRID_WIDTH-1))] +
-            6 * raw[row+x] + 4 * raw[row+((x+1)&(GRID_WIDTH-1))] + raw[row+((x+2)&(GRID_WIDTH-1))];
+    // passes along x, then along y
+    for (int pass = 0; pass < 2 * passes; pass++) begin
+      for (int y = 0; y < GRID_HEIGHT; y++) begin
+        for (int x = 0; x < GRID_WIDTH; x++) begin
+          int previous;
+          int following;
+          if (pass < passes) begin
+            previous = y * GRID_WIDTH + ((x - 1) & (GRID_WIDTH - 1));
+            following = y * GRID_WIDTH + ((x + 1) & (GRID_WIDTH - 1));
+          end else begin
+            previous = ((y - 1) & (GRID_HEIGHT - 1)) * GRID_WIDTH + x;
+            following = ((y + 1) & (GRID_HEIGHT - 1)) * GRID_WIDTH + x;
+          end
+          next[y*GRID_WIDTH+x] =
+              smoothed[previous] + 2 * smoothed[y*GRID_WIDTH+x] + smoothed[following];
+        end
       end
+      smoothed = next;
     end
-    for (int y = 0; y < GRID_HEIGHT; y++) begin
-      for (int x = 0; x < GRID_WIDTH; x++) begin
-        int sum;
-        sum = across[((y-2)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
-            4 * across[((y-1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] + 6 * across[y*GRID_WIDTH+x] +
-            4 * across[((y+1)&(GRID_HEIGHT-1))*GRID_WIDTH+x] +
-            across[((y+2)&(GRID_HEIGHT-1))*GRID_WIDTH+x];
-        grid[plane*GRID_SAMPLES+y*GRID_WIDTH+x] = clamp_code(2048 + int'(1.5 * real'(sum) / 256.0));
-      end
+    for (int k = 0; k < GRID_SAMPLES; k++) begin
+      grid[(3*picture+plane)*GRID_SAMPLES+k] =
+          clamp_code(2048 + int'(scale * real'(smoothed[k]) / real'(divisor)));
     end
   end
 endfunction
+
+// luma standard deviation of the pixels that the picture gives at rest
+function automatic real grid_deviation(input int picture);
+  real sum;
+  real squares;
+  int pixels;
+  sum = 0.0;
+  squares = 0.0;
+  pixels = GRID_SAMPLES / 4;
+  for (int y = 0; y < GRID_HEIGHT; y += 2) begin
+    for (int x = 0; x < GRID_WIDTH; x += 2) begin
+      int at;
+      int luma;
+      at = 3 * picture * GRID_SAMPLES + y * GRID_WIDTH + x;
+      luma = (grid[at] + grid[at+1] + grid[at+GRID_WIDTH] + grid[at+GRID_WIDTH+1] + 2) / 4;
+      sum += real'(luma);
+      squares += real'(luma) * real'(luma);
+    end
+  end
+  sum /= real'(pixels);
+  return $sqrt(squares / real'(pixels) - sum * sum);
+endfunction
+
+// picture p from +SMOOTH and +SCALE, each name prefixed
+task automatic grid_picture(input int picture, input int unsigned grid_seed, input string name);
+  int passes;
+  real scale;
+  if (!$value$plusargs({name, "SMOOTH=%d"}, passes)) passes = GRID_PASSES;
+  if (!$value$plusargs({name, "SCALE=%f"}, scale)) scale = GRID_SCALE;
+  if (passes < 0 || passes > 2) tb_fail($sformatf("+%sSMOOTH=%0d, not 0, 1 or 2", name, passes));
+  grid_build(picture, grid_seed, passes, scale);
+  $display("measure texture %0d: %0d passes, scale %0.3f, luma standard deviation %0.1f codes",
+           picture, passes, scale, grid_deviation(picture));
+endtask
+
+task automatic grid_arguments(input int frames);
+  if (!$value$plusargs("VX=%d", grid_vx)) grid_vx = 7;
+  if (!$value$plusargs("VY=%d", grid_vy)) grid_vy = 1;
+  if (!$value$plusargs("FRAMES=%d", grid_frames)) grid_frames = frames;
+  grid_picture(0, 32'(seed) * 13 + 5, "");
+endtask
 
 function automatic real gaussian(input int unsigned noise_seed, input int index);
   real u1;
@@ -315,15 +369,16 @@ function automatic tsh_frame grid_frame(input int index, input bit noisy);
 endfunction
 
 // every tuning register keeps its reset value
-task automatic test_halfpel_pan();
-  if (!$value$plusargs("VX=%d", grid_vx)) grid_vx = 7;
-  if (!$value$plusargs("VY=%d", grid_vy)) grid_vy = 1;
-  if (!$value$plusargs("FRAMES=%d", grid_frames)) grid_frames = GRID_FRAMES;
-  grid_build(32'(seed) * 13 + 5);
+task automatic send_grid_pan();
   set_format(256, 128);
   set_bases();
   write(REG_CTRL, ctrl_word(1'b1, 1'b0, 1'b0));
   for (int k = 0; k < grid_frames; k++) send_spaced(grid_frame(k, 1'b1), GRID_BLANK_CLOCKS);
+endtask
+
+task automatic test_halfpel_pan();
+  grid_arguments(GRID_FRAMES);
+  send_grid_pan();
 endtask
 
 task automatic check_halfpel_pan();
