@@ -381,10 +381,9 @@ task automatic test_halfpel_pan();
   send_grid_pan();
 endtask
 
-task automatic check_halfpel_pan();
-  real input_db;
-  real output_db;
-  string floor_misses;
+// luma PSNR of every frame, and the frames whose output PSNR is below the input's
+task automatic measure_grid_psnr(output real input_db, output real output_db,
+                                 output string floor_misses);
   floor_misses = "";
   for (int k = 0; k < grid_frames; k++) begin
     measure_psnr(grid_frame(k, 1'b1), grid_frame(k, 1'b0), input_db, output_db, k);
@@ -398,6 +397,13 @@ task automatic check_halfpel_pan();
       };
     end
   end
+endtask
+
+task automatic check_halfpel_pan();
+  real input_db;
+  real output_db;
+  string floor_misses;
+  measure_grid_psnr(input_db, output_db, floor_misses);
   $display(
       "measure psnr: half-pel grid pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB against 6 dB",
       grid_vx, grid_vy, grid_frames - 1, input_db, output_db, output_db - input_db);
@@ -425,77 +431,125 @@ task automatic judge_grid_vectors();
   end
 endtask
 
-// The halfpel_pan stimulus judged on its vectors, its scene cuts and the confidence of
-// frame 2, the first with peaks. CONFIDENCE is read once frame 2 has left m_axis, when it
-// holds that frame's publication, and long before frame 3, which starts only after the
-// blanking, can publish.
-localparam int HALFPEL_PEAK_FRAME = 2;
-localparam int HALFPEL_LOW_LIMIT = 64;
+// CONFIDENCE read once each frame has left m_axis. The frame's statistics are published
+// when its last block is filtered, before that beat, and the next frame's only once that
+// frame has arrived after 11,000 clocks of blanking, so the read holds the frame.
+status_read_t frame_confidence[int];
 
-bit halfpel_confidence_read = 1'b0;
-status_read_t halfpel_confidence;
-
-task automatic test_halfpel_vectors();
+task automatic watch_confidence();
   fork
     begin
-      while (tsh_tb_top.u_sb.frames_in < 1) tick();
-      track_vectors(grid_vx, grid_vy);
-      while (tsh_tb_top.u_sb.frames_completed() < HALFPEL_PEAK_FRAME + 1) tick();
-      begin
+      for (int k = 0; k < grid_frames; k++) begin
         logic [31:0] data;
+        while (tsh_tb_top.u_sb.frames_completed() < k + 1) tick();
         traffic_read(REG_CONFIDENCE, data);
+        frame_confidence[k] = status_reads[$];
       end
-      halfpel_confidence = status_reads[$];
-      halfpel_confidence_read = 1'b1;
     end
   join_none
-  test_halfpel_pan();
-  if (grid_frames <= HALFPEL_PEAK_FRAME)
-    tb_fail($sformatf("%0d frames leave no frame %0d to judge", grid_frames, HALFPEL_PEAK_FRAME));
 endtask
 
-task automatic check_halfpel_vectors();
+// the read must hold the frame and nothing later
+task automatic frame_confidence_read(input int frame, output logic [31:0] value);
   logic [31:0] published;
-  int low;
-  int blocks;
   int publication;
-  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
-
-  // the read must hold frame 2 and nothing later
-  if (!halfpel_confidence_read) begin
-    tb_fail($sformatf("CONFIDENCE was not read after frame %0d", HALFPEL_PEAK_FRAME));
+  value = '0;
+  if (!frame_confidence.exists(frame)) begin
+    tb_fail($sformatf("CONFIDENCE was not read after frame %0d", frame));
     return;
   end
-  if (halfpel_confidence.commits_after > HALFPEL_PEAK_FRAME + 1) begin
-    tb_fail($sformatf("CONFIDENCE of frame %0d was read after %0d commits",
-                      HALFPEL_PEAK_FRAME, halfpel_confidence.commits_after));
+  value = frame_confidence[frame].value;
+  if (frame_confidence[frame].commits_after > frame + 1) begin
+    tb_fail($sformatf("CONFIDENCE of frame %0d was read after %0d commits", frame,
+                      frame_confidence[frame].commits_after));
   end
   publication = -1;
   for (int p = 0; p < tsh_model_publications(); p++)
-    if (tsh_model_published_frame(p) == HALFPEL_PEAK_FRAME) publication = p;
+    if (tsh_model_published_frame(p) == frame) publication = p;
   if (publication < 0) begin
-    tb_fail($sformatf("the model published no statistics of frame %0d", HALFPEL_PEAK_FRAME));
+    tb_fail($sformatf("the model published no statistics of frame %0d", frame));
     return;
   end
   published = tsh_model_published(publication, int'(REG_CONFIDENCE));
-  if (halfpel_confidence.value != published) begin
+  if (value != published) begin
     tb_fail($sformatf("CONFIDENCE reads 0x%08h after frame %0d, the model published 0x%08h",
-                      halfpel_confidence.value, HALFPEL_PEAK_FRAME, published));
+                      value, frame, published));
   end
-  low = int'(halfpel_confidence.value[31:16]);
+endtask
 
+task automatic report_frame_shares();
   for (int k = 0; k < grid_frames - 1; k++) begin
     if (frame_share.exists(k))
       $display("measure vectors frame %0d: %0.1f%% within half a pixel", k, frame_share[k]);
   end
+endtask
+
+task automatic report_grid_frames();
+  int blocks;
+  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
+  for (int k = 0; k < grid_frames; k++) begin
+    logic [31:0] value;
+    frame_confidence_read(k, value);
+    $display("measure confidence frame %0d: %0d of %0d blocks low, mean %0d", k, value[31:16],
+             blocks, value[7:0]);
+  end
+  report_frame_shares();
+endtask
+
+// The halfpel_pan stimulus judged on its vectors, its scene cuts and the confidence of
+// frame 2, the first with peaks.
+localparam int HALFPEL_PEAK_FRAME = 2;
+localparam int HALFPEL_LOW_LIMIT = 64;
+
+task automatic test_halfpel_vectors();
+  grid_arguments(GRID_FRAMES);
+  if (grid_frames <= HALFPEL_PEAK_FRAME)
+    tb_fail($sformatf("%0d frames leave no frame %0d to judge", grid_frames, HALFPEL_PEAK_FRAME));
+  track_vectors(grid_vx, grid_vy);
+  watch_confidence();
+  send_grid_pan();
+endtask
+
+task automatic check_halfpel_vectors();
+  logic [31:0] value;
+  int low;
+  int blocks;
+  blocks = (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT);
+  frame_confidence_read(HALFPEL_PEAK_FRAME, value);
+  low = int'(value[31:16]);
+  report_frame_shares();
   $display("measure confidence: frame %0d, %0d of %0d blocks low against fewer than %0d, mean %0d",
-           HALFPEL_PEAK_FRAME, low, blocks, HALFPEL_LOW_LIMIT, halfpel_confidence.value[7:0]);
+           HALFPEL_PEAK_FRAME, low, blocks, HALFPEL_LOW_LIMIT, value[7:0]);
   if (low >= HALFPEL_LOW_LIMIT) begin
     tb_miss($sformatf(
             "low confidence in %0d of the %0d blocks of frame %0d, the first with peaks, against fewer than %0d",
             low, blocks, HALFPEL_PEAK_FRAME, HALFPEL_LOW_LIMIT));
   end
   judge_grid_vectors();
+endtask
+
+// A pan of eight frames of a grid texture of any detail and contrast, judged on its scene
+// cuts, its vectors and the PSNR floor. The PSNR gain is reported only.
+localparam int TEXTURE_FRAMES = 8;
+
+task automatic test_texture_pan();
+  grid_arguments(TEXTURE_FRAMES);
+  track_vectors(grid_vx, grid_vy);
+  watch_confidence();
+  send_grid_pan();
+endtask
+
+task automatic check_texture_pan();
+  real input_db;
+  real output_db;
+  string floor_misses;
+  report_grid_frames();
+  measure_grid_psnr(input_db, output_db, floor_misses);
+  $display(
+      "measure psnr: texture pan (%0d, %0d) half pixels, frame %0d, input %0.2f dB, output %0.2f dB, gain %0.2f dB",
+      grid_vx, grid_vy, grid_frames - 1, input_db, output_db, output_db - input_db);
+  judge_grid_vectors();
+  if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
 endtask
 
 // A still textured background beside an object whose texture recedes by OCCLUSION_SHIFT
