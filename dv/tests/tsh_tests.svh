@@ -1061,16 +1061,16 @@ function automatic int valid_records(input longint slot);
   return count;
 endfunction
 
-// the clocks that bound the cut, and the vector field of the second frame after it
-task automatic watch_scene_cut();
+// the clocks that bound a cut in frame cut, and the vector field of the second frame after it
+task automatic watch_scene_cut(input int cut);
   fork
     begin
-      wait_line(CUT_FRAME, 0);
+      wait_line(cut, 0);
       cut_frame_start = longint'(cycle);
-      while (tsh_tb_top.u_sink.frames_received < CUT_FRAME + 2) tick();
+      while (tsh_tb_top.u_sink.frames_received < cut + 2) tick();
       cut_next_output = longint'(cycle);
-      while (tsh_tb_top.u_sink.frames_received < CUT_FRAME + 4) tick();
-      cut_resumed_valid = valid_records(vec_slot(CUT_FRAME + 3));
+      while (tsh_tb_top.u_sink.frames_received < cut + 4) tick();
+      cut_resumed_valid = valid_records(vec_slot(cut + 3));
     end
   join_none
 endtask
@@ -1084,7 +1084,7 @@ task automatic test_scene_cut();
   busy_memory();
   start_polling();
   track_vectors(6, 2);
-  watch_scene_cut();
+  watch_scene_cut(CUT_FRAME);
   for (int k = 0; k < CUT_FRAMES; k++) begin
     tsh_frame frame;
     frame = panned(k, 6, 2, 32);
@@ -1096,24 +1096,21 @@ task automatic test_scene_cut();
   end
 endtask
 
-task automatic check_scene_cut();
+// exactly one cut, declared in frame cut, and the frame after it sent on unchanged
+task automatic judge_scene_cut(input int cut, input tsh_frame sent);
   logic [BEAT_BITS-1:0] frame_beats[$];
   logic [31:0] seen;
-  tsh_frame sent;
   int beats_per_line;
-  real share;
   read(REG_SCENE_CUTS, seen);
   if (seen != 1) tb_fail($sformatf("SCENE_CUTS reads %0d after one cut", seen));
   read(REG_IRQ_STATUS, seen);
   if (!seen[IRQ_SCENE_CUT]) tb_fail($sformatf("IRQ_STATUS reads 0x%0h without SCENE_CUT", seen));
-  if (!frame_zero_field.exists(CUT_FRAME + 1)) tb_fail("the frame after the cut never left");
-  if (frame_last_record[CUT_FRAME] != 0) tb_fail("the last block of the cut frame has a record");
+  if (!frame_zero_field.exists(cut + 1)) tb_fail("the frame after the cut never left");
+  if (frame_last_record[cut] != 0) tb_fail("the last block of the cut frame has a record");
 
   // the frame after the cut leaves unchanged with a zero vector field
-  output_frame(CUT_FRAME + 1, frame_beats);
+  output_frame(cut + 1, frame_beats);
   beats_per_line = frame_width / BEAT_PIXELS;
-  sent = panned(CUT_FRAME + 1, 6, 2, 32);
-  sent.scene = 1;
   if (frame_beats.size() != beats_per_line * frame_height)
     tb_fail("the frame after the cut is short");
   foreach (frame_beats[k]) begin
@@ -1121,24 +1118,31 @@ task automatic check_scene_cut();
       tb_fail($sformatf("beat %0d of the frame after the cut differs from its input", k));
     end
   end
-  if (!frame_zero_field[CUT_FRAME+1])
-    tb_fail("the frame after the cut wrote a record other than zero");
+  if (!frame_zero_field[cut+1]) tb_fail("the frame after the cut wrote a record other than zero");
 
   // the interrupt rises once, while the cut frame is searched
   $display(
       "measure scene cut: irq rose %0d times, in clock %0d, frame %0d started in %0d and frame %0d left from %0d",
-      cut_irq_rises, cut_irq_rise, CUT_FRAME, cut_frame_start, CUT_FRAME + 1, cut_next_output);
+      cut_irq_rises, cut_irq_rise, cut, cut_frame_start, cut + 1, cut_next_output);
   if (cut_irq_rises != 1)
     tb_fail($sformatf("irq rose %0d times with SCENE_CUT enabled alone", cut_irq_rises));
   if (cut_irq_rise < cut_frame_start || cut_irq_rise > cut_next_output) begin
     tb_fail($sformatf(
             "irq rose in clock %0d, outside frame %0d from %0d to %0d",
             cut_irq_rise,
-            CUT_FRAME,
+            cut,
             cut_frame_start,
             cut_next_output
             ));
   end
+endtask
+
+task automatic check_scene_cut();
+  tsh_frame sent;
+  real share;
+  sent = panned(CUT_FRAME + 1, 6, 2, 32);
+  sent.scene = 1;
+  judge_scene_cut(CUT_FRAME, sent);
 
   // the second frame after the cut is searched again
   if (cut_resumed_valid != (frame_width / BLOCK_WIDTH) * (frame_height / BLOCK_HEIGHT)) begin
@@ -2372,6 +2376,7 @@ task automatic run_test(input string name);
     "halfpel_pan": test_halfpel_pan();
     "halfpel_vectors": test_halfpel_vectors();
     "texture_pan": test_texture_pan();
+    "texture_cut": test_texture_cut();
     "occlusion": test_occlusion();
     "stall_pan": test_stall_pan();
     "short_long_pan": test_short_long_pan();
@@ -2418,6 +2423,7 @@ task automatic check_test(input string name);
     "halfpel_pan": check_halfpel_pan();
     "halfpel_vectors": check_halfpel_vectors();
     "texture_pan": check_texture_pan();
+    "texture_cut": check_texture_cut();
     "occlusion": check_occlusion();
     "stall_pan": check_stall_pan();
     "short_long_pan": report_row_edge_writes();

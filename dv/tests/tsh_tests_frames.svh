@@ -229,6 +229,7 @@ int grid[];
 int grid_vx;
 int grid_vy;
 int grid_frames;
+int grid_cut_frame = -1;
 
 // Picture p fills planes 3p to 3p + 2, Y, Cb and Cr, each wrapping at the grid edges. The
 // [1 2 1] passes are summed and divided once at the end, so two passes are [1 4 6 4 1]/16
@@ -332,10 +333,12 @@ endfunction
 function automatic tsh_frame grid_frame(input int index, input bit noisy);
   tsh_frame frame;
   int unsigned noise_seed;
+  int base;
   frame = new(frame_width, frame_height);
   frame.pattern = PATTERN_BAND;
   frame.band_picture = new[frame_width * frame_height];
   noise_seed = hash32(seed, index, 17);
+  base = grid_cut_frame >= 0 && index >= grid_cut_frame ? 3 * GRID_SAMPLES : 0;
   for (int y = 0; y < frame_height; y++) begin
     for (int x = 0; x < frame_width; x++) begin
       int luma;
@@ -351,8 +354,8 @@ function automatic tsh_frame grid_frame(input int index, input bit noisy);
           int gy;
           gx = (2 * x + dx + index * grid_vx) & (GRID_WIDTH - 1);
           gy = (2 * y + dy + index * grid_vy) & (GRID_HEIGHT - 1);
-          luma += grid[gy*GRID_WIDTH+gx];
-          chroma += grid[plane*GRID_SAMPLES+gy*GRID_WIDTH+gx];
+          luma += grid[base+gy*GRID_WIDTH+gx];
+          chroma += grid[base+plane*GRID_SAMPLES+gy*GRID_WIDTH+gx];
         end
       end
       luma = (luma + 2) / 4;
@@ -550,6 +553,36 @@ task automatic check_texture_pan();
       grid_vx, grid_vy, grid_frames - 1, input_db, output_db, output_db - input_db);
   judge_grid_vectors();
   if (floor_misses != "") tb_miss({"PSNR floor below the input by ", floor_misses});
+endtask
+
+// The same pan with an independent texture of another seed from frame +CUT_FRAME on, of
+// +CUT_SMOOTH passes and scale +CUT_SCALE, or a flat picture at scale 0. SCENE_CUT is the
+// only interrupt enabled, so irq tells the frame of the cut.
+task automatic test_texture_cut();
+  grid_arguments(TEXTURE_FRAMES);
+  if (!$value$plusargs("CUT_FRAME=%d", grid_cut_frame)) grid_cut_frame = CUT_FRAME;
+  if (grid_cut_frame < HALFPEL_PEAK_FRAME || grid_cut_frame + 2 >= grid_frames) begin
+    tb_fail($sformatf("+CUT_FRAME=%0d in %0d frames, not from %0d to %0d", grid_cut_frame,
+                      grid_frames, HALFPEL_PEAK_FRAME, grid_frames - 3));
+  end
+  grid_picture(1, 32'(seed) * 13 + 8, "CUT_");
+  track_vectors(grid_vx, grid_vy);
+  watch_confidence();
+  watch_scene_cut(grid_cut_frame);
+  write(REG_IRQ_ENABLE, 32'(1) << IRQ_SCENE_CUT);
+  send_grid_pan();
+endtask
+
+task automatic check_texture_cut();
+  real input_db;
+  real output_db;
+  string floor_misses;
+  logic [31:0] cuts;
+  report_grid_frames();
+  measure_grid_psnr(input_db, output_db, floor_misses);
+  read(REG_SCENE_CUTS, cuts);
+  $display("measure scene cuts: %0d, the picture changes in frame %0d", cuts[15:0], grid_cut_frame);
+  judge_scene_cut(grid_cut_frame, grid_frame(grid_cut_frame + 1, 1'b1));
 endtask
 
 // A still textured background beside an object whose texture recedes by OCCLUSION_SHIFT
