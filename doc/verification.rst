@@ -202,17 +202,23 @@ always gives the same texture.
 Grid texture
 ~~~~~~~~~~~~
 
-``halfpel_pan`` draws its pictures from a grid at twice the resolution of
-the frame, 1,024 x 512 samples per plane, which wraps at its edges. Every
-grid sample is drawn uniformly from −1,000 to 1,000 for luma and from −500
-to 500 for each chroma plane, smoothed twice by [1 2 1]/4 along each axis,
-scaled by 1.5, placed about code 2048 and limited to 0 to 4095. Pixel
-(*x*, *y*) of frame *k* is the rounded mean of grid samples
+``halfpel_pan``, ``halfpel_vectors``, ``texture_pan`` and ``texture_cut``
+draw their pictures from a grid at twice the resolution of the frame,
+1,024 x 512 samples per plane, which wraps at its edges. Every grid sample
+is drawn uniformly from −1,000 to 1,000 for luma and from −500 to 500 for
+each chroma plane, smoothed along each axis by [1 2 1]/4 as many times as
+``+SMOOTH`` gives (0, 1 or 2, by default 2), scaled by ``+SCALE`` (by
+default 1.5), placed about code 2048 and limited to 0 to 4095. The passes
+are summed in integers and divided once, before the scale, and a scale of 0
+gives a flat picture at code 2048. Pixel (*x*, *y*) of frame *k* is the
+rounded mean of grid samples
 (2\ *x* + *i* + *k* · *vx*, 2\ *y* + *j* + *k* · *vy*) for *i* and *j* of 0
 and 1, so a motion of (*vx*, *vy*) grid samples a frame is a true vector of
 (*vx*, *vy*) half pixels. Even columns take Cb and odd columns Cr. The noise
 is drawn by the Box-Muller method from hashes of the seed and the frame,
-rounded and added before the sample is limited.
+rounded and added before the sample is limited. Each test reports the luma
+standard deviation of the pixels of its pictures at rest (``measure
+texture``), 213 codes for the default.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1667,6 +1673,42 @@ width by height in pixels.
        cuts``). PSNR is not judged.
      - The candidate merge and the confidence of half-pel matches in the
        first frame with peaks
+   * - ``texture_pan``
+     - raster 160 to 165 (not smoothed, scale 0.32 to 1.0), 170 to 175
+       (smoothed once, 2.33 to 4.0), 180 to 182 (smoothed twice, 2.5 to
+       3.75)
+     - The stimulus of ``halfpel_pan`` for eight frames, on the grid texture
+       of ``+SMOOTH`` passes and scale ``+SCALE``, with pans of 3, 5 or 7
+       half pixels across and 1 or 3 down, of either sign. CONFIDENCE is
+       read as in ``halfpel_vectors`` after every frame.
+     - SCENE_CUTS is 0 at the end, at least 95% of the last frame's vectors
+       lie within half a pixel of the motion, and the output PSNR of no
+       frame is below the input's. The low-confidence blocks of every frame,
+       each read checked against the model's publication, and the vector
+       share and PSNR of every frame are reported (``measure confidence
+       frame``, ``measure vectors``, ``measure psnr``). The PSNR gain is not
+       judged.
+     - The half-pel confidence on textures of more detail or contrast than
+       that of ``halfpel_pan``
+   * - ``texture_cut``
+     - raster 190 to 196
+     - The stimulus of ``texture_pan``, with the picture replaced from frame
+       ``+CUT_FRAME`` (5 unless given) by a grid texture of another seed, of
+       ``+CUT_SMOOTH`` passes and scale ``+CUT_SCALE``, while the pan and
+       the noise go on. SCENE_CUT is the only interrupt enabled. Seed 190
+       changes to another default texture in frame 3, 191 and 192 to
+       textures not smoothed (scale 0.67) and smoothed once (3.45), 193
+       from a texture smoothed twice at scale 2.5 to one at 3.0, 194 to a
+       flat picture in frame 4, and 195 and 196 from a flat picture to the
+       default texture and to one not smoothed (1.0).
+     - The checks of ``scene_cut`` on the cut frame and the frame after it.
+       SCENE_CUTS is 1, ``irq`` rises once, between the start of the frame
+       of the change and the first output beat of the next frame, the last
+       block of the frame of the change has a zero record, and the next
+       frame leaves unchanged with a zero vector field. Confidence, vectors
+       and PSNR of every frame are reported as in ``texture_pan``.
+     - A real cut, to or from textures of each kind and a flat picture,
+       with the other registers at reset
    * - ``tracked_player``
      - raster 83 (7, 3), 84 (8, 4), 85 ((5, 3), object (−6, −2))
      - 512 x 256, nine frames of the band-limited texture panned by ``+VX``
@@ -2236,7 +2278,8 @@ Half-pel vectors
 search rather than the filter, so its PSNR stays judged by ``halfpel_pan``
 alone. Frame 0 is restarted and frame 1 searches without peaks, so frame 2
 is the first frame searched with peaks. The test reads CONFIDENCE once the
-last beat of frame 2 has left ``m_axis``. The statistics of frame 2 are
+last beat of each frame has left ``m_axis`` and judges the read after
+frame 2. The statistics of frame 2 are
 published when its last block is filtered, before that beat, and those of
 frame 3 only once frame 3 has arrived after 11,000 clocks of blanking, so
 the read holds frame 2. The read fails the run when it took place after
@@ -2918,8 +2961,9 @@ the figures of their 256-line runs in ``make test``.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
        ``tracked_player`` 83 to 85, ``static_pan`` 90, ``flat_still`` 89,
-       ``pan_restart``
-     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70, 71,
+       ``pan_restart``, ``texture_pan``
+     - Met on the pans, except on most textures of ``texture_pan`` that
+       are not smoothed or smoothed once. ``filter_pan`` 4 and 43 and ``band_pan`` 70, 71,
        73, 74 and 80 to 82 reach 100%, ``band_pan`` 72 99.6%, and ``pan_restart``
        99.2% from reset and 98.8% after the cut. Both regions of
        ``tracked_player`` 83 to 85 reach 100%, and on ``static_pan`` 90 the
@@ -2927,7 +2971,10 @@ the figures of their 256-line runs in ``make test``.
        in frame 2. Missed on the flat, still picture of ``flat_still`` 89,
        a known failure, where only 19.9% of the vectors lie within half a
        pixel of zero. ``halfpel_vectors`` raster 7, 14, 19 and 55 reach
-       100% on the grid texture.
+       100% on the grid texture. On the raster build ``texture_pan`` 170
+       reaches 99.2% and 180 to 182 100%, and 160 to 165 and 171 to 175,
+       known failures, reach 0% to 75.4% after the scene cuts declared on
+       their pans.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
@@ -2945,8 +2992,9 @@ the figures of their 256-line runs in ``make test``.
 Not verified yet
 ----------------
 
-* Fifteen lines of the test list are known failures, each with its reason
-  in the Release notes, section Known issues. Every target of these runs
+* Thirty-one lines of the test list are known failures. The reasons of the
+  ``texture_pan`` lines are given here, and those of the others in the
+  Release notes, section Known issues. Every target of these runs
   is judged, and each misses only the targets listed for it.
   ``filter_pan`` raster 43 misses the PSNR gain on a half-pel pan at
   1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
@@ -2962,8 +3010,15 @@ Not verified yet
   default 89 the vector share of a flat, still picture. ``traffic``
   raster 59 holds the input off on the range-limit objects, which it
   misses as ``input held off`` and ``tready low``, and meets the read
-  traffic target. ``full_load`` is a known failure of the cache unit tests
-  on the default and large builds.
+  traffic target. On ``texture_pan`` raster 160 to 165 and 170 to 175,
+  textures not smoothed or smoothed once, scene cuts are declared on the
+  pan, one in 170 and two in each of the others, because right half-pel
+  matches of such textures get low confidence, and all but 170 end with
+  0% to 75.4% of their vectors right. All of them but 162, and 180 and
+  181 on textures smoothed twice with every vector right, leave frames
+  below their input, by up to 0.33 dB in 160 and 161 and by 0.01 dB or
+  less in the others. ``full_load`` is a known failure of the cache
+  unit tests on the default and large builds.
 * No test pans by (±1, ±1) pixels, and none injects a vector-field read
   error under a still object. A still object whose records still carry the
   pan is not tested.
