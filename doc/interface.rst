@@ -537,16 +537,25 @@ step of each axis lies in the vector range, so the reference vector has
 always been evaluated, and it lies at least half a pixel from the final
 vector in one axis. *F* is the SAD at the reference vector. The second is
 *G*, the largest SAD of those of the four integer steps that lie in the
-vector range. Neither includes the LAMBDA term of its cost. With
-*y* = max(0, *F* − *E*) and *g* = max(0, *G* − *E*), the excess of a block
-with a half-pel final vector is
+vector range. Neither includes the LAMBDA term of its cost. The block
+itself gives a third measure, its detail
+*d* = max(0, *A* − 16σ), where *A* is the sum of
+\|\ *C*\ (*i* + 1, *j*) − *C*\ (*i*, *j*)\| over *i* from 0 to 14 and of
+\|\ *C*\ (*i*, *j* + 1) − *C*\ (*i*, *j*)\| over *j* from 0 to 6, at full
+precision (at most 950,040), and 16σ is about what noise adds to it.
 
-   min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4)),
-   4 × max(0, *x* − ((6 × *g*) >> 4)))
+With *y* = max(0, *F* − *E*), *g* = max(0, *G* − *E*) and the limit
+*t*\ (*u*, *k*) = min(*x*, 4 × max(0, *x* − ((*k* × *u*) >> 4))), the
+excess of a block with a half-pel final vector is:
 
-when the block has been given a window entry with a valid peak (see
-Correlation peaks), and min(*x*, 4 × max(0, *x* − ((9 × *y*) >> 4))) when it
-has not. The excess of any other block is *x*. The confidence is
+* *t*\ (*y*, 9) when the block has not been given a window entry with a
+  valid peak (see Correlation peaks);
+* min(*t*\ (*y*, 9), *t*\ (*g*, 6), *t*\ (*d*, 7)) when it has been
+  given one and *x* ≤ (29 × *g*) >> 5;
+* min(*t*\ (*y*, 9), *t*\ (*g*, 6)) when it has been given one and
+  *x* > (29 × *g*) >> 5.
+
+The excess of any other block is *x*. The confidence is
 
    255 − min(255, (excess × CONF_GAIN) >> 10)
 
@@ -559,9 +568,22 @@ off the motion in both axes, the refinement ends half a pixel from it and
 *F* lies only half a pixel further away, so *x* stays close to *y*. One of
 the four steps then lies well over a pixel from the motion, and *G* carries
 that misregistration, so the excess falls to zero when
-*x* ≤ (6 × *g*) >> 4. A block that matches nowhere, as at a scene cut, has
-about the same SAD at every vector and improves on both by little more than
-the smoothing of the bilinear prediction, so it keeps its excess.
+*x* ≤ (6 × *g*) >> 4.
+
+On textures with detail at the pixel scale or of high contrast, the
+misregistration of half a pixel is nearly as large as the difference from
+an unrelated picture, so both ratios of a right match are set by the
+texture and not by the match. What remains above the noise at a right
+half-pel vector is the interpolation error of the block's own texture,
+typically 0.15 to 0.35 of its detail and below the 7/16 of the rule, while
+an unrelated prediction differs from the block by more than its detail explains. On the
+most detailed textures an unrelated picture comes within reach of that
+bound, but it matches nowhere, so its SAD is about the same at every vector
+and *x* lies close to *g*. A right match lies in a minimum of the SAD
+surface, so the detail counts only for a block whose *x* is at most 29/32
+of *g*. A block that matches nowhere, as at a scene cut, improves on every
+measure by little more than the smoothing of the bilinear prediction, so
+it keeps its excess.
 
 A block given no valid peak searches from the zero vector and its temporal
 candidate only. On a pan beyond its reach the search runs down the cost
@@ -1070,11 +1092,9 @@ gathers statistics over the blocks of its complete block rows, in block
 order, and publishes them when its last block has been filtered. A restarted
 frame publishes zero statistics. Frames with EN clear publish nothing.
 
-A block is flat when its activity is at most 24σ, with σ as for its
-confidence, where the activity is the sum of \|\ *C*\ (*i* + 1, *j*) −
-*C*\ (*i*, *j*)\| over *i* from 0 to 14 and of \|\ *C*\ (*i*, *j* + 1) −
-*C*\ (*i*, *j*)\| over *j* from 0 to 6, saturated to 65535. A block is still
-when its mode is FILTER, its ZERO_SAD is known and
+A block is flat when its activity, the sum *A* (see Confidence and block
+mode) saturated to 65535, is at most 24σ, with σ as for its confidence. A
+block is still when its mode is FILTER, its ZERO_SAD is known and
 
    ZERO_SAD ≤ SAD + 5σ
 
