@@ -332,21 +332,29 @@ static unsigned half_pel_limit(unsigned excess, unsigned scaled)
 
 /*
  * A half-pel match is measured against the excess y at the reference vector and, for a block
- * given a valid peak, also against the excess g of the largest step SAD.
+ * given a valid peak, also against the excess g of the largest step SAD and, where the SAD
+ * surface shows a minimum, against the detail of the block.
  */
 unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
-                          unsigned sigma, int half_pel, int given_peak)
+                          unsigned activity, unsigned sigma, int half_pel, int given_peak)
 {
   unsigned excess = tsh_excess(sad, sigma);
+  unsigned steps = tsh_excess(largest_step_sad, sigma);
+  unsigned noise = TSH_DETAIL_NOISE_SIGMAS * sigma;
+  unsigned detail = activity > noise ? activity - noise : 0;
   unsigned by_reference = half_pel_limit(excess, (9u * tsh_excess(reference_sad, sigma)) >> 4);
-  unsigned by_steps =
-      half_pel_limit(excess, (TSH_STEP_SAD_FACTOR * tsh_excess(largest_step_sad, sigma)) >> 4);
+  unsigned by_steps = half_pel_limit(excess, (TSH_STEP_SAD_FACTOR * steps) >> 4);
+  unsigned by_detail = half_pel_limit(excess, (TSH_DETAIL_FACTOR * detail) >> 4);
+  unsigned best;
 
   if (!half_pel)
     return excess;
-  if (given_peak && by_steps < by_reference)
-    return by_steps;
-  return by_reference;
+  if (!given_peak)
+    return by_reference;
+  best = by_steps < by_reference ? by_steps : by_reference;
+  if (excess <= (TSH_DETAIL_GATE * steps) >> 5 && by_detail < best)
+    return by_detail;
+  return best;
 }
 
 int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
@@ -357,11 +365,12 @@ int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain)
 }
 
 int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
-                   unsigned sigma, int half_pel, int given_peak, unsigned conf_gain)
+                   unsigned activity, unsigned sigma, int half_pel, int given_peak,
+                   unsigned conf_gain)
 {
-  return tsh_confidence_of_excess(
-      tsh_block_excess(sad, reference_sad, largest_step_sad, sigma, half_pel, given_peak),
-      conf_gain);
+  return tsh_confidence_of_excess(tsh_block_excess(sad, reference_sad, largest_step_sad, activity,
+                                                   sigma, half_pel, given_peak),
+                                  conf_gain);
 }
 
 /* the filter gain follows the whole error of the prediction, interpolation included */
@@ -796,7 +805,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     result->vy = result->search.vy;
     result->confidence =
         tsh_confidence(result->search.sad, result->search.reference_sad,
-                       result->search.largest_step_sad, sigma,
+                       result->search.largest_step_sad, tsh_block_activity_sum(block.luma), sigma,
                        tsh_half_pel_vector(result->vx, result->vy), result->given_peak,
                        ctx->conf_gain);
     result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);

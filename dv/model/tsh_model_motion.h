@@ -17,6 +17,9 @@ extern "C" {
 #define TSH_TABLE_LINES 16
 #define TSH_LOW_PEAK_HEIGHT 8192u
 #define TSH_STEP_SAD_FACTOR 6u
+#define TSH_DETAIL_NOISE_SIGMAS 16u
+#define TSH_DETAIL_FACTOR 7u
+#define TSH_DETAIL_GATE 29u
 #define TSH_REST_DISTANCE 2
 #define TSH_REST_CONFIDENCE 128u
 
@@ -89,6 +92,7 @@ int tsh_peaks_late_count(void);
 
 void tsh_stats_reset(void);
 void tsh_stats_begin_frame(const tsh_context_t *ctx);
+unsigned tsh_block_activity_sum(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
 unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
 int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, int zero_sad_valid,
                     unsigned sigma);
@@ -152,10 +156,11 @@ typedef enum { TSH_MODE_PASS, TSH_MODE_FILTER, TSH_MODE_FALLBACK } tsh_mode_t;
 int tsh_half_pel_vector(int vx, int vy);
 unsigned tsh_excess(unsigned cost, unsigned sigma);
 unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
-                          unsigned sigma, int half_pel, int given_peak);
+                          unsigned activity, unsigned sigma, int half_pel, int given_peak);
 int tsh_confidence_of_excess(unsigned excess, unsigned conf_gain);
 int tsh_confidence(unsigned sad, unsigned reference_sad, unsigned largest_step_sad,
-                   unsigned sigma, int half_pel, int given_peak, unsigned conf_gain);
+                   unsigned activity, unsigned sigma, int half_pel, int given_peak,
+                   unsigned conf_gain);
 int tsh_gain_confidence(unsigned sad, unsigned sigma, unsigned conf_gain);
 tsh_mode_t tsh_search_mode(int confidence, int vx, int vy, int admits_fallback);
 

@@ -79,7 +79,7 @@ static unsigned absolute_difference(int a, int b)
   return (unsigned)(a > b ? a - b : b - a);
 }
 
-unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
+unsigned tsh_block_activity_sum(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
 {
   unsigned activity = 0;
   int i;
@@ -93,6 +93,13 @@ unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
     for (i = 0; i < TSH_BLOCK_WIDTH; i++)
       activity += absolute_difference(luma[j + 1][i], luma[j][i]);
   }
+  return activity;
+}
+
+unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
+{
+  unsigned activity = tsh_block_activity_sum(luma);
+
   return activity < TSH_COUNT_MAX ? activity : TSH_COUNT_MAX;
 }
 

@@ -830,6 +830,7 @@ int main(void)
       {"temporal candidate", case_candidates},
       {"confidence and mode", case_confidence},
       {"half-pel confidence", case_half_pel_confidence},
+      {"half-pel detail", case_half_pel_detail},
       {"seams", case_seams},
       {"errors at the block edges", case_error_edges},
       {"filter arithmetic", case_filter_arithmetic},

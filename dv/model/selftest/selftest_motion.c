@@ -590,10 +590,10 @@ void case_confidence(void)
   EXPECT("zero sigma", tsh_gain_confidence(32, 0, 32), 254);
 
   /* an integer vector ignores F and G */
-  EXPECT("integer last high", tsh_confidence(8703, 20000, 20000, 512, 0, 1, 32), 128);
-  EXPECT("integer first low", tsh_confidence(8704, 20000, 20000, 512, 0, 1, 32), 127);
-  EXPECT("integer excess", tsh_block_excess(6608, 8608, 8608, 512, 0, 1), 2000);
-  EXPECT("integer confidence", tsh_confidence(6608, 8608, 8608, 512, 0, 0, 32), 193);
+  EXPECT("integer last high", tsh_confidence(8703, 20000, 20000, 0, 512, 0, 1, 32), 128);
+  EXPECT("integer first low", tsh_confidence(8704, 20000, 20000, 0, 512, 0, 1, 32), 127);
+  EXPECT("integer excess", tsh_block_excess(6608, 8608, 8608, 0, 512, 0, 1), 2000);
+  EXPECT("integer confidence", tsh_confidence(6608, 8608, 8608, 0, 512, 0, 0, 32), 193);
   EXPECT("integer gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
 
   EXPECT("high", tsh_search_mode(200, 2, 0, 1), TSH_MODE_FILTER);
@@ -638,56 +638,56 @@ void case_half_pel_confidence(void)
   EXPECT("even limits", tsh_half_pel_vector(-96, 48), 0);
 
   /* the reference term alone without a valid peak, cut to zero up to (9y) >> 4 */
-  EXPECT("cut to zero", tsh_block_excess(6608, 8608, 0, 512, 1, 0), 0);
-  EXPECT("cut to zero confidence", tsh_confidence(6608, 8608, 0, 512, 1, 0, 32), 255);
+  EXPECT("cut to zero", tsh_block_excess(6608, 8608, 0, 0, 512, 1, 0), 0);
+  EXPECT("cut to zero confidence", tsh_confidence(6608, 8608, 0, 0, 512, 1, 0, 32), 255);
   EXPECT("cut to zero gain confidence", tsh_gain_confidence(6608, 512, 32), 193);
-  EXPECT("x at (9y) >> 4", tsh_block_excess(6858, 8608, 0, 512, 1, 0), 0);
-  EXPECT("x one above", tsh_block_excess(6859, 8608, 0, 512, 1, 0), 4);
-  EXPECT("9y floor, y 4001", tsh_block_excess(6859, 8609, 0, 512, 1, 0), 4);
-  EXPECT("9y floor, y 4002", tsh_block_excess(6859, 8610, 0, 512, 1, 0), 0);
-  EXPECT("SAD below E", tsh_block_excess(4000, 8608, 0, 512, 1, 0), 0);
-  EXPECT("between", tsh_block_excess(7208, 8608, 0, 512, 1, 0), 1400);
-  EXPECT("between confidence", tsh_confidence(7208, 8608, 0, 512, 1, 0, 32), 212);
-  EXPECT("one below 3y / 4", tsh_block_excess(7607, 8608, 0, 512, 1, 0), 2996);
-  EXPECT("at 3y / 4", tsh_block_excess(7608, 8608, 0, 512, 1, 0), 3000);
-  EXPECT("no better than F", tsh_block_excess(8608, 8608, 0, 512, 1, 0), 4000);
-  EXPECT("F below E", tsh_block_excess(2900, 3000, 0, 512, 1, 0), 0);
-  EXPECT("F below the final SAD", tsh_block_excess(8000, 6000, 0, 512, 1, 0), 3392);
-  EXPECT("F below E, x above", tsh_block_excess(4708, 1000, 0, 512, 1, 0), 100);
-  EXPECT("largest SAD", tsh_block_excess(524160, 600000, 0, 0, 1, 0), 524160);
-  EXPECT("saturated", tsh_confidence(8608, 8608, 0, 512, 1, 0, 255), 0);
+  EXPECT("x at (9y) >> 4", tsh_block_excess(6858, 8608, 0, 0, 512, 1, 0), 0);
+  EXPECT("x one above", tsh_block_excess(6859, 8608, 0, 0, 512, 1, 0), 4);
+  EXPECT("9y floor, y 4001", tsh_block_excess(6859, 8609, 0, 0, 512, 1, 0), 4);
+  EXPECT("9y floor, y 4002", tsh_block_excess(6859, 8610, 0, 0, 512, 1, 0), 0);
+  EXPECT("SAD below E", tsh_block_excess(4000, 8608, 0, 0, 512, 1, 0), 0);
+  EXPECT("between", tsh_block_excess(7208, 8608, 0, 0, 512, 1, 0), 1400);
+  EXPECT("between confidence", tsh_confidence(7208, 8608, 0, 0, 512, 1, 0, 32), 212);
+  EXPECT("one below 3y / 4", tsh_block_excess(7607, 8608, 0, 0, 512, 1, 0), 2996);
+  EXPECT("at 3y / 4", tsh_block_excess(7608, 8608, 0, 0, 512, 1, 0), 3000);
+  EXPECT("no better than F", tsh_block_excess(8608, 8608, 0, 0, 512, 1, 0), 4000);
+  EXPECT("F below E", tsh_block_excess(2900, 3000, 0, 0, 512, 1, 0), 0);
+  EXPECT("F below the final SAD", tsh_block_excess(8000, 6000, 0, 0, 512, 1, 0), 3392);
+  EXPECT("F below E, x above", tsh_block_excess(4708, 1000, 0, 0, 512, 1, 0), 100);
+  EXPECT("largest SAD", tsh_block_excess(524160, 600000, 0, 0, 0, 1, 0), 524160);
+  EXPECT("saturated", tsh_confidence(8608, 8608, 0, 0, 512, 1, 0, 255), 0);
 
   /* without a valid peak G is ignored, however large */
-  EXPECT("no peak ignores G", tsh_block_excess(7108, 6608, 10608, 512, 1, 0), 2500);
-  EXPECT("no peak ignores the largest G", tsh_block_excess(6109, 0, 524160, 512, 1, 0), 1501);
-  EXPECT("no peak confidence", tsh_confidence(7108, 6608, 10608, 512, 1, 0, 32), 177);
+  EXPECT("no peak ignores G", tsh_block_excess(7108, 6608, 10608, 0, 512, 1, 0), 2500);
+  EXPECT("no peak ignores the largest G", tsh_block_excess(6109, 0, 524160, 0, 512, 1, 0), 1501);
+  EXPECT("no peak confidence", tsh_confidence(7108, 6608, 10608, 0, 512, 1, 0, 32), 177);
 
   /* with a valid peak each of the three terms can decide */
-  EXPECT("x decides", tsh_block_excess(8608, 8608, 8608, 512, 1, 1), 4000);
-  EXPECT("reference decides", tsh_block_excess(7108, 8608, 8608, 512, 1, 1), 1000);
-  EXPECT("reference decides confidence", tsh_confidence(7108, 8608, 8608, 512, 1, 1, 32), 224);
-  EXPECT("steps decide", tsh_block_excess(7108, 6608, 10608, 512, 1, 1), 1000);
-  EXPECT("steps decide confidence", tsh_confidence(7108, 6608, 10608, 512, 1, 1, 32), 224);
-  EXPECT("steps cut to zero", tsh_block_excess(7108, 6608, 12608, 512, 1, 1), 0);
-  EXPECT("G below the reference", tsh_block_excess(7108, 8608, 6608, 512, 1, 1), 1000);
-  EXPECT("G below E", tsh_block_excess(7108, 0, 4000, 512, 1, 1), 2500);
+  EXPECT("x decides", tsh_block_excess(8608, 8608, 8608, 0, 512, 1, 1), 4000);
+  EXPECT("reference decides", tsh_block_excess(7108, 8608, 8608, 0, 512, 1, 1), 1000);
+  EXPECT("reference decides confidence", tsh_confidence(7108, 8608, 8608, 0, 512, 1, 1, 32), 224);
+  EXPECT("steps decide", tsh_block_excess(7108, 6608, 10608, 0, 512, 1, 1), 1000);
+  EXPECT("steps decide confidence", tsh_confidence(7108, 6608, 10608, 0, 512, 1, 1, 32), 224);
+  EXPECT("steps cut to zero", tsh_block_excess(7108, 6608, 12608, 0, 512, 1, 1), 0);
+  EXPECT("G below the reference", tsh_block_excess(7108, 8608, 6608, 0, 512, 1, 1), 1000);
+  EXPECT("G below E", tsh_block_excess(7108, 0, 4000, 0, 512, 1, 1), 2500);
 
   /* the step term with F at zero: 0 up to (6g) >> 4, and the floor of 6g / 16 */
-  EXPECT("x at (6g) >> 4", tsh_block_excess(6108, 0, 8608, 512, 1, 1), 0);
-  EXPECT("x one above (6g) >> 4", tsh_block_excess(6109, 0, 8608, 512, 1, 1), 4);
-  EXPECT("6g floor, g 4002", tsh_block_excess(6109, 0, 8610, 512, 1, 1), 4);
-  EXPECT("6g floor, g 4003", tsh_block_excess(6109, 0, 8611, 512, 1, 1), 0);
-  EXPECT("one below 4/3 of the step floor", tsh_block_excess(6607, 0, 8608, 512, 1, 1), 1996);
-  EXPECT("at 4/3 of the step floor", tsh_block_excess(6608, 0, 8608, 512, 1, 1), 2000);
-  EXPECT("small x at the largest G", tsh_block_excess(196560, 0, 524160, 0, 1, 1), 0);
+  EXPECT("x at (6g) >> 4", tsh_block_excess(6108, 0, 8608, 0, 512, 1, 1), 0);
+  EXPECT("x one above (6g) >> 4", tsh_block_excess(6109, 0, 8608, 0, 512, 1, 1), 4);
+  EXPECT("6g floor, g 4002", tsh_block_excess(6109, 0, 8610, 0, 512, 1, 1), 4);
+  EXPECT("6g floor, g 4003", tsh_block_excess(6109, 0, 8611, 0, 512, 1, 1), 0);
+  EXPECT("one below 4/3 of the step floor", tsh_block_excess(6607, 0, 8608, 0, 512, 1, 1), 1996);
+  EXPECT("at 4/3 of the step floor", tsh_block_excess(6608, 0, 8608, 0, 512, 1, 1), 2000);
+  EXPECT("small x at the largest G", tsh_block_excess(196560, 0, 524160, 0, 0, 1, 1), 0);
 
   /* an integer final vector keeps x whatever F, G and the peak are */
-  EXPECT("integer keeps x", tsh_block_excess(6608, 8608, 8608, 512, 0, 1), 2000);
-  EXPECT("integer keeps x without a peak", tsh_block_excess(6608, 8608, 8608, 512, 0, 0), 2000);
-  EXPECT("integer confidence", tsh_confidence(6608, 8608, 12608, 512, 0, 1, 32), 193);
+  EXPECT("integer keeps x", tsh_block_excess(6608, 8608, 8608, 0, 512, 0, 1), 2000);
+  EXPECT("integer keeps x without a peak", tsh_block_excess(6608, 8608, 8608, 0, 512, 0, 0), 2000);
+  EXPECT("integer confidence", tsh_confidence(6608, 8608, 12608, 0, 512, 0, 1, 32), 193);
 
   /* high confidence for the mode while the gain sees low confidence */
-  EXPECT("mode confidence", tsh_confidence(7208, 8608, 0, 512, 1, 1, 64), 168);
+  EXPECT("mode confidence", tsh_confidence(7208, 8608, 0, 0, 512, 1, 1, 64), 168);
   EXPECT("gain confidence", tsh_gain_confidence(7208, 512, 64), 93);
   EXPECT("mode of the confidence", tsh_search_mode(168, 1, 0, 1), TSH_MODE_FILTER);
   EXPECT("mode of the gain confidence", tsh_search_mode(93, 1, 0, 1), TSH_MODE_FALLBACK);
@@ -777,10 +777,11 @@ void case_half_pel_confidence(void)
   EXPECT("half-pel F", result.reference_sad, 480);
   EXPECT("half-pel G", result.largest_step_sad, 600);
   EXPECT("half-pel excess",
-         tsh_block_excess(result.sad, result.reference_sad, result.largest_step_sad, 16, 1, 1),
+         tsh_block_excess(result.sad, result.reference_sad, result.largest_step_sad, 0, 16, 1, 1),
          68);
   EXPECT("half-pel confidence",
-         tsh_confidence(result.sad, result.reference_sad, result.largest_step_sad, 16, 1, 1, 255),
+         tsh_confidence(result.sad, result.reference_sad, result.largest_step_sad, 0, 16, 1, 1,
+                        255),
          239);
   EXPECT("half-pel gain confidence", tsh_gain_confidence(result.sad, 16, 255), 204);
 
@@ -818,17 +819,37 @@ void case_half_pel_confidence(void)
     by_reference = piecewise(x, y, 9);
     by_steps = piecewise(x, g, 6);
     want = given && by_steps < by_reference ? by_steps : by_reference;
-    if ((long)tsh_block_excess(sad, reference, largest, sigma, 1, given) != want ||
-        (long)tsh_block_excess(sad, reference, largest, sigma, 0, given) != x ||
-        tsh_confidence(sad, reference, largest, sigma, 1, given, 255) <
+    if ((long)tsh_block_excess(sad, reference, largest, 0, sigma, 1, given) != want ||
+        (long)tsh_block_excess(sad, reference, largest, 0, sigma, 0, given) != x ||
+        tsh_confidence(sad, reference, largest, 0, sigma, 1, given, 255) <
             tsh_gain_confidence(sad, sigma, 255)) {
       failures++;
       case_errors++;
       printf("  SAD %u F %u G %u sigma %u peak %d: excess %u, want %ld\n", sad, reference,
              largest, sigma, given,
-             tsh_block_excess(sad, reference, largest, sigma, 1, given), want);
+             tsh_block_excess(sad, reference, largest, 0, sigma, 1, given), want);
     }
   }
+}
+
+/* At sigma 32 codes E is 4608 and the noise activity 8192. x is 10000, y and g are 12000, so F
+   and G leave the excess at x, and 29g / 32 = 10875 lets the detail term decide. A detail of
+   22858 allows 10000, 22000 allows 9625 and leaves 1500. The gate passes down to g = 11035. */
+void case_half_pel_detail(void)
+{
+  EXPECT("detail allows x", tsh_block_excess(14608, 16608, 16608, 31050, 512, 1, 1), 0);
+  EXPECT("detail allows x confidence", tsh_confidence(14608, 16608, 16608, 31050, 512, 1, 1, 32),
+         255);
+  EXPECT("detail one below", tsh_block_excess(14608, 16608, 16608, 31049, 512, 1, 1), 4);
+  EXPECT("detail between", tsh_block_excess(14608, 16608, 16608, 30192, 512, 1, 1), 1500);
+  EXPECT("detail between confidence", tsh_confidence(14608, 16608, 16608, 30192, 512, 1, 1, 32),
+         209);
+  EXPECT("detail below the noise", tsh_block_excess(14608, 16608, 16608, 8000, 512, 1, 1), 10000);
+  EXPECT("gate at 29g / 32", tsh_block_excess(14608, 16608, 15643, 31050, 512, 1, 1), 0);
+  EXPECT("gate one below", tsh_block_excess(14608, 16608, 15642, 31050, 512, 1, 1), 10000);
+  EXPECT("no peak keeps F", tsh_block_excess(14608, 16608, 16608, 31050, 512, 1, 0), 10000);
+  EXPECT("integer keeps x", tsh_block_excess(14608, 16608, 16608, 31050, 512, 0, 1), 10000);
+  EXPECT("largest detail", tsh_block_excess(524160, 600000, 600000, 950040, 0, 1, 1), 434072);
 }
 
 /* seams */

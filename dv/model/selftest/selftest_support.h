@@ -57,6 +57,7 @@ void case_predictor(void);
 void case_candidates(void);
 void case_confidence(void);
 void case_half_pel_confidence(void);
+void case_half_pel_detail(void);
 void case_seams(void);
 void case_error_edges(void);
 void case_filter_arithmetic(void);
