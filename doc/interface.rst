@@ -545,14 +545,14 @@ itself gives a third measure, its detail
 precision (at most 950,040), and 16σ is about what noise adds to it.
 
 With *y* = max(0, *F* − *E*), *g* = max(0, *G* − *E*) and the limit
-*t*\ (*u*, *k*) = min(*x*, 4 × max(0, *x* − ((*k* × *u*) >> 4))), the
+*t*\ (*u*, *k*) = min(*x*, 4 × max(0, *x* − ((*k* × *u*) >> 5))), the
 excess of a block with a half-pel final vector is:
 
-* *t*\ (*y*, 9) when the block has not been given a window entry with a
+* *t*\ (*y*, 18) when the block has not been given a window entry with a
   valid peak (see Correlation peaks);
-* min(*t*\ (*y*, 9), *t*\ (*g*, 6), *t*\ (*d*, 7)) when it has been
+* min(*t*\ (*y*, 18), *t*\ (*g*, 12), *t*\ (*d*, 13)) when it has been
   given one and *x* ≤ (29 × *g*) >> 5;
-* min(*t*\ (*y*, 9), *t*\ (*g*, 6)) when it has been given one and
+* min(*t*\ (*y*, 18), *t*\ (*g*, 12)) when it has been given one and
   *x* > (29 × *g*) >> 5.
 
 The excess of any other block is *x*. The confidence is
@@ -563,27 +563,32 @@ and the block has low confidence when it is below 128.
 
 A right half-pel match removes most of the misregistration that *F*
 contains, and where the search ends next to the motion its excess falls to
-zero when *x* ≤ (9 × *y*) >> 4. Where the best candidate lay a pixel or more
-off the motion in both axes, the refinement ends half a pixel from it and
-*F* lies only half a pixel further away, so *x* stays close to *y*. One of
-the four steps then lies well over a pixel from the motion, and *G* carries
-that misregistration, so the excess falls to zero when
-*x* ≤ (6 × *g*) >> 4.
+zero when *x* is at most 18/32 of *y*. Where the best candidate lay a pixel
+or more off the motion in both axes, the refinement ends half a pixel from
+it and *F* lies only half a pixel further away, so *x* stays close to *y*.
+One of the four steps then lies well over a pixel from the motion, and *G*
+carries that misregistration, so the excess falls to zero when *x* is at
+most 12/32 of *g*.
 
 On textures with detail at the pixel scale or of high contrast, the
 misregistration of half a pixel is nearly as large as the difference from
 an unrelated picture, so both ratios of a right match are set by the
 texture and not by the match. What remains above the noise at a right
-half-pel vector is the interpolation error of the block's own texture,
-typically 0.15 to 0.35 of its detail and below the 7/16 of the rule, while
-an unrelated prediction differs from the block by more than its detail explains. On the
-most detailed textures an unrelated picture comes within reach of that
-bound, but it matches nowhere, so its SAD is about the same at every vector
-and *x* lies close to *g*. A right match lies in a minimum of the SAD
+half-pel vector is then the interpolation error of the block's own texture,
+which typically lies between 0.15 and 0.35 of its detail, while an
+unrelated prediction of smooth or contrasty content differs from the block
+by more than 13/32 of its detail. A right match lies in a minimum of the SAD
 surface, so the detail counts only for a block whose *x* is at most 29/32
-of *g*. A block that matches nowhere, as at a scene cut, improves on every
-measure by little more than the smoothing of the bilinear prediction, so
-it keeps its excess.
+of *g*. A block that matches nowhere, as at a scene cut, has about the same
+SAD at every vector and improves on every measure by little more than the
+smoothing of the bilinear prediction, so it keeps its excess.
+
+The detail term cannot tell every match from a mismatch on a texture whose
+detail lies at the half-pixel scale. There an unrelated block and a block
+a pixel or more off the motion reach the same ratio of *x* to *d* as a
+right one, and such a block is rated confident when its SAD surface shows a
+minimum. A scene cut between two such textures of low contrast can then
+stay below the CUT_FRAC count.
 
 A block given no valid peak searches from the zero vector and its temporal
 candidate only. On a pan beyond its reach the search runs down the cost

@@ -344,7 +344,7 @@ unsigned tsh_block_excess(unsigned sad, unsigned reference_sad, unsigned largest
   unsigned detail = activity > noise ? activity - noise : 0;
   unsigned by_reference = half_pel_limit(excess, (9u * tsh_excess(reference_sad, sigma)) >> 4);
   unsigned by_steps = half_pel_limit(excess, (TSH_STEP_SAD_FACTOR * steps) >> 4);
-  unsigned by_detail = half_pel_limit(excess, (TSH_DETAIL_FACTOR * detail) >> 4);
+  unsigned by_detail = half_pel_limit(excess, (TSH_DETAIL_FACTOR * detail) >> 5);
   unsigned best;
 
   if (!half_pel)

@@ -834,22 +834,22 @@ void case_half_pel_confidence(void)
 
 /* At sigma 32 codes E is 4608 and the noise activity 8192. x is 10000, y and g are 12000, so F
    and G leave the excess at x, and 29g / 32 = 10875 lets the detail term decide. A detail of
-   22858 allows 10000, 22000 allows 9625 and leaves 1500. The gate passes down to g = 11035. */
+   24616 allows 10000, 23693 allows 9625 and leaves 1500. The gate passes down to g = 11035. */
 void case_half_pel_detail(void)
 {
-  EXPECT("detail allows x", tsh_block_excess(14608, 16608, 16608, 31050, 512, 1, 1), 0);
-  EXPECT("detail allows x confidence", tsh_confidence(14608, 16608, 16608, 31050, 512, 1, 1, 32),
+  EXPECT("detail allows x", tsh_block_excess(14608, 16608, 16608, 32808, 512, 1, 1), 0);
+  EXPECT("detail allows x confidence", tsh_confidence(14608, 16608, 16608, 32808, 512, 1, 1, 32),
          255);
-  EXPECT("detail one below", tsh_block_excess(14608, 16608, 16608, 31049, 512, 1, 1), 4);
-  EXPECT("detail between", tsh_block_excess(14608, 16608, 16608, 30192, 512, 1, 1), 1500);
-  EXPECT("detail between confidence", tsh_confidence(14608, 16608, 16608, 30192, 512, 1, 1, 32),
+  EXPECT("detail one below", tsh_block_excess(14608, 16608, 16608, 32807, 512, 1, 1), 4);
+  EXPECT("detail between", tsh_block_excess(14608, 16608, 16608, 31885, 512, 1, 1), 1500);
+  EXPECT("detail between confidence", tsh_confidence(14608, 16608, 16608, 31885, 512, 1, 1, 32),
          209);
   EXPECT("detail below the noise", tsh_block_excess(14608, 16608, 16608, 8000, 512, 1, 1), 10000);
-  EXPECT("gate at 29g / 32", tsh_block_excess(14608, 16608, 15643, 31050, 512, 1, 1), 0);
-  EXPECT("gate one below", tsh_block_excess(14608, 16608, 15642, 31050, 512, 1, 1), 10000);
-  EXPECT("no peak keeps F", tsh_block_excess(14608, 16608, 16608, 31050, 512, 1, 0), 10000);
-  EXPECT("integer keeps x", tsh_block_excess(14608, 16608, 16608, 31050, 512, 0, 1), 10000);
-  EXPECT("largest detail", tsh_block_excess(524160, 600000, 600000, 950040, 0, 1, 1), 434072);
+  EXPECT("gate at 29g / 32", tsh_block_excess(14608, 16608, 15643, 32808, 512, 1, 1), 0);
+  EXPECT("gate one below", tsh_block_excess(14608, 16608, 15642, 32808, 512, 1, 1), 10000);
+  EXPECT("no peak keeps F", tsh_block_excess(14608, 16608, 16608, 32808, 512, 1, 0), 10000);
+  EXPECT("integer keeps x", tsh_block_excess(14608, 16608, 16608, 32808, 512, 0, 1), 10000);
+  EXPECT("largest detail", tsh_block_excess(400000, 600000, 600000, 950040, 0, 1, 1), 56188);
 }
 
 /* seams */
