@@ -1057,3 +1057,67 @@ half-pel construction of ``halfpel_pan``.
      - low
      - None, not a regression. Listed.
      - None
+
+Half-pel confidence against the block's detail
+----------------------------------------------
+
+The detail term was reviewed from its written text and the requirements by
+a reader who had no part in it and did not see the RTL or the model, with a
+model of the textures and SADs of its own. The rule it read weighed the
+detail at 7/16. The figures of the reference-model runs are of 256 × 128
+frames of the grid construction of ``texture_pan`` over 24 pans and several
+seeds of each texture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A cut between two independent textures with detail at the half-pixel
+       scale and of the same contrast (scale 0.32 to 0.67) is often not
+       declared, 53 to 151 low blocks in the review's model, where the rule
+       before declared it. An unrelated half-pel prediction of such a texture
+       has *x* at 0.27 to 0.43 of *d*, and 40% to 60% of such blocks pass
+       the gate.
+     - high
+     - The factor is 13/32. In the reference-model runs 269 of 276
+       detectable cuts are declared (266 at 7/16), with the lowest declared
+       cut frame at 145 low blocks. The cuts at scales 0.23 to 0.32 and
+       between two textures at 0.67 stay undeclared (62 to 113 low blocks),
+       because right and unrelated blocks there share the same ratio. A
+       factor of 12/32 cuts one pan (128 low blocks) and 11/32 cuts 11.
+       Listed, and the text says so.
+     - ``texture_cut`` lines and reference-model runs
+   * - A block a pixel or more off the motion is rated confident when its
+       surface shows a minimum, 143 of 256 such blocks of the grid texture
+       and nearly all of such blocks on detailed textures in the review's
+       model. Such a block is FILTER rather than FALLBACK.
+     - medium
+     - The factor 13/32 reduces them little. On the reference model the
+       grid and twice-smoothed textures end fewer than 10 blocks off the
+       motion in all frames with peaks, and a two-motion scene of the grid
+       texture has 2 confident wrong blocks on the object (14 at 7/16). On
+       detailed textures the confident wrong blocks stay, about 60% of them
+       in the first frame with peaks. The filter gain takes the gain
+       confidence and is not raised by them. Listed, and the text says so.
+     - Reference-model runs
+   * - Cuts of low contrast, to a flat picture from a texture of scale 0.32
+       to 0.5 or between two textures at 0.23, are not declared under either
+       rule, because *x* stays below the 4,096 at which CONF_GAIN 32 gives
+       low confidence.
+     - low
+     - None, not a regression. Listed.
+     - None
+   * - The count (CUT_FRAC × *B*) >> 8 is 0 for frames of fewer than
+       256 / CUT_FRAC blocks, so every frame with peaks is cut.
+     - low
+     - None in this change. Listed.
+     - None
+   * - At CUT_FRAC above 220 some cuts between once-smoothed textures of
+       scale 1.0 are lost (220 low blocks, 256 before).
+     - low
+     - None. Listed.
+     - Reference-model runs
