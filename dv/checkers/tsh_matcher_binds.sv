@@ -27,6 +27,7 @@ bind tsh_matcher tsh_matcher_chk #(
     .decide_push        (u_decide.u_jobs.push),
     .decide_record      (u_decide.job.record),
     .decide_sigma       (u_decide.held.sigma),
+    .decide_activity_sum(u_decide.held.activity_sum),
     .decide_seq         (u_decide.job.seq),
     .decide_gave_peak   (u_decide.job.gave_peak)
 );

@@ -1,7 +1,8 @@
 module tsh_matcher_chk
   import tsh_pkg::*;
 #(
-    parameter int unsigned MAX_LINE_WIDTH = 1920
+    parameter int unsigned MAX_LINE_WIDTH = 1920,
+    localparam int unsigned ACTIVITY_SUM_BITS = 20
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,10 +28,11 @@ module tsh_matcher_chk
     input logic gather_window_admit,
     input logic gather_zero_test,
 
-    // job entering the decision queue, with the sigma of its block
+    // job entering the decision queue, with the sigma and activity sum of its block
     input logic decide_push,
     input block_record_t decide_record,
     input logic [NOISE_SIGMA_BITS-1:0] decide_sigma,
+    input logic [ACTIVITY_SUM_BITS-1:0] decide_activity_sum,
     input block_seq_t decide_seq,
     input logic decide_gave_peak
 );
@@ -38,6 +40,12 @@ module tsh_matcher_chk
   localparam int unsigned SEQ_COUNT = 1 << BLOCK_SEQ_BITS;
   localparam int unsigned HALF_SEQ = SEQ_COUNT / 2;
   localparam int unsigned MAX_BLOCK_COLS = MAX_LINE_WIDTH / BLOCK_WIDTH;
+
+  // detail term of the half-pel confidence
+  localparam int unsigned DETAIL_NOISE_SIGMAS = 16;
+  localparam int unsigned DETAIL_FACTOR = 7;
+  localparam int unsigned DETAIL_GATE = 29;
+  localparam int unsigned ACTIVITY_SUM_MAX = 950_040;
 
   default clocking @(posedge clk);
   endclocking
@@ -325,8 +333,12 @@ module tsh_matcher_chk
   longint unsigned plain_excess;
   longint unsigned reference_excess;
   longint unsigned step_excess;
+  longint unsigned detail_noise;
+  longint unsigned detail;
   longint unsigned reference_term;
   longint unsigned step_term;
+  longint unsigned detail_term;
+  logic detail_gate_open;
   longint unsigned model_excess;
   logic [7:0] model_confidence;
   logic [7:0] model_gain_confidence;
@@ -338,13 +350,21 @@ module tsh_matcher_chk
     plain_excess = excess_of(decide_record.sad, decide_expected);
     reference_excess = excess_of(reference_sad_of[decide_seq], decide_expected);
     step_excess = excess_of(step_sad_of[decide_seq], decide_expected);
+    detail_noise = longint'(DETAIL_NOISE_SIGMAS) * longint'(decide_sigma);
+    detail = (longint'(decide_activity_sum) > detail_noise) ?
+        longint'(decide_activity_sum) - detail_noise : 0;
     reference_term = half_pel_term(plain_excess, reference_excess, 9);
     step_term = half_pel_term(plain_excess, step_excess, tsh_matcher_pkg::STEP_EXCESS_FACTOR);
+    detail_term = half_pel_term(plain_excess, detail, DETAIL_FACTOR);
+    detail_gate_open = plain_excess <= ((longint'(DETAIL_GATE) * step_excess) >> 5);
     model_excess = plain_excess;
     if (decide_half_pel) begin
       model_excess = reference_term;
       if (decide_gave_peak && step_term < model_excess) begin
         model_excess = step_term;
+      end
+      if (decide_gave_peak && detail_gate_open && detail_term < model_excess) begin
+        model_excess = detail_term;
       end
     end
     model_confidence = confidence_of(model_excess, decide_conf_gain);
@@ -365,15 +385,37 @@ module tsh_matcher_chk
         model_gain_confidence
     );
 
-  // blocks whose step term lies below the reference term
+  // activity sum within its full range, and saturated to 16 bits in the record
+  a_activity_sum :
+  assert property (decide_push && decide_record.valid |->
+      32'(decide_activity_sum) <= ACTIVITY_SUM_MAX &&
+      32'(decide_record.activity) == ((32'(decide_activity_sum) > 32'hffff) ?
+                                      32'hffff : 32'(decide_activity_sum)))
+  else
+    $error(
+        "block %0d has activity %0d for the activity sum %0d",
+        decide_seq,
+        decide_record.activity,
+        decide_activity_sum
+    );
+
+  // blocks whose step or detail term lies below the reference term
   logic step_term_lower;
   logic step_term_decides;
   logic step_term_unused;
+  logic detail_term_lower;
+  logic detail_term_decides;
+  logic detail_gate_closed;
 
   assign step_term_lower = decide_push && decide_record.valid && decide_half_pel &&
       step_term < reference_term;
-  assign step_term_decides = step_term_lower && decide_gave_peak;
+  assign step_term_decides = step_term_lower && decide_gave_peak &&
+      !(detail_gate_open && detail_term < step_term);
   assign step_term_unused = step_term_lower && !decide_gave_peak;
+  assign detail_term_lower = decide_push && decide_record.valid && decide_half_pel &&
+      decide_gave_peak && detail_term < reference_term && detail_term < step_term;
+  assign detail_term_decides = detail_term_lower && detail_gate_open;
+  assign detail_gate_closed = detail_term_lower && !detail_gate_open;
 
   // the step SAD sets the excess of a block given a valid peak
   c_step_term_decides :
@@ -382,6 +424,14 @@ module tsh_matcher_chk
   // a block given no valid peak keeps the reference term that the step SAD would lower
   c_no_peak_reference_term :
   cover property (step_term_unused);
+
+  // the detail of a block given a valid peak sets its excess
+  c_detail_term_decides :
+  cover property (detail_term_decides);
+
+  // x above 29/32 of g keeps out a detail term below the other two
+  c_detail_gate_closed :
+  cover property (detail_gate_closed);
 
   // block order of jobs, searches and each lookup group
   //
@@ -676,6 +726,8 @@ module tsh_matcher_chk
   longint unsigned job_count;
   longint unsigned step_term_count;
   longint unsigned step_unused_count;
+  longint unsigned detail_term_count;
+  longint unsigned detail_gate_count;
 
   // luma lookups and kept candidates per searched block
   longint unsigned kept_sum;
@@ -740,6 +792,8 @@ module tsh_matcher_chk
       job_count <= 0;
       step_term_count <= 0;
       step_unused_count <= 0;
+      detail_term_count <= 0;
+      detail_gate_count <= 0;
     end else begin
       clocks <= clocks + 1;
       if (job_take) begin
@@ -750,6 +804,12 @@ module tsh_matcher_chk
       end
       if (step_term_unused) begin
         step_unused_count <= step_unused_count + 1;
+      end
+      if (detail_term_decides) begin
+        detail_term_count <= detail_term_count + 1;
+      end
+      if (detail_gate_closed) begin
+        detail_gate_count <= detail_gate_count + 1;
       end
       if (request_take) begin
         request_clock[search.req_seq] <= clocks;
@@ -793,6 +853,8 @@ module tsh_matcher_chk
     $display("measure matcher jobs %0d", job_count);
     $display("measure matcher step_term_blocks %0d", step_term_count);
     $display("measure matcher step_term_unused_blocks %0d", step_unused_count);
+    $display("measure matcher detail_term_blocks %0d", detail_term_count);
+    $display("measure matcher detail_gate_closed_blocks %0d", detail_gate_count);
   end
 
 endmodule
