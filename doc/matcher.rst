@@ -631,14 +631,26 @@ Checker
        128, and a gain confidence no higher than its confidence, equal to it
        unless the vector is half-pel. A zero record has gain confidence 0.
        Every full record entering the job queue has the confidence and gain
-       confidence of the specification's rule, from its SAD, its σ, its mark
-       of a valid peak and the ``rsp_reference`` and ``rsp_step_sad`` of its
-       result (``a_confidence``)
+       confidence of the specification's rule, from its SAD, its σ, its
+       activity sum, its mark of a valid peak and the ``rsp_reference`` and
+       ``rsp_step_sad`` of its result (``a_confidence``). Its activity sum is
+       at most 950,040, and its activity is that sum saturated to 65535
+       (``a_activity_sum``)
    * - Step term
      - The cover ``c_step_term_decides`` is hit by a half-pel block given a
-       valid peak whose term of *G* lies below its term of *F*, so that *G*
-       sets its excess, and ``c_no_peak_reference_term`` by such a block given
-       no valid peak, which keeps the term of *F*
+       valid peak whose term of *G* lies below its term of *F*, and not
+       above its detail term where that counts, so that *G* sets its excess,
+       and ``c_no_peak_reference_term`` by a half-pel block given no valid
+       peak whose term of *G* lies below its term of *F*, which keeps the
+       term of *F*
+   * - Detail term
+     - The cover ``c_detail_term_decides`` is hit by a half-pel block given a
+       valid peak whose detail term lies below its terms of *F* and *G* while
+       *x* ≤ (29 × *g*) >> 5, so that its detail sets its excess, and
+       ``c_detail_gate_closed`` by such a block with *x* above that bound,
+       which keeps the lower of the other two terms. The ``measure matcher``
+       lines ``detail_term_blocks`` and ``detail_gate_closed_blocks`` count
+       the blocks of each
    * - Zero gain confidence
      - A FALLBACK job has a known zero SAD. A record without one, or a zero
        record, has zero gain confidence 0, and every other record entering
