@@ -41,10 +41,12 @@ module tsh_matcher_chk
   localparam int unsigned HALF_SEQ = SEQ_COUNT / 2;
   localparam int unsigned MAX_BLOCK_COLS = MAX_LINE_WIDTH / BLOCK_WIDTH;
 
-  // detail term of the half-pel confidence
-  localparam int unsigned DETAIL_NOISE_SIGMAS = 16;
-  localparam int unsigned DETAIL_FACTOR = 7;
+  // weights of the half-pel terms and the detail gate, in 32nds
+  localparam int unsigned REFERENCE_FACTOR = 18;
+  localparam int unsigned STEP_FACTOR = 12;
+  localparam int unsigned DETAIL_FACTOR = 13;
   localparam int unsigned DETAIL_GATE = 29;
+  localparam int unsigned DETAIL_NOISE_SIGMAS = 16;
   localparam int unsigned ACTIVITY_SUM_MAX = 950_040;
 
   default clocking @(posedge clk);
@@ -312,10 +314,10 @@ module tsh_matcher_chk
 
   // four times what x exceeds the scaled excess by, or x where that is larger
   function automatic longint unsigned half_pel_term(
-      input longint unsigned x, input longint unsigned excess, input int unsigned sixteenths);
+      input longint unsigned x, input longint unsigned excess, input int unsigned weight);
     longint unsigned scaled;
     longint unsigned term;
-    scaled = (excess * longint'(sixteenths)) >> 4;
+    scaled = (excess * longint'(weight)) >> 5;
     term   = (x > scaled) ? 4 * (x - scaled) : 0;
     return (term < x) ? term : x;
   endfunction
@@ -353,8 +355,8 @@ module tsh_matcher_chk
     detail_noise = longint'(DETAIL_NOISE_SIGMAS) * longint'(decide_sigma);
     detail = (longint'(decide_activity_sum) > detail_noise) ?
         longint'(decide_activity_sum) - detail_noise : 0;
-    reference_term = half_pel_term(plain_excess, reference_excess, 9);
-    step_term = half_pel_term(plain_excess, step_excess, tsh_matcher_pkg::STEP_EXCESS_FACTOR);
+    reference_term = half_pel_term(plain_excess, reference_excess, REFERENCE_FACTOR);
+    step_term = half_pel_term(plain_excess, step_excess, STEP_FACTOR);
     detail_term = half_pel_term(plain_excess, detail, DETAIL_FACTOR);
     detail_gate_open = plain_excess <= ((longint'(DETAIL_GATE) * step_excess) >> 5);
     model_excess = plain_excess;
