@@ -37,7 +37,6 @@ module tsh_matcher_issue
   localparam int unsigned PART_BITS = SAMPLE_BITS + $clog2(PART_SIZE);
   localparam int unsigned DIFF_SUM_BITS = SAMPLE_BITS + $clog2(2 * BLOCK_WIDTH);
   localparam int unsigned LUMA_SUM_BITS = SAMPLE_BITS + $clog2(BLOCK_PIXELS);
-  localparam int unsigned ACTIVITY_BITS = 20;
   localparam int unsigned LINE_COUNT_BITS = $clog2(BLOCK_HEIGHT + 1);
   localparam int unsigned MEAN_SHIFT = $clog2(BLOCK_PIXELS);
   localparam int unsigned SIGMA_INDEX_SHIFT = SAMPLE_BITS - 6;
@@ -152,7 +151,7 @@ module tsh_matcher_issue
   logic [ROW_SUM_BITS-1:0] row_total;
   logic [DIFF_SUM_BITS-1:0] diff_total;
   logic [LUMA_SUM_BITS-1:0] luma_sum;
-  logic [ACTIVITY_BITS-1:0] activity;
+  logic [ACTIVITY_SUM_BITS-1:0] activity;
 
   always_ff @(posedge clk) begin
     if (lb.rsp_valid && state == ISSUE_READ) begin
@@ -218,7 +217,7 @@ module tsh_matcher_issue
       activity <= '0;
     end else if (stat_valid[STAT_STAGES-1]) begin
       luma_sum <= luma_sum + LUMA_SUM_BITS'(row_total);
-      activity <= activity + ACTIVITY_BITS'(diff_total);
+      activity <= activity + ACTIVITY_SUM_BITS'(diff_total);
     end
   end
 
@@ -227,7 +226,7 @@ module tsh_matcher_issue
   logic [15:0] activity_saturated;
 
   assign mean = sample_t'(luma_sum >> MEAN_SHIFT);
-  assign activity_saturated = (activity > ACTIVITY_BITS'(16'hFFFF)) ? 16'hFFFF : activity[15:0];
+  assign activity_saturated = (activity > ACTIVITY_SUM_BITS'(16'hFFFF)) ? 16'hFFFF : activity[15:0];
   assign lut.tag = held_tag;
   assign lut.index = 6'(mean >> SIGMA_INDEX_SHIFT);
 
@@ -275,7 +274,8 @@ module tsh_matcher_issue
     end
     if (state == ISSUE_MEAN) begin
       out_entry.mean_luma <= mean;
-      out_entry.activity  <= activity_saturated;
+      out_entry.activity <= activity_saturated;
+      out_entry.activity_sum <= activity;
     end
     if (start_search) begin
       request_seq <= in_entry.info.index[BLOCK_SEQ_BITS-1:0];
@@ -302,6 +302,7 @@ module tsh_matcher_issue
           above_usable: in_entry.neighbours.above_usable,
           mean_luma: '0,
           activity: '0,
+          activity_sum: '0,
           sigma: '0
       };
       out_entry.info.searched <= 1'b0;

@@ -27,6 +27,12 @@ package tsh_matcher_pkg;
   // weight of the step excess against a half-pel excess, in sixteenths
   localparam int unsigned STEP_EXCESS_FACTOR = 6;
 
+  // detail term of a half-pel excess: noise in sigmas, weight in sixteenths, gate in 32nds of g
+  localparam int unsigned DETAIL_NOISE_SIGMAS = 16;
+  localparam int unsigned DETAIL_FACTOR = 7;
+  localparam int unsigned DETAIL_GATE = 29;
+  localparam int unsigned ACTIVITY_SUM_BITS = 20;
+
   typedef logic [BLOCK_INDEX_BITS-1:0] block_index_t;
   typedef logic [ROW_LINE_BITS-1:0] row_lines_t;
   typedef logic [WINDOW_COL_BITS-1:0] window_col_t;
@@ -124,6 +130,7 @@ package tsh_matcher_pkg;
     logic above_usable;
     sample_t mean_luma;
     logic [15:0] activity;
+    logic [ACTIVITY_SUM_BITS-1:0] activity_sum;
     logic [NOISE_SIGMA_BITS-1:0] sigma;
   } decide_entry_t;
 
