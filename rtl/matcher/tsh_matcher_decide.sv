@@ -36,12 +36,22 @@ module tsh_matcher_decide
   localparam int unsigned PRODUCT_BITS = SAD_BITS + 8;
   localparam int unsigned REFERENCE_BITS = SAD_BITS + 4;
   localparam int unsigned STEP_BITS = SAD_BITS + $clog2(STEP_EXCESS_FACTOR + 1);
+  localparam int unsigned DETAIL_BITS = ACTIVITY_SUM_BITS + $clog2(DETAIL_FACTOR + 1);
+  localparam int unsigned GATE_SHIFT = 5;
+  localparam int unsigned GATE_COMPLEMENT = (1 << GATE_SHIFT) - DETAIL_GATE;
+  localparam int unsigned GATE_COMPLEMENT_BITS = SAD_BITS + $clog2(GATE_COMPLEMENT + 1);
+  localparam int unsigned GATE_SCALED_BITS = SAD_BITS + GATE_SHIFT;
   localparam int unsigned CONFIDENCE_SHIFT = 10;
   localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
   localparam int unsigned MC_REGION = 0;
   localparam int unsigned SEAM_REGION = 1;
   localparam int unsigned ZERO_REGION = 2;
+
+  // the detail product is built as 8d - d
+  if (DETAIL_FACTOR != 7) begin : g_bad_detail_factor
+    $error("DETAIL_FACTOR must be 7");
+  end
 
   // chroma regions start on an even column so that Cb and Cr stay in place
   function automatic region_t chroma_region(input mv_t mv, input coord_t x0, input coord_t y0,
@@ -106,13 +116,23 @@ module tsh_matcher_decide
   sad_t reference_excess;
   sad_t step_excess;
   sad_t zero_excess;
+  logic [ACTIVITY_SUM_BITS-1:0] noise_activity;
+  logic [ACTIVITY_SUM_BITS-1:0] detail;
   logic [REFERENCE_BITS-1:0] reference_scaled;
   logic [STEP_BITS-1:0] step_scaled;
+  logic [DETAIL_BITS-1:0] detail_scaled;
+  logic [GATE_COMPLEMENT_BITS-1:0] gate_complement;
+  logic [GATE_SCALED_BITS-1:0] gate_scaled;
   sad_t half_excess;
   sad_t step_half_excess;
+  sad_t detail_half_excess;
+  sad_t gate_limit;
   logic reference_limits;
   logic step_limits;
+  logic detail_limits;
   logic step_below;
+  logic detail_below;
+  logic detail_below_step;
   sad_t limited_excess;
   sad_t scale_operand;
   logic [PRODUCT_BITS-CONFIDENCE_SHIFT-1:0] scaled;
@@ -174,12 +194,20 @@ module tsh_matcher_decide
       // verilator lint_on PINCONNECTEMPTY
   );
   assign expected = (EXPECTED_BITS'(held.sigma) << 3) + EXPECTED_BITS'(held.sigma);
+  assign noise_activity = ACTIVITY_SUM_BITS'(held.sigma) * ACTIVITY_SUM_BITS'(DETAIL_NOISE_SIGMAS);
+  assign gate_scaled = (GATE_SCALED_BITS'(step_excess) << GATE_SHIFT) -
+      GATE_SCALED_BITS'(gate_complement);
   assign half_pel = result_mv.x[0] || result_mv.y[0];
 
-  // smallest of x, 4u and 4w, where w counts only for a block given a valid peak
+  // smallest of x, 4u, 4w and 4v, where w and v count only for a block given a valid peak,
+  // and v only where x is at most 29/32 of g
   assign reference_limits = {half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
   assign step_limits = held.info.gave_peak && {step_half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
+  assign detail_limits = held.info.gave_peak && excess <= gate_limit &&
+      {detail_half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
   assign step_below = step_half_excess < half_excess;
+  assign detail_below = detail_half_excess < half_excess;
+  assign detail_below_step = detail_half_excess < step_half_excess;
 
   // one multiplier scales the plain excess, the zero excess, then the limited one
   always_comb begin
@@ -214,18 +242,25 @@ module tsh_matcher_decide
           result_step_sad - SAD_BITS'(expected) : '0;
       zero_excess <= (result_zero_sad > SAD_BITS'(expected)) ?
           result_zero_sad - SAD_BITS'(expected) : '0;
+      detail <= (held.activity_sum > noise_activity) ? held.activity_sum - noise_activity : '0;
     end
     if (state == DECIDE_GAIN_SCALE) begin
       gain_penalty <= scaled;
       reference_scaled <= (REFERENCE_BITS'(reference_excess) << 3) +
           REFERENCE_BITS'(reference_excess);
       step_scaled <= STEP_BITS'(step_excess) * STEP_BITS'(STEP_EXCESS_FACTOR);
+      detail_scaled <= (DETAIL_BITS'(detail) << 3) - DETAIL_BITS'(detail);
+      gate_complement <= GATE_COMPLEMENT_BITS'(step_excess) *
+          GATE_COMPLEMENT_BITS'(GATE_COMPLEMENT);
     end
     if (state == DECIDE_HALF_EXCESS) begin
       half_excess <= (REFERENCE_BITS'(excess) > (reference_scaled >> 4)) ?
           SAD_BITS'(REFERENCE_BITS'(excess) - (reference_scaled >> 4)) : '0;
       step_half_excess <= (STEP_BITS'(excess) > (step_scaled >> 4)) ?
           SAD_BITS'(STEP_BITS'(excess) - (step_scaled >> 4)) : '0;
+      detail_half_excess <= (DETAIL_BITS'(excess) > (detail_scaled >> 4)) ?
+          SAD_BITS'(DETAIL_BITS'(excess) - (detail_scaled >> 4)) : '0;
+      gate_limit <= SAD_BITS'(gate_scaled >> GATE_SHIFT);
       gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
       zero_penalty <= scaled;
     end
@@ -235,6 +270,9 @@ module tsh_matcher_decide
           8'd255 - ((zero_penalty > 255) ? 8'd255 : zero_penalty[7:0]);
       if (!half_pel) begin
         limited_excess <= excess;
+      end else if (detail_limits && (detail_below || !reference_limits) &&
+                   (detail_below_step || !step_limits)) begin
+        limited_excess <= SAD_BITS'({detail_half_excess, 2'b00});
       end else if (step_limits && (step_below || !reference_limits)) begin
         limited_excess <= SAD_BITS'({step_half_excess, 2'b00});
       end else if (reference_limits) begin
