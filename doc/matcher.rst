@@ -401,16 +401,20 @@ Current luma and the search request
 The issue stage reads the block's eight line words at column *bx* of the
 row's slots, from registered requests, and places luma (*i*, *j*) in bits
 12 × (16\ *j* + *i*) of ``req_luma``. A four-stage pipeline beside the reads
-forms the luma sum and the activity of the block. The mean luma is
+forms the luma sum and the activity sum *A* of the block. The mean luma is
 sum >> 7, and the sigma at NOISE_LUT[mean >> 6] of the frame's tag is
 registered one clock after the index is presented. The request then carries
 the sequence number, (*X0*, *Y0*), LAMBDA, the candidates, the predictor and
 the luma, and is held until ``req_ready``. Reading the next block starts
 after the request is taken.
 
-The activity is the sum of \|\ *C*\ (*i*, *j*) − *C*\ (*i* + 1, *j*)\| over the
+*A* is the sum of \|\ *C*\ (*i*, *j*) − *C*\ (*i* + 1, *j*)\| over the
 15 × 8 horizontal pairs and \|\ *C*\ (*i*, *j*) − *C*\ (*i*, *j* + 1)\| over
-the 16 × 7 vertical pairs inside the block, saturated to 65,535.
+the 16 × 7 vertical pairs inside the block. It is accumulated in
+``ACTIVITY_SUM_BITS`` (20) bits, enough for its largest value of 950,040,
+and reaches the decision stage unsaturated for the detail term of the
+confidence. The activity of the record, which the statistics read, is *A*
+saturated to 65,535.
 
 While ``rotate.error_table_full`` is high, a searched block that has not been
 requested yet is passed on without a search, as a PASS job with ERROR set.
@@ -423,8 +427,9 @@ finished engine slot does not wait for the chroma lookups of an earlier block.
 They come in request order. The decision stage forms the confidence and the
 two gain confidences in the steps below, one per clock. The first step holds the
 add of *E* and a subtract behind it, and every later step one add, subtract
-or compare, with the multiply in a stage of its own. The terms of *F* and *G*
-are formed side by side in the same steps.
+or compare, with the multiply in a stage of its own. The terms of *F*, *G*
+and the detail are formed side by side in the same steps, so the detail
+term adds no clock.
 
 .. list-table::
    :header-rows: 1
@@ -436,20 +441,25 @@ are formed side by side in the same steps.
        *y* = max(0, *F* − *E*), with *F* the SAD at the reference vector from
        ``rsp_reference``, *g* = max(0, *G* − *E*), with *G* the largest SAD of
        the integer steps from ``rsp_step_sad``, and
-       *x*\ :sub:`0` = max(0, ZERO_SAD − *E*)
+       *x*\ :sub:`0` = max(0, ZERO_SAD − *E*). Beside them the detail
+       *d* = max(0, *A* − 16σ), where 16σ is a shift
    * - Gain scale
-     - The gain penalty (*x* × CONF_GAIN) >> 10, 9\ *y* as *y* + 8\ *y*, and
-       6\ *g* as a product by a constant, which maps to the one adder of
-       2\ *g* + 4\ *g*
+     - The gain penalty (*x* × CONF_GAIN) >> 10, 9\ *y* as *y* + 8\ *y*,
+       6\ *g* and 3\ *g* as products by a constant, which map to the one
+       adder of 2\ *g* + 4\ *g* and of *g* + 2\ *g*, and 7\ *d* as
+       8\ *d* − *d*
    * - Half-pel excess
      - *u* = max(0, *x* − (9\ *y* >> 4)), *w* = max(0, *x* − (6\ *g* >> 4)),
-       the gain confidence 255 − min(255, gain penalty), and the zero
-       penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on the same multiplier
+       *v* = max(0, *x* − (7\ *d* >> 4)), the gate (29\ *g*) >> 5 as
+       (32\ *g* − 3\ *g*) >> 5, the gain confidence 255 − min(255, gain
+       penalty), and the zero penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on
+       the same multiplier
    * - Limit
      - The excess, and the zero gain confidence 255 − min(255, zero
-       penalty), or 0 when the zero SAD is not known. Three compares in
-       parallel (4\ *u* < *x*, 4\ *w* < *x* and *w* < *u*) select the
-       excess from the table below
+       penalty), or 0 when the zero SAD is not known. Seven compares in
+       parallel (4\ *u* < *x*, 4\ *w* < *x*, 4\ *v* < *x*, *w* < *u*,
+       *v* < *u*, *v* < *w* and *x* ≤ (29\ *g*) >> 5) select the excess
+       from the table below
    * - Scale
      - The penalty (excess × CONF_GAIN) >> 10 on the same multiplier
    * - Confidence
@@ -460,7 +470,9 @@ are formed side by side in the same steps.
 
    * - Block
      - Excess
-   * - Half-pel final vector, given a valid peak
+   * - Half-pel final vector, given a valid peak, *x* ≤ (29\ *g*) >> 5
+     - min(*x*, 4\ *u*, 4\ *w*, 4\ *v*)
+   * - Half-pel final vector, given a valid peak, *x* > (29\ *g*) >> 5
      - min(*x*, 4\ *u*, 4\ *w*)
    * - Half-pel final vector, given no valid peak
      - min(*x*, 4\ *u*)
@@ -470,8 +482,12 @@ are formed side by side in the same steps.
 The mark of a valid peak is the one that the gather stage sets for
 ``frame_has_peaks`` (see Candidates), read from the block's entry of the
 decision queue. The weight 6/16 of *g* is ``STEP_EXCESS_FACTOR`` in
-``tsh_matcher_pkg``. The mode follows the specification. A block takes 11
-clocks in the stage before its chroma lookups.
+``tsh_matcher_pkg``, and the noise of 16σ, the weight 7/16 of *d* and the
+gate of 29/32 of *g* are ``DETAIL_NOISE_SIGMAS``, ``DETAIL_FACTOR`` and
+``DETAIL_GATE``. Every intermediate is as wide as its largest value, so the
+excess is exact for any SAD and for *A* up to 950,040. The mode follows the
+specification. A block takes 11 clocks in the stage before its chroma
+lookups.
 
 .. list-table::
    :header-rows: 1
