@@ -446,11 +446,11 @@ term adds no clock.
    * - Gain scale
      - The gain penalty (*x* × CONF_GAIN) >> 10, 9\ *y* as *y* + 8\ *y*,
        6\ *g* and 3\ *g* as products by a constant, which map to the one
-       adder of 2\ *g* + 4\ *g* and of *g* + 2\ *g*, and 7\ *d* as
-       8\ *d* − *d*
+       adder of 2\ *g* + 4\ *g* and of *g* + 2\ *g*, and 13\ *d* as
+       8\ *d* + 4\ *d* + *d*
    * - Half-pel excess
      - *u* = max(0, *x* − (9\ *y* >> 4)), *w* = max(0, *x* − (6\ *g* >> 4)),
-       *v* = max(0, *x* − (7\ *d* >> 4)), the gate (29\ *g*) >> 5 as
+       *v* = max(0, *x* − (13\ *d* >> 5)), the gate (29\ *g*) >> 5 as
        (32\ *g* − 3\ *g*) >> 5, the gain confidence 255 − min(255, gain
        penalty), and the zero penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on
        the same multiplier
@@ -482,7 +482,7 @@ term adds no clock.
 The mark of a valid peak is the one that the gather stage sets for
 ``frame_has_peaks`` (see Candidates), read from the block's entry of the
 decision queue. The weight 6/16 of *g* is ``STEP_EXCESS_FACTOR`` in
-``tsh_matcher_pkg``, and the noise of 16σ, the weight 7/16 of *d* and the
+``tsh_matcher_pkg``, and the noise of 16σ, the weight 13/32 of *d* and the
 gate of 29/32 of *g* are ``DETAIL_NOISE_SIGMAS``, ``DETAIL_FACTOR`` and
 ``DETAIL_GATE``. Every intermediate is as wide as its largest value, so the
 excess is exact for any SAD and for *A* up to 950,040. The mode follows the

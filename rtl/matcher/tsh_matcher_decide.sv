@@ -37,6 +37,7 @@ module tsh_matcher_decide
   localparam int unsigned REFERENCE_BITS = SAD_BITS + 4;
   localparam int unsigned STEP_BITS = SAD_BITS + $clog2(STEP_EXCESS_FACTOR + 1);
   localparam int unsigned DETAIL_BITS = ACTIVITY_SUM_BITS + $clog2(DETAIL_FACTOR + 1);
+  localparam int unsigned DETAIL_SHIFT = 5;
   localparam int unsigned GATE_SHIFT = 5;
   localparam int unsigned GATE_COMPLEMENT = (1 << GATE_SHIFT) - DETAIL_GATE;
   localparam int unsigned GATE_COMPLEMENT_BITS = SAD_BITS + $clog2(GATE_COMPLEMENT + 1);
@@ -47,11 +48,6 @@ module tsh_matcher_decide
   localparam int unsigned MC_REGION = 0;
   localparam int unsigned SEAM_REGION = 1;
   localparam int unsigned ZERO_REGION = 2;
-
-  // the detail product is built as 8d - d
-  if (DETAIL_FACTOR != 7) begin : g_bad_detail_factor
-    $error("DETAIL_FACTOR must be 7");
-  end
 
   // chroma regions start on an even column so that Cb and Cr stay in place
   function automatic region_t chroma_region(input mv_t mv, input coord_t x0, input coord_t y0,
@@ -249,7 +245,7 @@ module tsh_matcher_decide
       reference_scaled <= (REFERENCE_BITS'(reference_excess) << 3) +
           REFERENCE_BITS'(reference_excess);
       step_scaled <= STEP_BITS'(step_excess) * STEP_BITS'(STEP_EXCESS_FACTOR);
-      detail_scaled <= (DETAIL_BITS'(detail) << 3) - DETAIL_BITS'(detail);
+      detail_scaled <= DETAIL_BITS'(detail) * DETAIL_BITS'(DETAIL_FACTOR);
       gate_complement <= GATE_COMPLEMENT_BITS'(step_excess) *
           GATE_COMPLEMENT_BITS'(GATE_COMPLEMENT);
     end
@@ -258,8 +254,8 @@ module tsh_matcher_decide
           SAD_BITS'(REFERENCE_BITS'(excess) - (reference_scaled >> 4)) : '0;
       step_half_excess <= (STEP_BITS'(excess) > (step_scaled >> 4)) ?
           SAD_BITS'(STEP_BITS'(excess) - (step_scaled >> 4)) : '0;
-      detail_half_excess <= (DETAIL_BITS'(excess) > (detail_scaled >> 4)) ?
-          SAD_BITS'(DETAIL_BITS'(excess) - (detail_scaled >> 4)) : '0;
+      detail_half_excess <= (DETAIL_BITS'(excess) > (detail_scaled >> DETAIL_SHIFT)) ?
+          SAD_BITS'(DETAIL_BITS'(excess) - (detail_scaled >> DETAIL_SHIFT)) : '0;
       gate_limit <= SAD_BITS'(gate_scaled >> GATE_SHIFT);
       gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
       zero_penalty <= scaled;

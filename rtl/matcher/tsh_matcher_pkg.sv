@@ -27,9 +27,9 @@ package tsh_matcher_pkg;
   // weight of the step excess against a half-pel excess, in sixteenths
   localparam int unsigned STEP_EXCESS_FACTOR = 6;
 
-  // detail term of a half-pel excess: noise in sigmas, weight in sixteenths, gate in 32nds of g
+  // detail term of a half-pel excess: noise in sigmas, weight and gate in 32nds
   localparam int unsigned DETAIL_NOISE_SIGMAS = 16;
-  localparam int unsigned DETAIL_FACTOR = 7;
+  localparam int unsigned DETAIL_FACTOR = 13;
   localparam int unsigned DETAIL_GATE = 29;
   localparam int unsigned ACTIVITY_SUM_BITS = 20;
 
