@@ -321,8 +321,8 @@ Rate
        nor in the three frames of the still object on a (+24, -12) pixel
        pan (``static_pan`` 90), and at full size never on the
        multi-object sequence (``traffic`` 54). On ``throughput`` the line
-       buffer held at most 16 of 20 slots, with 7.53 reads in flight on
-       average and 24 at most (an earlier tree)
+       buffer held at most 16 of 20 slots, with 7.56 reads in flight on
+       average and 24 at most
      - ``make test`` (tests ``throughput`` with ``+PERF``, ``traffic``
        50, 53, 55 and 58 on 256 lines, ``traffic`` 54 and ``static_pan``
        90). ``traffic`` 51, 52, 56 and 57 were run by hand on 256 lines
@@ -330,9 +330,9 @@ Rate
    * - The same on the range-limit objects, 256 active lines, five
        frames
      - never, four pixels per clock sustained
-     - held off for 47,442, 65,835 and 66,324 clocks in frames 2 to 4,
-       missed (see the known issues). 49.6 clocks per block in frame 3
-       against 39.5, of which 29.4 search, 8.6 luma fill and 9.4 luma
+     - held off for 47,409, 67,477 and 64,394 clocks in frames 2 to 4,
+       missed (see the known issues). 49.9 clocks per block in frame 3
+       against 39.5, of which 30.7 search, 8.2 luma fill and 8.9 luma
        fill behind the read limit (Reference tile cache document, section
        Clocks by cause)
      - ``make test`` (test ``traffic``, seed 59, ``+PERF``)
@@ -358,7 +358,7 @@ Rate
      - ``make test`` (test ``narrow``, seed 70)
    * - Input held off below that width, 128 x 256 and 128 x 128
      - allowed, no pixel lost, no ERROR bit from the hold-off
-     - 71,765 clocks at 128 x 256 with ERROR 0, and at 128 x 128
+     - 73,412 clocks at 128 x 256 with ERROR 0, and at 128 x 128
        PEAK_LATE alone, whose one window row leaves the peaks to their
        own timing. Every beat matched the model
      - ``make test`` (test ``narrow``, seeds 71 and 79)
@@ -411,14 +411,14 @@ Reference read traffic
    * - Reference read traffic on global pans at the four vertical phases
        mod 4
      - at most 1.35 frame sizes
-     - 1.230, 1.177, 1.175 and 1.310 frame sizes on the (+8, +4) to (+8,
+     - 1.231, 1.177, 1.175 and 1.310 frame sizes on the (+8, +4) to (+8,
        +7) pans of 1920 x 256, and 1.240, 1.188, 1.187 and 1.328 on 1920
        x 1080 (an earlier tree)
      - ``make test`` (tests ``traffic``, seeds 50 and 53, 256 lines, 51
        and 52 run by hand) and ``make test-long`` (1,080 lines)
    * - Reference read traffic on vertical and diagonal pans of 24 lines
      - at most 1.35 frame sizes
-     - 1.204, 1.158, 1.153 and 1.303 frame sizes on the (0, +24), (0,
+     - 1.207, 1.158, 1.153 and 1.301 frame sizes on the (0, +24), (0,
        -24), (+24, -24) and (-16, +24) pans of 1920 x 256, and 1.232,
        1.197, 1.208 and 1.283 on 1920 x 1080 (an earlier tree)
      - ``make test`` (tests ``traffic``, seeds 55 and 58, 256 lines, 56
@@ -426,16 +426,16 @@ Reference read traffic
    * - Reference read traffic of a 96 x 64 still object on a (+24, -12)
        pixel pan of 1920 x 256 at the 1080p480 raster, three frames
      - at most 1.35 frame sizes
-     - 1.224 frame sizes
+     - 1.226 frame sizes
      - ``make test`` (test ``static_pan``, seed 90)
    * - Reference read traffic on a multi-object sequence
      - at most 2.5 frame sizes
-     - 1.390 frame sizes
+     - 1.393 frame sizes
      - ``make test`` (test ``traffic``, seed 54)
    * - Reference read traffic on twelve objects moving by the vector
        range limits, five frames
      - at least 2 and at most 2.5 frame sizes
-     - 2.255 frame sizes and 4.00 beats a read on 1920 x 256. On 1920 x
+     - 2.250 frame sizes and 3.99 beats a read on 1920 x 256. On 1920 x
        1080, 3.97 beats a read and 16.15 cache reads in flight on
        average, and 2.290 frame sizes with 16.51 reads in flight and 24
        at most on an earlier tree. With three frames the 256-line run
@@ -449,7 +449,7 @@ Reference read traffic
        to 53, 30.2% (47.0%) on the multi-object sequence, 11.6% to 16.6%
        (21.0% to 28.6%) on the 24-line pans and 30.2% (47.2%) on the
        range-limit objects. On 1920 x 256, 36.9% (54.5%) on ``traffic``
-       50 and 15.6% (27.3%) on 53
+       50 and 15.7% (27.3%) on 53
      - ``make test-long`` (tests ``traffic``, seeds 50 to 59) and
        ``make test`` (256 lines)
 
@@ -466,7 +466,7 @@ Filter, vectors and statistics
    * - PSNR gain after eight frames at sigma 32, 256 x 128 textured pan
        of (3, 1) pixels a frame
      - at least 6 dB
-     - 7.07 dB (42.28 dB in, 49.35 dB out)
+     - 7.10 dB (42.28 dB in, 49.38 dB out)
      - ``make test`` (test ``filter_pan``, seed 4)
    * - The same on a half-pel pan of (2.5, 1.5) pixels a frame of the
        same texture, half-pixel frames made by 2 x 2 averaging
@@ -479,8 +479,8 @@ Filter, vectors and statistics
        (-1.5, 2.5) pixels a frame on 256 x 128, by (7.5, -3.5) on 512 x
        256, and by (4.5, 0), (-1, 2.5) and (-3.5, -1.5) on 256 x 128
      - at least 6 dB
-     - 7.11 dB on the integer pan. With the half-pel correction 4.91,
-       4.36, 5.53 and 4.63 dB on the half-pel pans, missed, and 5.25,
+     - 7.10 dB on the integer pan. With the half-pel correction 4.90,
+       5.11, 5.53 and 4.64 dB on the half-pel pans, missed, and 5.26,
        6.24 and 4.85 dB on the last three, of which only the (-1, 2.5)
        pan meets the target. Without the correction 2.57, 2.47, 3.14,
        2.41, 3.36, 4.55 and 2.54 dB (see the known issues)
@@ -491,25 +491,23 @@ Filter, vectors and statistics
        2) pixels a frame
      - at least 6 dB and 95% in each region
      - On the (4, 2) pan the object 7.52 dB and 100%, the background
-       6.73 dB and 100%, met (5.23 dB and 94.3% on the object before the
-       zero vector of blocks at rest). On the (3.5, 1.5) pan the object
-       6.99 dB and 100%, the background 5.58 dB and 100%, missed on the
-       background (see the known issues). Without the half-pel correction
-       the (3.5, 1.5) background gained 3.13 dB (an earlier tree)
+       6.74 dB and 100%, met. On the (3.5, 1.5) pan the object 6.83 dB
+       and 100%, the background 5.58 dB and 100%, missed on the
+       background (see the known issues)
      - ``make test`` (test ``tracked_player``, seeds 84 and 83, raster
        build)
    * - The same with the object moving by (+3, +1) pixels a frame
        against a (2.5, 1.5) pixel pan
      - at least 6 dB and 95% in each region
-     - the object 5.89 dB and the background 5.62 dB, every vector
-       right, missed (see the known issues)
+     - the object 6.10 dB and the background 5.62 dB, every vector
+       right, missed on the background (see the known issues)
      - ``make test`` (test ``tracked_player``, seed 85)
    * - A 96 x 64 still object on a (+24, -12) pixel pan of 1920 x 256,
        three frames, frame 0 restarted
      - at least 95% of vectors in each region
      - the object 100% in frames 1 and 2, the background 100% in frame
        2. The 300 background blocks whose source leaves the frame are
-       reported (58.0%) and not judged
+       reported (57.3%) and not judged
      - ``make test`` (test ``static_pan``, seed 90, raster build)
    * - Vectors within half a pixel on a (1, -1) pixel pan
      - at least 95%
@@ -517,7 +515,7 @@ Filter, vectors and statistics
      - ``make test`` (test ``pan``, seed 91)
    * - Gain and vectors of a flat, still, noisy picture at sigma 32
      - at least 6 dB and 95%
-     - 10.72 dB with 83.2% of the blocks corrected, but only 19.9% of
+     - 10.68 dB with 87.9% of the blocks corrected, but only 21.1% of
        the vectors within half a pixel of zero, missed (see the known
        issues)
      - ``make test`` (test ``flat_still``, seed 89)
@@ -534,11 +532,30 @@ Filter, vectors and statistics
      - ``make test`` (test ``pan_restart``, seed 45)
    * - Vectors within half a pixel of the true motion after eight frames
      - at least 95%
-     - 100% on both ``filter_pan`` pans and on ``band_pan`` 70, 71, 73,
-       74 and 80 to 82, 99.6% on ``band_pan`` 72, 99.2% and 98.8% on
-       ``pan_restart``
+     - 100% on both ``filter_pan`` pans and on ``band_pan`` 70 to 74 and
+       80 to 82, 99.1% and 98.8% on ``pan_restart``
      - ``make test`` (tests ``filter_pan``, ``band_pan``,
        ``pan_restart``)
+   * - Scene cuts, vectors within half a pixel and the PSNR floor on
+       half-pel pans of 256 x 128 grid textures not smoothed (scale 0.32
+       to 1.0), smoothed once (2.33 to 4.0) and twice (2.5 to 3.75)
+     - no scene cut, at least 95%, no frame below its input
+     - no scene cut on any pan, at most 18 low blocks in the first frame
+       with peaks, 96.5% to 100% of the vectors of the last frame (98.8%,
+       96.5%, 98.8%, 98.4%, 98.8% and 98.8% without smoothing, 100% on the
+       others). Frames 0.00 dB below their input on the textures of scale
+       0.85 and 1.0 not smoothed and on every texture smoothed once,
+       missed (see the known issues)
+     - ``make test`` (test ``texture_pan``, seeds 160 to 165, 170 to 175
+       and 180 to 182)
+   * - Real cuts between grid textures, to and from a flat picture, in
+       frame 3, 4 or 5 of a half-pel pan
+     - declared in the frame of the change
+     - declared on 14 of 15, with 174 to 256 low blocks in the cut frame.
+       Missed between two textures of scale 0.5 not smoothed, 106 low
+       blocks against 128 (see the known issues)
+     - ``make test`` (test ``texture_cut``, seeds 190 to 200 and 202 to
+       205)
    * - Noise sigma from the spread of the published histogram, static
        flat and 25%-contrast textured scenes at sigma 16, 32 and 48
      - the input sigma within the tolerance of the test (2.57, 3.37 and
@@ -616,12 +633,12 @@ Implementation
        or by sub-modules above, 320 MHz, slow (WC) and fast (BC) corners,
        port timing budget of the interface specification
      - routed, no DRC, no negative setup or hold slack
-     - the statistics unit, the writer and the AXI arbiter routed with no
-       DRC and no negative slack (4ef7d5b): setup +759.9 / +1,610.5,
-       +482.4 / +1,604.8 and +965.6 / +1,419.7 ps, hold +74.9 / +11.8,
-       +75.1 / +33.5 and +77.0 / +15.3 ps (WC / BC). The ingress and
-       control met setup and hold at both corners after the global route
-       and were not routed to the end, and the larger units have no layout
+     - the statistics unit, the writer and the AXI arbiter (4ef7d5b) and
+       the ingress and control (48c7e26) routed with no DRC and no
+       negative slack: setup +759.9 / +1,610.5, +482.4 / +1,604.8,
+       +965.6 / +1,419.7, +640.7 / +1,289.8 and +588.5 / +1,277.2 ps, hold
+       +74.9 / +11.8, +75.1 / +33.5, +77.0 / +15.3, +96.3 / +2.8 and
+       +99.9 / +23.5 ps (WC / BC). The larger units have no layout, missed
        (see Layout and Known issues)
      - ``make pnr``
 
@@ -782,16 +799,17 @@ sub-units in the report (``syn/summary.py --instances``).
      - 307
      - 1,835,008
 
-The candidate merge and the half-pel confidence changed only the matcher
-and the search after that run, and ``make synth-top`` was not run again.
-Each was synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
-and ``synth-unit-tsh_search``) on main and on the tree before the change
-(4ef7d5b). The matcher has 10,953.4 um\ :sup:`2`, 77,545 cells and 13,446
-flip-flops against 11,040.9 um\ :sup:`2`, 79,025 and 13,333, with a worst
-slack of +1,297.4 ps in both, because the equality compare of the merge is
-smaller than the old distance compare. The search has 7,383.1 um\ :sup:`2`,
-57,035 cells and 5,758 flip-flops against 7,364.0 um\ :sup:`2`, 56,867 and
-5,720, with +1,418.1 ps against +1,368.6 ps.
+SYNTH_TOP_PENDING: ``make synth-top`` on main at db34e8d.
+
+The matcher and the search are the only units whose RTL differs from that
+run. Synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
+on main at db34e8d), the matcher has 11,136.3 um\ :sup:`2` and 13,646
+flip-flops, with a worst setup slack of +1,297.4 ps on the path through
+``u_above/final_col``. Its decision stage takes about 1,622 um\ :sup:`2`
+(measured with the detail factor at 7/16), and the registers that the detail
+term adds there have at least +2,200 ps. The search alone
+(``make synth-unit-tsh_search``, RTL of main) has 7,383.1 um\ :sup:`2`,
+57,035 cells and 5,758 flip-flops, with +1,418.1 ps.
 
 The 307 macros hold 1,835,008 bits, which is the SRAM budget read as
 1.75 × 2\ :sup:`20` bits. The filter's 26 macros include its prediction ring
@@ -840,26 +858,15 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - DRC
    * - tsh_ingress
      - whole, default, placement density 0.45
-     - 884baac
-     - detailed route, ended in its second iteration. Global route
-       without overflow at 15.8% of the resource
+     - 48c7e26
+     - finish, every net routed. Global route without overflow at 15.8% of
+       the resource
      - 32,382
      - 4,647.5
      - +640.7 / +1,289.8
      - +96.3 / +2.8
      - 1,478, hold repaired
-     - 7,013 after the first iteration
-   * - tsh_ingress
-     - whole, default, placement density 0.60
-     - 68a025e
-     - detailed route, stopped in its second iteration. Global route
-       without overflow at 16.0% of the resource
-     - 32,057
-     - 4,606.3
-     - +659.2 / +1,294.6
-     - +100.9 / 0.0
-     - 1,729, hold repaired (+0.006 ps)
-     - 7,955 after the first iteration
+     - 0
    * - tsh_axi_arb
      - whole, default
      - 4ef7d5b
@@ -884,16 +891,16 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      - 0
    * - tsh_ctrl
      - whole, default, 25% utilization
-     - 4e5deac
-     - detailed route, ended by the memory guard in its second iteration.
-       Global route without overflow at 16.0% of the resource. At 40% it
-       stopped at pin placement (2,000 positions for 2,385 pins)
+     - 48c7e26
+     - finish, every net routed. Global route without overflow at 16.0% of
+       the resource. At 40% it stopped at pin placement (2,000 positions
+       for 2,385 pins)
      - 27,156
      - 3,819.6
      - +588.5 / +1,277.2
      - +99.9 / +23.5
-     - 375, hold repaired (+0.394 ps)
-     - 7,793 after the first iteration
+     - 375, hold repaired
+     - 0
    * - tsh_stats
      - whole, default
      - 4ef7d5b
@@ -986,12 +993,14 @@ as many buffers as the design has instances (``syn/hold_repair.tcl``).
      -
      -
 
-The two ingress runs were ended by hand after their first iteration of
-detailed routing, one to read its violations before the run at the lower
-density. The ingress at 68a025e and at 884baac has the same RTL, and the
-RTL of the statistics unit, the writer, the arbiter and control is the same
-at 4ef7d5b and on main, whose later changes are in the matcher. The setup
-TNS is 0.0 at both corners in every run listed, and so is the hold TNS.
+The RTL of the statistics unit, the writer and the arbiter is the same at
+4ef7d5b and on main, and that of the ingress and control at 48c7e26 and on
+main, whose later changes are in the matcher. The setup TNS is 0.0 at both
+corners in every run listed, and so is the hold TNS. The flow's own finish
+report, timed after parasitic extraction, gives a worst setup slack at WC of
++670.0 ps for the ingress and +632.1 ps for control. The detailed route of
+the ingress took about 32 minutes and 11.3 GB at three threads, and the
+whole flow of control 55 minutes.
 The core utilization of the writer, the statistics unit and the arbiter is
 lowered because their pins need a wider die perimeter than their cells do.
 The ingress and control place their pins four tracks apart, and the writer
@@ -1018,11 +1027,11 @@ Targets missed
   because the bilinear half-pel prediction attenuates the texture and the
   loss builds up in the recursion (``filter_pan`` 43, ``band_pan`` 71 to 74,
   80 and 82). These are known failures. The band-limited pans (``band_pan``
-  seeds 71 to 74) gain 4.91, 4.36, 5.53 and 4.63 dB, two pans of further
-  textures (``band_pan`` seeds 80 and 82) 5.25 and 4.85 dB, and the pan
+  seeds 71 to 74) gain 4.90, 5.11, 5.53 and 4.64 dB, two pans of further
+  textures (``band_pan`` seeds 80 and 82) 5.26 and 4.85 dB, and the pan
   whose half-pixel frames are 2 x 2 averages of a texture with pixel-scale
   detail (``filter_pan`` seed 43) 1.92 dB. The third new pan (``band_pan``
-  seed 81) gains 6.24 dB, and the integer pans 7.11 and 7.07 dB.
+  seed 81) gains 6.24 dB, and the integer pans 7.10 dB each.
 
   The bilinear half-pel prediction that the requirements fix attenuates the
   texture by less than one sigma a frame (0.85 at 1/8 cycle in both axes),
@@ -1032,7 +1041,7 @@ Targets missed
   Without the correction the same pans gained 2.57, 2.47, 3.14, 2.41, 3.36,
   4.55, 2.54 and 1.55 dB. On a flat, still, noisy picture whose blocks take
   half-pel vectors the correction passes part of the noise into the
-  prediction, and ``flat_still`` 89 gains 10.72 dB with 83.2% of its blocks
+  prediction, and ``flat_still`` 89 gains 10.68 dB with 87.9% of its blocks
   corrected (see below). In a prototype of the reference model, coring by a
   quarter of sigma gave up to 0.4 dB more on the pans and 2.2 dB less on
   the flat picture. Taking the gain from the error that the correction
@@ -1045,66 +1054,78 @@ Targets missed
 
 * Textured half-pel pans of (3.5, 0.5), (−2.5, 1.5), (3.5, 1.5) and
   (−3.5, 0.5) pixels a frame, whose half-pixel frames are 2 × 2 means of a
-  texture on a grid of twice the resolution, gain 0.13, 0.15, 0.15 and
+  texture on a grid of twice the resolution, gain 0.13, 0.16, 0.15 and
   0.17 dB after eight filtered frames (``halfpel_pan`` raster 130 to 133,
-  known failures, measured in the ``.ci/run`` of the tree).
-  No scene cut is declared and every vector is right. The bilinear
-  interpolation error of this texture exceeds the noise, so the gain
-  confidence stays low and keeps *k* near 128 (see the interface
-  specification, section Confidence and block mode). Their first frame,
-  which is searched without peaks and has every block in FALLBACK mode,
-  leaves at its input (0.00 dB), because the gain of a FALLBACK block in a
-  window without a valid peak is gated by the gain confidences of its two
-  predictions (see the interface specification, section Filter). Before the
-  half-pel rule of the confidence, each frame with peaks was declared a
-  scene cut and the gain was −0.02 to −0.04 dB.
+  known failures, ``make test`` on main at bb7e693), and the (−2.5, 1.5)
+  and (−1.5, −1.5) pixel pans 0.15 and 0.16 dB (``halfpel_pan`` 7 and 14).
+  No scene cut is declared, every vector is right and no frame leaves below
+  its input. The bilinear interpolation error of this texture exceeds the
+  noise, so the gain confidence stays low and keeps *k* near 128 (see the
+  interface specification, section Confidence and block mode). Their first
+  frame, which is searched without peaks and has every block in FALLBACK
+  mode, leaves at its input (0.00 dB), because the gain of a FALLBACK block
+  in a window without a valid peak is gated by the gain confidences of its
+  two predictions (see the interface specification, section Filter).
+
+* The half-pel pans of the grid texture not smoothed at scale 0.85 and 1.0
+  and of every texture smoothed once (scale 2.33 to 4.0) leave some frames
+  below their input by 0.00 dB as printed, a hundredth of a dB or less
+  (``texture_pan`` 164, 165 and 170 to 175, known failures of the PSNR
+  floor).
+  Their gain is about 0 dB for the reason of the detailed half-pel pans
+  above. The interpolation error exceeds the noise, so the gain confidence
+  keeps *k* near 128, and the few filtered blocks leave marginally below
+  their input. Every other target of these runs is met, with no scene cut
+  and 96.5% to 100% of the vectors right.
+
+* A cut in frame 5 between two independent grid textures of scale 0.5, not
+  smoothed, is not declared (``texture_cut`` raster 203, a known failure
+  of SCENE_CUTS), because its cut frame has 106 low blocks against the 128
+  of CUT_FRAC 128. On a texture with detail at the half-pixel scale an
+  unrelated block reaches the same ratio of *x* to *d* as a right match and
+  is rated confident where its SAD surface shows a minimum (see the
+  interface specification, section Confidence and block mode, and the
+  design review, section Half-pel confidence against the block's detail).
+  The other 14 lines of ``texture_cut`` are declared in their cut frame
+  with 174 to 256 low blocks. In reference-model runs of real cuts in frame
+  4 (256 × 128, the grid construction of ``texture_pan``), 269 of the 276
+  cuts that any rule can detect are declared, the lowest declared cut frame
+  at 145 low blocks. The seven missed are two each from scale 0.32 to 0.32,
+  from 0.23 to 0.32 and from 0.67 to 0.67, and one from a texture smoothed
+  once at scale 1.0 to one not smoothed at 0.67. A detail factor of 7/16
+  declares 266 of them, and factors of 12/32 and 11/32 cut one and 11 of
+  the pans.
+
+* In reference-model runs of the construction of ``texture_pan`` over 24
+  pans and several seeds, 10 of the 624 pans of textures not smoothed
+  (scale 0.32 to 1.0) end with 93.0% to 94.9% of their vectors right,
+  against 95%. The search sets this figure. In the first frame with peaks
+  it takes a noise peak or the integer peak next to the motion, and only
+  19 to 54 of the 256 blocks end right, and the same pans under the rule
+  without the detail term and with cuts disabled end within 0.8% of it.
+  None of those pans is cut, and their worst frame has 95 low blocks
+  against 128. The textures smoothed once or twice have no pan below 95%
+  and at most 8 low blocks, and the grid textures of ``halfpel_pan`` and
+  ``band_pan`` at most 2 and 53.
 
 * The tracked-player sequence on a (3.5, 1.5) pixel pan misses the gain of
   its half-pel background (5.58 dB, every vector right), for the same reason
   (``tracked_player`` 83). It is a known failure on the raster build. The
   background gained 3.13 dB without the half-pel correction, and the still
-  object gains 6.99 dB with 100% of its vectors right. On the (4, 2) pixel
-  pan (``tracked_player`` 84) both regions now meet both targets, the object
-  with 7.52 dB and the background with 6.73 dB, 100% of the vectors right in
+  object gains 6.83 dB with 100% of its vectors right. On the (4, 2) pixel
+  pan (``tracked_player`` 84) both regions meet both targets, the object
+  with 7.52 dB and the background with 6.74 dB, 100% of the vectors right in
   each. Its object blocks are at rest and keep the zero vector (see the
-  interface specification, section Search), where they gained 5.23 dB with
-  94.3% before. The 28 blocks on the object's edge are reported and not
+  interface specification, section Search). The 28 blocks on the object's edge are reported and not
   judged.
 
 * An object moving by (+3, +1) pixels a frame against a (2.5, 1.5) pixel
   half-pel pan gains 5.62 dB on the background, with every vector right
   (``tracked_player`` 85). It is a known failure on the raster build. The
   background misses for the reason of the half-pel pans. The object gains
-  6.12 dB since the candidate merge keeps candidates near each other
-  (5.89 dB before). The test covers the gain of the half-pel correction at
+  6.10 dB. The test covers the gain of the half-pel correction at
   the edges of an object moving against the pan (see the design review,
   section Half-pel correction).
-
-* The half-pel confidence of Confidence and block mode in the interface
-  specification leaves these margins in reference-model runs of the
-  construction of ``halfpel_pan`` (256 × 128, sigma 32, registers at reset).
-  Right half-pel pans of 32 motions on 10 textures have at most 64 low
-  blocks in the first frame with peaks and 13 in the later frames, against
-  the 128 of a cut, where the rule before had 157 and 40. Real cuts to an
-  independent texture or to a flat picture keep at least 168 low blocks.
-  At CUT_FRAC 255 the ``scene_cut`` content keeps its cut on 11 of 12
-  textures, and the twelfth has 254 low blocks, where the rule before kept
-  all 12. A factor of 7/16 for the step term would leave at most 20 low
-  blocks on the pans but loses five of those cuts and that of ``scene_cut``
-  44. Textures smoothed once are still cut in their first frame with peaks
-  on 2 of 40 pans (10 before), and a reviewer's model of twice-smoothed
-  textures of a standard deviation of 400 codes rates 94% to 98% of the
-  blocks of that frame low (100% before). Texture with detail at the
-  half-pixel scale is rated low at the right vector under either rule.
-  These figures are of model runs, outside ``make test``.
-
-* The first frame with peaks of the (−2.5, 1.5) and (−1.5, −1.5) pixel
-  pans leaves 0.03 and 0.04 dB below its input (``halfpel_pan`` 7 and 14,
-  known failures that also miss the PSNR gain), against 0.13 and 0.02 dB
-  on the tree before the candidate merge and the half-pel confidence
-  changed. The best candidate lies a pixel off the motion in both axes
-  there, so the refinement ends half a pixel from it, and those blocks are
-  filtered with the gain confidence of their vectors.
 
 * The half step from *b* = *c* ± 2 goes back towards *c* on every strictly
   convex cost curve, because *K* − *R* is then below *L* − *K*, so a best
@@ -1113,11 +1134,11 @@ Targets missed
   texture with the rule and 88% with a test at the vertex of the parabola
   through *L*, *K* and *R*. The change is not built (see the design review,
   section Candidate merge).
-* A flat, still, noisy picture gains 10.72 dB with the half-pel correction,
-  but only 19.9% of its vectors lie within half a pixel of zero, because
+* A flat, still, noisy picture gains 10.68 dB with the half-pel correction,
+  but only 21.1% of its vectors lie within half a pixel of zero, because
   nothing in a flat picture fixes the vector (``flat_still`` 89). It is a
   known failure on the default build. The bilinear prediction averages the
-  reference noise, so most blocks take half-pel vectors, and 83.2% of the
+  reference noise, so most blocks take half-pel vectors, and 87.9% of the
   blocks are corrected.
 
 * Frames of 1920 x 256 back to back (``back_to_back`` 401) are held off for
@@ -1135,15 +1156,15 @@ Targets missed
   ``make test-long``) pass with 442,030 clocks held off in all and no window
   late.
 
-* The range-limit objects hold the input off for 47,442, 65,835 and 66,324
+* The range-limit objects hold the input off for 47,409, 67,477 and 64,394
   clocks in frames 2 to 4 of 256 lines and for 300,468, 286,133 and 254,824
   clocks at 1,080 lines (``traffic`` 59), because the read IDs limit the
   fill at about 1.33 lines a read and the sequence needs more than the 2.2
   frame sizes that carries. It is a known failure in ``make test`` (256
   lines, five frames, ``+PERF``) and in ``make test-long``. The 256-line run
-  reads 2.255 frame sizes at 4.00 beats a read, and its frame 3 takes 49.6
-  clocks per block against 39.5, of which 29.4 go to the search, 8.6 to luma
-  fills and 9.4 to luma fills behind the read limit. The full-size run takes
+  reads 2.250 frame sizes at 3.99 beats a read, and its frame 3 takes 49.9
+  clocks per block against 39.5, of which 30.7 go to the search, 8.2 to luma
+  fills and 8.9 to luma fills behind the read limit. The full-size run takes
   49.8 clocks per block in frame 3, at 3.97 beats a read and 16.15 cache
   reads in flight on average (2.290 frame sizes on an earlier tree). In
   loaded frames 21.1 reads are in flight at the memory port, of the 22 IDs
@@ -1270,17 +1291,6 @@ Not yet built or not yet measured
   matcher's ``u_above/final_col`` drives the 72 write-mask pins of one
   macro. The placement steps buffer such nets.
 
-* The ingress and control have not been routed to the end with the port
-  timing budget (``make pnr``). The statistics unit, the writer and the AXI
-  arbiter were, each alone on the machine's layout slot, with every net
-  routed, no violation and no negative slack at either corner (see
-  Layout). Their detailed routes took 22, 50 and about 30 minutes at three
-  threads and up to 14.7 GB for the writer. The ingress and control were
-  not started again, because their detailed routes (about 11 GB for
-  control) could not end before the other work of the tree had to be
-  tested beside them. Their last runs stopped in their second iterations
-  with setup and hold met at both corners after the global route.
-
 * The violations after the first detailed route iteration are those this
   flow leaves on ASAP7 in every unit, 0.15 to 0.29 per standard cell, nearly
   all end-of-line keep-out, end-of-line and recheck markers on M2 and
@@ -1301,7 +1311,7 @@ Not yet built or not yet measured
 * The port timing budget costs hold buffers wherever an input reaches a
   flip-flop. The arbiter took 4,364 hold buffers (+31% of its cell area at
   the repair) and has 15,817 cells after the global route against 9,289
-  synthesized. The ingress took 1,729 (+2.9%). The arbiter's clock tree
+  synthesized. The ingress took 1,478. The arbiter's clock tree
   has an insertion delay of 133 ps to 269 ps at WC, and its 136 ps of skew
   adds to the delay that the inputs need. The default cap of the repair (20%
   of the instances) stopped the arbiter's first layout in the clock tree
@@ -1420,10 +1430,29 @@ Weaknesses found and left
   of ``pan_restart``) still ends it before its targets are judged. The run
   fails, but the figures of its later targets are not reported.
 
-* The margin of the half-pel confidence on the detailed half-pel pans is
-  given under Targets missed. ``halfpel_vectors`` allows fewer than 64 low
-  blocks in the first frame with peaks, and its lines at seeds 55 and 14
-  have 57 and 55, so a small change of the rule can fail them.
+* On textures with detail at the half-pixel scale the detail term rates a
+  block a pixel or more off the motion confident where its SAD surface shows
+  a minimum, so the block is FILTER instead of FALLBACK. In reference-model
+  runs of 144 pans of textures not smoothed, about 11,600 blocks of frames 2
+  to 7 are more than half a pixel off with a confidence of 128 or more
+  (235 in the worst frame), about 60% of them in the first frame with
+  peaks. On textures smoothed once or twice and on the grid texture there
+  are 3 or fewer, and a two-motion scene of the grid texture (a 64 × 64
+  object of another half-pel motion) has 2 on the object. The filter gain
+  takes the gain confidence and is not raised by them (see the design
+  review, section Half-pel confidence against the block's detail).
+
+* Cuts of low contrast are not declared, from a texture not smoothed at
+  scale 0.23 or 0.32 to a flat picture, from a flat picture to one at 0.23
+  and between two at 0.23 (10 cuts in the reference-model runs). Their
+  excess stays below the 4,096 at which CONF_GAIN 32 gives low confidence,
+  so no rule that limits the excess to *x* can declare them.
+
+* The cut count (CUT_FRAC × *B*) >> 8 is 0 for frames of fewer than
+  256 / CUT_FRAC blocks, so every such frame with peaks is declared a cut.
+
+* Above CUT_FRAC 220 some cuts between textures smoothed once at scale 1.0
+  are lost, with 220 low blocks in their cut frame in reference-model runs.
 
 * The reference-vector term of the half-pel confidence rates a wrong vector
   confident where the current block is smoother than the reference. A
@@ -1465,8 +1494,9 @@ Weaknesses found and left
 
 * The placement density of 0.45 of the ingress layout was set to lower its
   first-iteration violations, which the window routes show to be the flow's
-  usual first-iteration count. It is kept, because no ingress route has been run
-  to its end at either density.
+  usual first-iteration count. The route at 0.45 ends with no violation, and
+  no route at 0.60 has been run to its end, so whether 0.60 would route is
+  not known.
 
 * The SRAM budget of 1.75 Mbit is read as 1.75 x 2\ :sup:`20` bits
   (1,835,008), the binary megabit of memory sizes. Against 1,750,000 bits
