@@ -621,10 +621,9 @@ and the (+8, +4) to (+8, +7) pans keep their four vertical phases. The
 cache is invalidated at every rotation, so every frame starts cold at both
 sizes, but the first and last block rows weigh about four times as much in
 a 256-line frame. The table gives the figures of both sizes. The 256-line
-figures were taken on this tree with one job per test on the shared
-machine, and the 1,080-line figures on an earlier tree, when those lines
-were part of ``make test``, except those of ``traffic`` 59, which were taken
-on this tree.
+figures were taken on main at bb7e693 with four jobs on the shared
+machine, and the 1,080-line figures on earlier trees, those other than
+``traffic`` 59 when those lines were part of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -634,20 +633,20 @@ on this tree.
      - 256 lines (``make test``)
      - 1,080 lines (``make test-long``)
    * - ``throughput`` 1
-     - never held off, line buffer at most 16 of 20 slots, 7.53 reads in
-       flight on average and 24 at most, 1.166 frame sizes of reference
+     - never held off, line buffer at most 16 of 20 slots, 7.56 reads in
+       flight on average and 24 at most, 1.167 frame sizes of reference
        reads
      - never held off, at most 16 of 20 slots, 8.43 reads in flight on
        average and 24 at most
    * - ``traffic`` 50 to 53
-     - 1.230, 1.177, 1.175 and 1.310 frame sizes, never held off
+     - 1.231, 1.177, 1.175 and 1.310 frame sizes, never held off
      - 1.240, 1.188, 1.187 and 1.328 frame sizes, never held off
    * - ``traffic`` 55 to 58
-     - 1.204, 1.158, 1.153 and 1.303 frame sizes, never held off
+     - 1.207, 1.158, 1.153 and 1.301 frame sizes, never held off
      - 1.232, 1.197, 1.208 and 1.283 frame sizes, never held off
    * - ``traffic`` 59, five frames
-     - held off for 47,442, 65,835 and 66,324 clocks in frames 2 to 4,
-       2.255 frame sizes, 4.00 beats a read
+     - held off for 47,409, 67,477 and 64,394 clocks in frames 2 to 4,
+       2.250 frame sizes, 3.99 beats a read
      - held off for 300,468, 286,133 and 254,824 clocks in frames 2 to 4,
        3.97 beats a read, 16.15 cache reads in flight on average
    * - ``write_stall`` 60 and 61
@@ -659,15 +658,15 @@ on this tree.
      - 80.5% of the frame time, 4,475 clocks per window
    * - ``back_to_back`` 401
      - 12 frames, late windows from 3 in frame 2 to all 30 from frame 9,
-       206 in all, the input held off for 8,449 clocks in frame 9 and about
-       9,380 a frame from frame 10, ERROR reads PEAK_LATE alone
+       206 in all, the input held off for 8,019 clocks in frame 9 and 9,372
+       a frame from frame 10, ERROR reads PEAK_LATE alone
      - 30 frames, late windows from 3 in frame 2 to all 30 from frame 9,
        746 in all, the input held off for about 9,375 clocks a frame from
        frame 10, ERROR reads PEAK_LATE alone
 
 Against the 1,080-line figures of the earlier tree, the reference traffic
 is lower on 256 lines on every pan but (−16, +24), by at most 0.055 frame
-sizes, and 0.020 higher on that one. The FFT
+sizes, and 0.018 higher on that one. The FFT
 engine's share rises, because its windows need the same clocks each and
 a 256-line frame has no lines below its last window row, where a 1080-line
 frame has 56, so the shorter run checks the engine's rate more tightly.
@@ -675,12 +674,12 @@ Reads in flight fall, because the 45 blank lines, in which no block is
 searched, are a larger part of the frame. The write stall of ``write_stall``
 begins three lines into a window row at both sizes (line 131 of 256, line
 515 of 1,080). On the min build at 256 lines, ``fft_busy`` 63 kept the
-engine busy for at most 88.4% of the frame (4,646 clocks per window), and
-``pan_reads`` 403 read 1.286 frame sizes per searched frame. Both passed.
+engine busy for at most 88.3% of the frame (4,642 clocks per window), and
+``pan_reads`` 403 read 1.295 frame sizes per searched frame. Both passed.
 
 ``traffic`` 59, the range-limit objects, is a known failure at both sizes.
 Its twelve objects stand in three rows of a 1080-line frame, and CI runs it
-on 256 lines for five frames with ``+PERF``, which read 2.255 frame sizes.
+on 256 lines for five frames with ``+PERF``, which read 2.250 frame sizes.
 With three frames the 256-line run reaches only 1.909 frame sizes, below
 the 2 that the sequence is built to reach, so it keeps five. Its 256-line
 line took 181 and 269 s of processor time in two runs on the loaded
@@ -701,8 +700,8 @@ These runs moved to ``make test-long`` and are not run in CI:
   56 and 57, the (0, −24) and (+24, −24) pans, at 256 lines. They read the
   least of their groups (1.177 and 1.175 frame sizes of the four vertical
   phases, 1.158 and 1.153 of the 24-line pans, on 256 lines). CI keeps the
-  two of each group that read the most, ``traffic`` 50 and 53 (1.230 and
-  1.310) and 55 and 58 (1.204 and 1.303), so the 1.35-frame-size target
+  two of each group that read the most, ``traffic`` 50 and 53 (1.231 and
+  1.310) and 55 and 58 (1.207 and 1.301), so the 1.35-frame-size target
   stays measured at two vertical phases and on a vertical and a diagonal
   24-line pan. ``make test-long`` runs all eight at 1,080 lines.
 
@@ -1691,7 +1690,7 @@ width by height in pixels.
      - The half-pel confidence on textures of more detail or contrast than
        that of ``halfpel_pan``
    * - ``texture_cut``
-     - raster 190 to 196
+     - raster 190 to 200 and 202 to 204, default 205
      - The stimulus of ``texture_pan``, with the picture replaced from frame
        ``+CUT_FRAME`` (5 unless given) by a grid texture of another seed, of
        ``+CUT_SMOOTH`` passes and scale ``+CUT_SCALE``, while the pan and
@@ -1700,7 +1699,15 @@ width by height in pixels.
        textures not smoothed (scale 0.67) and smoothed once (3.45), 193
        from a texture smoothed twice at scale 2.5 to one at 3.0, 194 to a
        flat picture in frame 4, and 195 and 196 from a flat picture to the
-       default texture and to one not smoothed (1.0).
+       default texture and to one not smoothed (1.0). Seeds 197 to 204 start
+       from a texture of their own: 197 and 198 from one not smoothed at 1.0
+       to another at 1.0 and at 0.67, 199 between two smoothed once at 3.0,
+       200 from one smoothed once at 3.45 to one not smoothed at 0.85, 202
+       from one not smoothed at 0.67 to one smoothed once at 3.0, 203 between
+       two not smoothed at 0.5 and 204 from one not smoothed at 0.85 to a
+       flat picture. Seed 205 repeats the change of 191 on the default build,
+       so that the coverage merge sees the detail gate of the decision
+       stage at a cut.
      - The checks of ``scene_cut`` on the cut frame and the frame after it.
        SCENE_CUTS is 1, ``irq`` rises once, between the start of the frame
        of the change and the first output beat of the next frame, the last
@@ -2922,9 +2929,9 @@ the figures of their 256-line runs in ``make test``.
        frames at the 1080p480 raster, and on the still object of
        ``static_pan`` 90 on 256 lines. On ``throughput`` 8.43 reads were in
        flight on average and 24 at most. Missed on the range-limit objects
-       of ``traffic`` 59, a known failure, held off on this tree for
-       300,468, 286,133 and 254,824 clocks in frames 2 to 4, and for
-       47,442, 65,835 and 66,324 on 256 lines. Between 11.6% and 37.0% of
+       of ``traffic`` 59, a known failure, held off for 300,468, 286,133
+       and 254,824 clocks in frames 2 to 4 (an earlier tree), and for
+       47,409, 67,477 and 64,394 on 256 lines. Between 11.6% and 37.0% of
        the reference reads of a sequence cover a whole tile plane or
        more.
    * - Reference read traffic of at most 1.35 times the frame size on
@@ -2937,8 +2944,8 @@ the figures of their 256-line runs in ``make test``.
        and 1.328 frame sizes (``traffic`` 50 to 53), on the vertical and
        diagonal pans of 24 lines with 1.232, 1.197, 1.208 and 1.283
        (``traffic`` 55 to 58, both on an earlier tree), on the still object
-       of ``static_pan`` 90 with 1.224, on the multi-object sequence with
-       1.390 (``traffic`` 54) and on the range-limit objects with 2.255 on
+       of ``static_pan`` 90 with 1.226, on the multi-object sequence with
+       1.393 (``traffic`` 54) and on the range-limit objects with 2.250 on
        256 lines (``traffic`` 59, and 2.290 at full size on an earlier
        tree). The trace model's figures are in the Reference tile cache
        document, section Replacement trace.
@@ -2947,34 +2954,29 @@ the figures of their 256-line runs in ``make test``.
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
        ``tracked_player`` 83 to 85, ``flat_still`` 89, ``pan_restart``
        (from reset and after a cut)
-     - Met on integer pans, where ``filter_pan`` 4 gains 7.07 dB,
-       ``band_pan`` 70 7.11 dB and ``pan_restart`` 6.46 dB from reset and
-       6.47 dB after the cut (the last two measured before the half-pel
-       correction). With the correction ``band_pan`` 81 meets it at 6.24 dB.
+     - Met on integer pans, where ``filter_pan`` 4 and ``band_pan`` 70 gain
+       7.10 dB and ``pan_restart`` 6.52 dB from reset and 6.53 dB after the
+       cut. With the correction ``band_pan`` 81 meets it at 6.24 dB.
        Missed on the other half-pel pans, known failures: ``filter_pan`` 43
-       at 1.92 dB, ``band_pan`` 71 to 74 at 4.91, 4.36, 5.53 and 4.63 dB and 80
-       and 82 at 5.25 and 4.85 dB. On ``tracked_player`` 84 the still
-       object gains 7.52 dB and the background 6.73 dB. Missed on the
-       half-pel background of ``tracked_player`` 83 at 5.58 dB and on both
-       regions of 85 (object 5.89 dB, background 5.62 dB), known failures.
-       ``flat_still`` 89 gains 10.72 dB but misses its vector target.
+       at 1.92 dB, ``band_pan`` 71 to 74 at 4.90, 5.11, 5.53 and 4.64 dB and
+       80 and 82 at 5.26 and 4.85 dB. On ``tracked_player`` 84 the still
+       object gains 7.52 dB and the background 6.74 dB. Missed on the
+       half-pel background of ``tracked_player`` 83 at 5.58 dB and on the
+       background of 85 at 5.62 dB (object 6.10 dB), known failures.
+       ``flat_still`` 89 gains 10.68 dB but misses its vector target.
    * - At least 95% of vectors within half a pixel of the true motion
      - ``filter_pan`` 4 and 43, ``band_pan`` 70 to 74 and 80 to 82,
        ``tracked_player`` 83 to 85, ``static_pan`` 90, ``flat_still`` 89,
        ``pan_restart``, ``texture_pan``
-     - Met on the pans, except on most textures of ``texture_pan`` that
-       are not smoothed or smoothed once. ``filter_pan`` 4 and 43 and ``band_pan`` 70, 71,
-       73, 74 and 80 to 82 reach 100%, ``band_pan`` 72 99.6%, and ``pan_restart``
-       99.2% from reset and 98.8% after the cut. Both regions of
-       ``tracked_player`` 83 to 85 reach 100%, and on ``static_pan`` 90 the
-       still object reaches 100% in frames 1 and 2 and the background 100%
-       in frame 2. Missed on the flat, still picture of ``flat_still`` 89,
-       a known failure, where only 19.9% of the vectors lie within half a
-       pixel of zero. ``halfpel_vectors`` raster 7, 14, 19 and 55 reach
-       100% on the grid texture. On the raster build ``texture_pan`` 170
-       reaches 99.2% and 180 to 182 100%, and 160 to 165 and 171 to 175,
-       known failures, reach 0% to 75.4% after the scene cuts declared on
-       their pans.
+     - Met on the pans. ``filter_pan`` 4 and 43 and ``band_pan`` 70 to 74
+       and 80 to 82 reach 100%, and ``pan_restart`` 99.1% from reset and
+       98.8% after the cut. Both regions of ``tracked_player`` 83 to 85
+       reach 100%, and on ``static_pan`` 90 the still object reaches 100% in
+       frames 1 and 2 and the background 100% in frame 2. ``halfpel_vectors``
+       raster 7, 14, 19 and 55 reach 100% on the grid texture, and
+       ``texture_pan`` 96.5% to 100% with no scene cut. Missed on the flat,
+       still picture of ``flat_still`` 89, a known failure, where only 21.1%
+       of the vectors lie within half a pixel of zero.
    * - Total SRAM at most 1.75 Mbit in the default build, standard-cell area
        per unit
      - ``make synth-top``, outside CI
@@ -2992,33 +2994,34 @@ the figures of their 256-line runs in ``make test``.
 Not verified yet
 ----------------
 
-* Thirty-one lines of the test list are known failures. The reasons of the
-  ``texture_pan`` lines are given here, and those of the others in the
-  Release notes, section Known issues. Every target of these runs
-  is judged, and each misses only the targets listed for it.
+* Twenty-six lines of the test list are known failures. The reasons of the
+  ``texture_pan`` and ``texture_cut`` lines are given here, and those of the
+  others in the Release notes, section Known issues. Every target of these
+  runs is judged, and each misses only the targets listed for it.
   ``filter_pan`` raster 43 misses the PSNR gain on a half-pel pan at
-  1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.36 to 5.53 dB
-  on half-pel pans of the band-limited texture, with 99.9% or more of
-  their vectors right. ``halfpel_pan`` raster 130 to 133 gain 0.13 to
-  0.17 dB on half-pel pans of a texture on a grid of twice the resolution,
-  with no scene cut and every vector right, and no frame of them leaves
-  below its input. ``halfpel_pan`` raster 7 and 14 miss the same gain, and
-  their first frame with peaks leaves 0.03 and 0.04 dB below its input.
-  ``tracked_player`` raster 83 misses the gain of the
-  half-pel background, ``tracked_player`` raster 85 the gain of the
-  background, and ``flat_still``
-  default 89 the vector share of a flat, still picture. ``traffic``
-  raster 59 holds the input off on the range-limit objects, which it
-  misses as ``input held off`` and ``tready low``, and meets the read
-  traffic target. On ``texture_pan`` raster 160 to 165 and 170 to 175,
-  textures not smoothed or smoothed once, scene cuts are declared on the
-  pan, one in 170 and two in each of the others, because right half-pel
-  matches of such textures get low confidence, and all but 170 end with
-  0% to 75.4% of their vectors right. All of them but 162, and 180 and
-  181 on textures smoothed twice with every vector right, leave frames
-  below their input, by up to 0.33 dB in 160 and 161 and by 0.01 dB or
-  less in the others. ``full_load`` is a known failure of the cache
-  unit tests on the default and large builds.
+  1.92 dB, and ``band_pan`` raster 71 to 74, 80 and 82 at 4.64 to 5.53 dB
+  on half-pel pans of the band-limited texture, with every vector right.
+  ``halfpel_pan`` raster 130 to 133, 7 and 14 gain 0.13 to 0.17 dB on
+  half-pel pans of a texture on a grid of twice the resolution, with no
+  scene cut and every vector right, and no frame of them leaves below its
+  input. ``tracked_player`` raster 83 misses the gain of the half-pel
+  background, ``tracked_player`` raster 85 the gain of the background, and
+  ``flat_still`` raster 89 the vector share of a flat, still picture.
+  ``traffic`` raster 59 holds the input off on the range-limit objects,
+  which it misses as ``input held off`` and ``tready low``, and meets the
+  read traffic target. ``texture_pan`` raster 164 and 165, textures not
+  smoothed at scale 0.85 and 1.0, and 170 to 175, textures smoothed once,
+  leave frames below their input by 0.00 dB as printed, because the
+  interpolation error exceeds the noise, the gain confidence keeps *k* near
+  128 and the few filtered blocks leave a hundredth of a dB or less below
+  their input. They meet their other targets, with no scene cut and 98.8%
+  to 100% of the vectors right. ``texture_cut`` raster 203, a cut between
+  two textures not smoothed at scale 0.5, has 106 low blocks in its cut
+  frame against the 128 of CUT_FRAC 128 and declares no cut, because an
+  unrelated half-pel prediction of such a texture reaches the ratio of
+  excess to detail of a right match (see the interface specification,
+  section Confidence and block mode). ``full_load`` is a known failure of
+  the cache unit tests on the default and large builds.
 * No test pans by (±1, ±1) pixels, and none injects a vector-field read
   error under a still object. A still object whose records still carry the
   pan is not tested.
