@@ -294,7 +294,7 @@ Every figure was measured on the default parameters (1920 pixels,
 ``CACHE_KB`` 64, 24 reads) unless its row says otherwise, by the make target
 named in its row. The 1080p480 runs use the raster build. Unless its row
 names another tree, a figure was measured on this tree. The 1,080-line
-figures other than those of ``traffic`` 59 were measured on an earlier tree,
+figures were measured on earlier trees, those other than ``traffic`` 59
 when those lines were part of ``make test``. They now run unchanged in
 ``make test-long`` and were not run again, and ``make test`` runs the same
 sequences on 256 active lines. The figures of ``make ci`` (coverage,
@@ -343,7 +343,7 @@ Rate
        (+8, +7) pans (``traffic`` 50 to 53), the multi-object sequence
        (54) and the (0, +24), (0, -24), (+24, -24) and (-16, +24) pans
        (55 to 58). Missed on the range-limit objects (``traffic`` 59),
-       held off on this tree for 300,468, 286,133 and 254,824 clocks in
+       held off on an earlier tree for 300,468, 286,133 and 254,824 clocks in
        frames 2 to 4, at 49.8 clocks per block in frame 3, 16.15 cache
        reads in flight on average and 3.97 beats a read (see the known
        issues). On ``throughput`` the line buffer held at most 16 of 20
