@@ -582,6 +582,12 @@ task automatic check_texture_cut();
   measure_grid_psnr(input_db, output_db, floor_misses);
   read(REG_SCENE_CUTS, cuts);
   $display("measure scene cuts: %0d, the picture changes in frame %0d", cuts[15:0], grid_cut_frame);
+
+  // a cut that is not declared is a miss of the detection, not a fault of the frames
+  if (cuts[15:0] == 0) begin
+    tb_miss($sformatf("scene cut not declared, the picture changes in frame %0d", grid_cut_frame));
+    return;
+  end
   judge_scene_cut(grid_cut_frame, grid_frame(grid_cut_frame + 1, 1'b1));
 endtask
 
