@@ -1708,8 +1708,9 @@ width by height in pixels.
        flat picture. Seed 205 repeats the change of 191 on the default build,
        so that the coverage merge sees the detail gate of the decision
        stage at a cut.
-     - The checks of ``scene_cut`` on the cut frame and the frame after it.
-       SCENE_CUTS is 1, ``irq`` rises once, between the start of the frame
+     - A frame with no cut declared misses its target. Otherwise the checks
+       of ``scene_cut`` on the cut frame and the frame after it: SCENE_CUTS
+       is 1, ``irq`` rises once, between the start of the frame
        of the change and the first output beat of the next frame, the last
        block of the frame of the change has a zero record, and the next
        frame leaves unchanged with a zero vector field. Confidence, vectors
