@@ -585,7 +585,7 @@ task automatic check_texture_cut();
 
   // a cut that is not declared is a miss of the detection, not a fault of the frames
   if (cuts[15:0] == 0) begin
-    tb_miss($sformatf("scene cut not declared, the picture changes in frame %0d", grid_cut_frame));
+    tb_miss($sformatf("scene cut not declared at the change in frame %0d", grid_cut_frame));
     return;
   end
   judge_scene_cut(grid_cut_frame, grid_frame(grid_cut_frame + 1, 1'b1));
