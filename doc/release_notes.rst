@@ -1080,7 +1080,7 @@ Targets missed
 
 * A cut in frame 5 between two independent grid textures of scale 0.5, not
   smoothed, is not declared (``texture_cut`` raster 203, a known failure
-  of SCENE_CUTS), because its cut frame has 106 low blocks against the 128
+  of the cut detection), because its cut frame has 106 low blocks against the 128
   of CUT_FRAC 128. On a texture with detail at the half-pixel scale an
   unrelated block reaches the same ratio of *x* to *d* as a right match and
   is rated confident where its SAD surface shows a minimum (see the
