@@ -605,13 +605,13 @@ Implementation
      - Make target
    * - SRAM macro capacity
      - at most 1.75 Mbit, read as 1,835,008 bits (1.75 x 2\ :sup:`20`)
-     - 1,835,008 bits in 307 macros on main at a56081a, exactly the
+     - 1,835,008 bits in 307 macros on main at db34e8d, exactly the
        budget, which the table of the Memories document gives as well
      - ``make synth-top``, and the Memories document
    * - Worst setup slack of the whole design at the slow corner, before
        placement, 320 MHz, data pins only
      - at least 0
-     - +1,013.1 ps over 45 logic levels on main at a56081a, from the
+     - +1,067.3 ps over 43 logic levels on main at db34e8d, from the
        cache's frame width register (``u_cache/width``) to the luma port's
        error flag (``u_cache/u_luma_port/u_wait.errored``), with every
        unit met. Mapped with the ABC speed script
@@ -688,12 +688,11 @@ Synthesis
 ---------
 
 The table gives the standard-cell area per unit at the slow corner, before
-placement, from one run of ``make synth-top`` on main at a56081a, the tree
-before the gate of the FALLBACK gain, which adds 17 flip-flops to a block
-record and a few gates to the matcher and the filter. That run synthesizes
-the whole design with the unit hierarchy kept and maps it with the ABC
-speed script. Every unit met 320 MHz, and the worst setup slack is
-+1,013.1 ps over 45 levels, from ``u_cache/width`` to the luma port's
+placement, from one run of ``make synth-top`` on main at db34e8d, whose RTL
+is that of main. That run synthesizes the whole design with the unit
+hierarchy kept and maps it with the ABC speed script, in 50 minutes at two
+threads. Every unit met 320 MHz, and the worst setup slack is +1,067.3 ps
+over 43 levels, from ``u_cache/width`` to the luma port's
 ``u_wait.errored``. The flow flattens a unit whose own logic is below its
 keep size into the top, so the rows of the filter, the matcher, the
 ingress, control, the writer and the arbiter add up the rows of their
@@ -709,33 +708,33 @@ sub-units in the report (``syn/summary.py --instances``).
      - Macros
      - Macro bits
    * - tsh_cache
-     - 52,291.4
-     - 440,467
+     - 51,659.5
+     - 435,798
      - 37,704
      - 78
      - 500,352
    * - tsh_filter
-     - 17,283.2
-     - 127,324
-     - 18,313
+     - 17,238.2
+     - 126,361
+     - 18,483
      - 26
      - 65,152
    * - tsh_corr
-     - 14,433.9
-     - 109,592
+     - 14,348.0
+     - 108,829
      - 14,141
      - 34
      - 155,648
    * - tsh_mcfetch
-     - 12,501.2
-     - 92,263
-     - 13,438
+     - 12,434.1
+     - 91,368
+     - 13,528
      - 7
      - 28,672
    * - tsh_matcher
-     - 10,970.0
-     - 78,582
-     - 13,246
+     - 11,179.0
+     - 79,129
+     - 13,646
      - 4
      - 5,888
    * - tsh_linebuf
@@ -745,20 +744,20 @@ sub-units in the report (``syn/summary.py --instances``).
      - 120
      - 983,040
    * - tsh_search
-     - 7,357.4
-     - 56,859
-     - 5,719
+     - 7,297.3
+     - 56,385
+     - 5,757
      - 0
      - 0
    * - tsh_fft
-     - 6,586.0
-     - 52,904
+     - 6,580.0
+     - 52,818
      - 4,023
      - 32
      - 47,104
    * - tsh_ingress
-     - 4,317.9
-     - 30,635
+     - 4,318.7
+     - 30,644
      - 5,738
      - 5
      - 40,960
@@ -769,20 +768,20 @@ sub-units in the report (``syn/summary.py --instances``).
      - 0
      - 0
    * - tsh_writer
-     - 3,666.3
-     - 27,972
+     - 3,671.7
+     - 28,023
      - 4,094
      - 0
      - 0
    * - tsh_stats
-     - 1,711.5
-     - 13,175
-     - 1,751
+     - 1,727.1
+     - 13,259
+     - 1,769
      - 1
      - 8,192
    * - tsh_axi_arb
-     - 1,217.0
-     - 9,407
+     - 1,218.9
+     - 9,408
      - 1,375
      - 0
      - 0
@@ -793,21 +792,17 @@ sub-units in the report (``syn/summary.py --instances``).
      - 0
      - 0
    * - Total
-     - 144,879.3
-     - 1,153,768
-     - 127,223
+     - 144,216.1
+     - 1,146,610
+     - 127,939
      - 307
      - 1,835,008
 
-SYNTH_TOP_PENDING: ``make synth-top`` on main at db34e8d.
-
-The matcher and the search are the only units whose RTL differs from that
-run. Synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
+Synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
 on main at db34e8d), the matcher has 11,136.3 um\ :sup:`2` and 13,646
 flip-flops, with a worst setup slack of +1,297.4 ps on the path through
-``u_above/final_col``. Its decision stage takes about 1,622 um\ :sup:`2`
-(measured with the detail factor at 7/16), and the registers that the detail
-term adds there have at least +2,200 ps. The search alone
+``u_above/final_col``. Its decision stage takes 1,617.7 um\ :sup:`2` in the
+whole-design run. The search alone
 (``make synth-unit-tsh_search``, RTL of main) has 7,383.1 um\ :sup:`2`,
 57,035 cells and 5,758 flip-flops, with +1,418.1 ps.
 
@@ -1198,29 +1193,27 @@ Targets missed
   read-ahead may take, and its reads carried 1.21 lines. It was not run at the
   top level and is not in the design.
 
-* The processor time of ``make ci`` is 197.7 times that of ``pan`` seed 32
+* The processor time of ``make ci`` is 188.2 times that of ``pan`` seed 32
   against at most 100, because the testbench builds, ``test-top``,
   ``mutants`` and ``formal`` each cost many times that test. The figure is
-  from ``.ci/run`` on a clean clone of 10d9e37 with an empty HOME on eight
-  cores, which passed in 29.3 minutes with two other jobs beside it:
-  8,578.2 s of processor time against 43.4 s for ``pan`` 32. The parts
-  took: testbench builds 1,619.4 s, ``test-top`` 3,195.8 s, ``mutants``
-  1,645.5 s, ``formal`` 1,009.0 s, the cache testbench builds 627.5 s and
-  its tests 52.0 s, ``elab`` 168.2 s, ``test-ram`` 106.0 s, ``lint``
-  90.8 s, ``test-numpy`` 26.8 s, the FFT testbench 30.2 s, ``test-model``
-  5.5 s and ``coverage`` 1.2 s. Against the run before (14,382.8 s
-  against 84.4 s, 170.4 times), the inner loops of the MSHR ghost and
-  checker stay loops in the generated C++, the generated files of the top
-  testbenches are compiled in three groups with the test module at
+  from ``.ci/run`` on a clean clone of dd1f96b with an empty HOME on eight
+  cores, which passed in 16.5 minutes with a synthesis run of two threads
+  beside it: 6,943.1 s of processor time against 36.9 s for ``pan`` 32.
+  The parts took: testbench builds 1,180.0 s, ``test-top`` 3,039.5 s,
+  ``mutants`` 1,213.9 s, ``formal`` 717.9 s, the cache testbench builds
+  425.8 s and its tests 44.3 s, ``elab`` 125.6 s, ``test-ram`` 81.6 s,
+  ``lint`` 67.8 s, ``test-numpy`` 19.2 s, the FFT testbench 20.9 s,
+  ``test-model`` 5.0 s and ``coverage`` 1.3 s. The inner loops of the MSHR
+  ghost and checker stay loops in the generated C++, the generated files of
+  the top testbenches are compiled in three groups with the test module at
   ``-Og``, the Verilator runtime at ``-O3``, and the switched mutant copy
   builds only the RAM runs its rows name. These cuts fall on ``pan`` 32 as
-  well, so the ratio rose although the processor time fell by 40%.
-  Processor time grows with the load of the machine, so the ratio is only
-  a rough guide to another machine. ``make ci`` prints the figures and
+  well. Processor time grows with the load of the machine, so the ratio is
+  only a rough guide to another machine. ``make ci`` prints the figures and
   reports the ratio as missed without failing.
 
-* ``.ci/run`` has not been timed on two cores. Its 8,578.2 s of processor
-  time would take at least about 72 minutes there, against under 100.
+* ``.ci/run`` has not been timed on two cores. Its 6,943.1 s of processor
+  time would take at least about 58 minutes there, against under 100.
 
 * The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
@@ -1377,28 +1370,18 @@ Not yet built or not yet measured
   above. The event needs a write-back held back by exactly one more clock,
   which a filter unit testbench could drive and which is not built.
 
-* Five of the 69 listed cover points are not hit, and each is marked as
-  missed with its reason in ``dv/coverage/cover_points.list``. In the last
-  coverage run (main at 7f34674) 63 of the 68 points then listed were hit.
-  The cover of a block at rest whose zero vector is kept
-  (``tsh_matcher_chk.c_rest_zero``) was added since and is hit 48 times in
-  ``scene_cut`` 13. The last two of the table were hit before the run reads
-  and the new search rules, and the multi-object sequence run on the
-  instrumented build by hand reaches neither.
+* Five of the 78 listed cover points are not hit in the coverage run of
+  ``.ci/run`` on main at dd1f96b, and each is marked as missed with its
+  reason in ``dv/coverage/cover_points.list``.
 
   .. list-table::
      :header-rows: 1
 
      * - Cover point
        - Reason it is missed
-     * - ``c_retire_waits_for_response``
-       - No test holds the write channels across the end of a frame.
      * - ``cover_luma_set_pinned``
        - No top-level frame pins a whole luma set of the 64 KiB cache,
          which the cache unit tests reach.
-     * - ``eight_candidates``
-       - No scene gives a block eight candidates more than two half pixels
-         apart.
      * - ``cover_all_mshrs_busy``
        - The property names every fill line, 64 at 24 reads, which reads
          of about 1.5 lines never fill.
@@ -1406,6 +1389,12 @@ Not yet built or not yet measured
        - The first block of a searched frame now waits for the reference
          of the frame before, so no top-level run requests a rotation with
          a fill outstanding.
+     * - ``eight_candidates``
+       - No scene of the default build gives a block eight candidates that
+         all differ.
+     * - ``row_edge_write``
+       - No test grants a filter write-back in the clock in which the line
+         buffer's processed count steps past a block row.
 
 * Coverage leaves out four constant functions of the RAM wrappers
   (``dv/coverage/exclusions.list``), which run only at elaboration. The

@@ -1081,8 +1081,8 @@ passes with them. The cover of a block at rest whose zero vector is kept
        outstanding. The cache unit test ``rotation`` requests one.
    * - ``tsh_matcher_cover.eight_candidates``
      - No scene of the test list gives a block four admitted peaks, two
-       neighbour peaks, the zero vector and a temporal vector that are all
-       more than two half pixels apart. A scene with four objects moving
+       neighbour peaks, the zero vector and a temporal vector that all
+       differ. A scene with four objects moving
        differently inside one window would reach it.
 
 The cover of a write-back granted in the clock in which ``processed``

@@ -117,15 +117,15 @@ unit and the layout of every unit.
 | At least 95% of vectors within half a pixel | 98.8% or more on every pan but those of textures of more detail or contrast (`texture_pan`, 96.5% to 100%), among them 100% on the detailed half-pel pans, and 100% on the still objects of `tracked_player` 84 and `static_pan` 90 and on their backgrounds. Every figure is judged in every run, also in the runs listed for another miss | `make test` (the same tests, `texture_pan` and `static_pan`) |
 | FFT at least 60 dB SQNR against double precision | 69.4 dB forward at the lowest window, 74.9 dB inverse | `make test-numpy` |
 | The model's correlation peaks checked by NumPy | within 0.5 half pel on every clear peak | `make test-numpy` |
-| Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits in 307 macros on main at a56081a, exactly the budget read as 1.75 x 2^20 bits | `make synth-top` |
-| Standard-cell area reported per unit | 144,879.3 um^2 in all on main at a56081a, of which the cache 52,291.4 um^2 | `make synth-top`, `make synth-unit-<unit>` |
-| The full-size design synthesized and timed at 320 MHz | SYNTH_TOP_PENDING: worst setup slack +1,013.1 ps at the slow corner before placement, no negative path, on main at a56081a. The matcher alone has +1,297.4 ps on main at db34e8d, and the search alone +1,418.1 ps | `make synth-top`, `make synth-unit-<unit>` |
+| Total SRAM at most 1.75 Mbit in the default build | 1,835,008 bits in 307 macros on main at db34e8d, exactly the budget read as 1.75 x 2^20 bits | `make synth-top` |
+| Standard-cell area reported per unit | 144,216.1 um^2 in all on main at db34e8d, of which the cache 51,659.5 um^2 | `make synth-top`, `make synth-unit-<unit>` |
+| The full-size design synthesized and timed at 320 MHz | worst setup slack +1,067.3 ps at the slow corner before placement, no negative path, on main at db34e8d | `make synth-top`, `make synth-unit-<unit>` |
 | Every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with delays on all ports | met by the statistics unit, the writer, the AXI arbiter, the ingress and control, each routed whole with the port timing budget of the interface specification (inputs may change 0 ps after the edge, outputs hold 50 ps), 0 violations: setup +759.9 / +1,610.5, +482.4 / +1,604.8 and +965.6 / +1,419.7 ps, hold +74.9 / +11.8, +75.1 / +33.5 and +77.0 / +15.3 ps (WC / BC) on main at 4ef7d5b, and setup +640.7 / +1,289.8 and +588.5 / +1,277.2 ps, hold +96.3 / +2.8 and +99.9 / +23.5 ps on main at 48c7e26. The larger units have no layout and the whole design is floorplanned only. Missed | `make pnr`, `make pnr-top` |
 | The netlist passes one top-level test and, started from X, leaves reset with every control output known | `make gate-x` passes on the min netlist of main at 7f34674 (Icarus, every control output known after reset). `make gate-test` not run, missed | `make gate-test`, `make gate-x` |
-| Coverage at least 90% of the lines and of the branches | 98.7% of 1,067 lines, 97.2% of 2,028 branches, 71 of 76 cover points, the other five listed with their reasons | `make coverage` |
+| Coverage at least 90% of the lines and of the branches | 98.7% of 1,068 lines, 97.2% of 2,032 branches, 73 of 78 cover points, the other five listed with their reasons | `make coverage` |
 | Test mutants killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived, 0 survived of 38 | `make mutants` |
-| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 197.7 times (8,578.2 s against 43.4 s), missed | `make ci` |
-| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 29.3 minutes on 8 cores on a clean clone of main at 10d9e37, with two other jobs beside it. Not timed on 2 cores, where its 8,578.2 s of processor time would take at least about 72 minutes | `.ci/run` |
+| Processor time of `make ci` at most 100 times that of `pan` seed 32 | 188.2 times (6,943.1 s against 36.9 s), missed | `make ci` |
+| `.ci/run` at most 35 minutes on 8 cores and under 100 minutes on 2 | passed in 16.5 minutes on 8 cores on a clean clone of main at dd1f96b, with a synthesis run of two threads beside it. Not timed on 2 cores, where its 6,943.1 s of processor time would take at least about 58 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -191,11 +191,11 @@ every `make test` and are reported as failures without failing it.
   against 41 (`make test-cache`, `full_load`, a listed failure on the
   default and large builds), of which 20.2 wait on luma fills and 20.5 on
   chroma fills.
-- The processor time of `make ci` is 197.7 times that of `pan` seed 32
+- The processor time of `make ci` is 188.2 times that of `pan` seed 32
   against at most 100, because the testbench builds, `test-top`, `mutants`
   and `formal` each cost many times that test.
-- `.ci/run` has not been timed on two cores. Its 8,578.2 s of processor
-  time would take at least about 72 minutes there, against under 100.
+- `.ci/run` has not been timed on two cores. Its 6,943.1 s of processor
+  time would take at least about 58 minutes there, against under 100.
 - The stepped lookup made the cache larger after mapping, because its tags
   stay in flip-flops and the multiplexers of the set reads map to more cells
   than the all-set compare did.
@@ -235,7 +235,7 @@ every `make test` and are reported as failures without failing it.
 - The cache's pipeline model (`make model-tsh_cache_pipe`) leaves out the
   sweep, the error table and a second read ID, because it already takes
   264 s of its 300-s limit.
-- Four of the 70 listed cover points are not hit, and each is marked as
+- Five of the 78 listed cover points are not hit, and each is marked as
   missed with its reason in `dv/coverage/cover_points.list`.
 - No test grants a filter write-back in the clock in which the line
   buffer's processed count steps past a block row (cover point
