@@ -445,14 +445,13 @@ term adds no clock.
        *d* = max(0, *A* − 16σ), where 16σ is a shift
    * - Gain scale
      - The gain penalty (*x* × CONF_GAIN) >> 10, 9\ *y* as *y* + 8\ *y*,
-       6\ *g* and 3\ *g* as products by a constant, which map to the one
-       adder of 2\ *g* + 4\ *g* and of *g* + 2\ *g*, and 13\ *d* as
+       and 6\ *g*, 29\ *g* and 13\ *d* as products by a constant, which
+       map to 2\ *g* + 4\ *g*, 32\ *g* − 2\ *g* − *g* and
        8\ *d* + 4\ *d* + *d*
    * - Half-pel excess
      - *u* = max(0, *x* − (9\ *y* >> 4)), *w* = max(0, *x* − (6\ *g* >> 4)),
-       *v* = max(0, *x* − (13\ *d* >> 5)), the gate (29\ *g*) >> 5 as
-       (32\ *g* − 3\ *g*) >> 5, the gain confidence 255 − min(255, gain
-       penalty), and the zero penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on
+       *v* = max(0, *x* − (13\ *d* >> 5)), the gain confidence
+       255 − min(255, gain penalty), and the zero penalty (*x*\ :sub:`0` × CONF_GAIN) >> 10 on
        the same multiplier
    * - Limit
      - The excess, and the zero gain confidence 255 − min(255, zero

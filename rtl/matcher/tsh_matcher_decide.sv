@@ -39,9 +39,7 @@ module tsh_matcher_decide
   localparam int unsigned DETAIL_BITS = ACTIVITY_SUM_BITS + $clog2(DETAIL_FACTOR + 1);
   localparam int unsigned DETAIL_SHIFT = 5;
   localparam int unsigned GATE_SHIFT = 5;
-  localparam int unsigned GATE_COMPLEMENT = (1 << GATE_SHIFT) - DETAIL_GATE;
-  localparam int unsigned GATE_COMPLEMENT_BITS = SAD_BITS + $clog2(GATE_COMPLEMENT + 1);
-  localparam int unsigned GATE_SCALED_BITS = SAD_BITS + GATE_SHIFT;
+  localparam int unsigned GATE_BITS = SAD_BITS + $clog2(DETAIL_GATE + 1);
   localparam int unsigned CONFIDENCE_SHIFT = 10;
   localparam logic [7:0] CONFIDENCE_LOW = 8'd128;
   localparam int unsigned REGION_INDEX_BITS = $clog2(CHROMA_REGIONS);
@@ -117,12 +115,10 @@ module tsh_matcher_decide
   logic [REFERENCE_BITS-1:0] reference_scaled;
   logic [STEP_BITS-1:0] step_scaled;
   logic [DETAIL_BITS-1:0] detail_scaled;
-  logic [GATE_COMPLEMENT_BITS-1:0] gate_complement;
-  logic [GATE_SCALED_BITS-1:0] gate_scaled;
+  logic [GATE_BITS-1:0] gate_scaled;
   sad_t half_excess;
   sad_t step_half_excess;
   sad_t detail_half_excess;
-  sad_t gate_limit;
   logic reference_limits;
   logic step_limits;
   logic detail_limits;
@@ -191,15 +187,13 @@ module tsh_matcher_decide
   );
   assign expected = (EXPECTED_BITS'(held.sigma) << 3) + EXPECTED_BITS'(held.sigma);
   assign noise_activity = ACTIVITY_SUM_BITS'(held.sigma) * ACTIVITY_SUM_BITS'(DETAIL_NOISE_SIGMAS);
-  assign gate_scaled = (GATE_SCALED_BITS'(step_excess) << GATE_SHIFT) -
-      GATE_SCALED_BITS'(gate_complement);
   assign half_pel = result_mv.x[0] || result_mv.y[0];
 
   // smallest of x, 4u, 4w and 4v, where w and v count only for a block given a valid peak,
   // and v only where x is at most 29/32 of g
   assign reference_limits = {half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
   assign step_limits = held.info.gave_peak && {step_half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
-  assign detail_limits = held.info.gave_peak && excess <= gate_limit &&
+  assign detail_limits = held.info.gave_peak && GATE_BITS'(excess) <= (gate_scaled >> GATE_SHIFT) &&
       {detail_half_excess, 2'b00} < (SAD_BITS + 2)'(excess);
   assign step_below = step_half_excess < half_excess;
   assign detail_below = detail_half_excess < half_excess;
@@ -246,8 +240,7 @@ module tsh_matcher_decide
           REFERENCE_BITS'(reference_excess);
       step_scaled <= STEP_BITS'(step_excess) * STEP_BITS'(STEP_EXCESS_FACTOR);
       detail_scaled <= DETAIL_BITS'(detail) * DETAIL_BITS'(DETAIL_FACTOR);
-      gate_complement <= GATE_COMPLEMENT_BITS'(step_excess) *
-          GATE_COMPLEMENT_BITS'(GATE_COMPLEMENT);
+      gate_scaled <= GATE_BITS'(step_excess) * GATE_BITS'(DETAIL_GATE);
     end
     if (state == DECIDE_HALF_EXCESS) begin
       half_excess <= (REFERENCE_BITS'(excess) > (reference_scaled >> 4)) ?
@@ -256,7 +249,6 @@ module tsh_matcher_decide
           SAD_BITS'(STEP_BITS'(excess) - (step_scaled >> 4)) : '0;
       detail_half_excess <= (DETAIL_BITS'(excess) > (detail_scaled >> DETAIL_SHIFT)) ?
           SAD_BITS'(DETAIL_BITS'(excess) - (detail_scaled >> DETAIL_SHIFT)) : '0;
-      gate_limit <= SAD_BITS'(gate_scaled >> GATE_SHIFT);
       gain_confidence <= 8'd255 - ((gain_penalty > 255) ? 8'd255 : gain_penalty[7:0]);
       zero_penalty <= scaled;
     end
