@@ -751,6 +751,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     unsigned sum = 0;
     unsigned mean;
     unsigned sigma;
+    unsigned activity;
     int px;
     int py;
     int errored = 0;
@@ -792,6 +793,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
       }
     }
     mean = sum >> 7;
+    activity = tsh_block_activity_sum(block.luma);
     sigma = ctx->noise_lut[mean >> 6];
 
     tsh_gather_candidates(ctx, block.x0, block.y0, motion->previous[index],
@@ -805,7 +807,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     result->vy = result->search.vy;
     result->confidence =
         tsh_confidence(result->search.sad, result->search.reference_sad,
-                       result->search.largest_step_sad, tsh_block_activity_sum(block.luma), sigma,
+                       result->search.largest_step_sad, activity, sigma,
                        tsh_half_pel_vector(result->vx, result->vy), result->given_peak,
                        ctx->conf_gain);
     result->gain_confidence = tsh_gain_confidence(result->search.sad, sigma, ctx->conf_gain);
@@ -852,7 +854,7 @@ void match_block_row(const tsh_context_t *ctx, int by, const tsh_pixel_t *rows, 
     tsh_stats_block(ctx, result->confidence,
                     tsh_block_still(result->mode, result->search.sad, result->search.zero_sad,
                                     result->search.zero_sad_valid, sigma),
-                    tsh_block_activity(block.luma) <= TSH_FLAT_SIGMAS * sigma, mean,
+                    tsh_block_activity(activity) <= TSH_FLAT_SIGMAS * sigma, mean,
                     result->search.zero_sad);
   }
 }

@@ -93,7 +93,7 @@ int tsh_peaks_late_count(void);
 void tsh_stats_reset(void);
 void tsh_stats_begin_frame(const tsh_context_t *ctx);
 unsigned tsh_block_activity_sum(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
-unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH]);
+unsigned tsh_block_activity(unsigned activity_sum);
 int tsh_block_still(int mode, unsigned sad, unsigned zero_sad, int zero_sad_valid,
                     unsigned sigma);
 int tsh_stats_block(const tsh_context_t *ctx, int confidence, int still, int flat, unsigned mean,

@@ -96,11 +96,10 @@ unsigned tsh_block_activity_sum(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH
   return activity;
 }
 
-unsigned tsh_block_activity(const int luma[TSH_BLOCK_HEIGHT][TSH_BLOCK_WIDTH])
+/* the activity of the statistics, saturated to 16 bits */
+unsigned tsh_block_activity(unsigned activity_sum)
 {
-  unsigned activity = tsh_block_activity_sum(luma);
-
-  return activity < TSH_COUNT_MAX ? activity : TSH_COUNT_MAX;
+  return activity_sum < TSH_COUNT_MAX ? activity_sum : TSH_COUNT_MAX;
 }
 
 /* a FILTER block whose zero vector costs at most 5 sigma more SAD than its final vector */
