@@ -689,7 +689,8 @@ Synthesis
 
 The table gives the standard-cell area per unit at the slow corner, before
 placement, from one run of ``make synth-top`` on main at db34e8d, whose RTL
-is that of main. That run synthesizes the whole design with the unit
+differs from main only in the decision stage of the matcher, which there
+formed the detail gate with one more register. That run synthesizes the whole design with the unit
 hierarchy kept and maps it with the ABC speed script, in 50 minutes at two
 threads. Every unit met 320 MHz, and the worst setup slack is +1,067.3 ps
 over 43 levels, from ``u_cache/width`` to the luma port's
@@ -798,11 +799,10 @@ sub-units in the report (``syn/summary.py --instances``).
      - 307
      - 1,835,008
 
-Synthesized alone at the slow corner (``make synth-unit-tsh_matcher``
-on main at db34e8d), the matcher has 11,136.3 um\ :sup:`2` and 13,646
+Synthesized alone at the slow corner (``make synth-unit-tsh_matcher``,
+RTL of main), the matcher has 11,168.8 um\ :sup:`2` and 13,643
 flip-flops, with a worst setup slack of +1,297.4 ps on the path through
-``u_above/final_col``. Its decision stage takes 1,617.7 um\ :sup:`2` in the
-whole-design run. The search alone
+``u_above/final_col``. Its decision stage takes 1,634.6 um\ :sup:`2`. The search alone
 (``make synth-unit-tsh_search``, RTL of main) has 7,383.1 um\ :sup:`2`,
 57,035 cells and 5,758 flip-flops, with +1,418.1 ps.
 
